@@ -1,0 +1,46 @@
+// ============================================================================
+// cas_regbus_if.sv : control register bus, one instance per slave
+// ============================================================================
+interface cas_regbus_if;
+  import cas_pkg::*;
+
+  // Master side, after the core/host arbiter
+  logic                  req;
+  logic                  we;
+  logic [RB_ADDR_W-1:0]  addr;
+  logic [31:0]           wdata;
+  logic                  priv;
+  logic                  host;
+  logic                  commit;
+
+  // Slave side, combinational in the request cycle
+  logic                  ready;
+  logic                  err;
+  logic [31:0]           rdata;
+
+  modport master(
+      output req,
+      output we,
+      output addr,
+      output wdata,
+      output priv,
+      output host,
+      output commit,
+      input  ready,
+      input  err,
+      input  rdata
+  );
+
+  modport slave(
+      input  req,
+      input  we,
+      input  addr,
+      input  wdata,
+      input  priv,
+      input  host,
+      input  commit,
+      output ready,
+      output err,
+      output rdata
+  );
+endinterface
