@@ -1,0 +1,64 @@
+#!/usr/bin/env bash
+# ============================================================================
+# equiv.sh : eqcheck proof of a synthesized netlist against its RTL
+# ============================================================================
+# Usage: tools/equiv.sh BUILD TOP FILE_LIST SYNTH_DIR
+set -euo pipefail
+
+build=$1
+top=$2
+file_list=$3
+synth_dir=$4
+root=$PWD
+
+if [[ ! -f "$synth_dir/$top.v" || ! -d "$synth_dir/stages" ]]; then
+  echo "equiv.sh: no netlist or stages in $synth_dir" >&2
+  exit 1
+fi
+
+flow_value() {
+  make -s -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" CAS_BUILD="$build" \
+    "print-$1" | sed -n "s/^$1: //p"
+}
+read -r -a std_libs <<<"$(flow_value WC_NLDM_LIB_FILES)"
+read -r -a macro_libs <<<"$(flow_value ADDITIONAL_LIBS)"
+
+# ----------------------------------------------------------------------------
+# Inputs one folder below the working folder, with no links
+# ----------------------------------------------------------------------------
+work=$(realpath -m "$synth_dir/equiv")
+rm -rf "$work"
+mkdir -p "$work/in"
+cp "$synth_dir/$top.v" "$work/in/net.v"
+cp -r "$synth_dir/stages" "$work/in/stages"
+
+ref_args=(--top "$top" -D CAS_ASAP7_MACROS -f "$file_list" -o "$work/in/ref.v"
+  --findings "$work/findings.txt")
+for lib in "${macro_libs[@]}"; do
+  ref_args+=(--lib "$lib")
+done
+gatesyn ref "${ref_args[@]}"
+
+# ----------------------------------------------------------------------------
+# Job
+# ----------------------------------------------------------------------------
+lib_list=$(printf "'%s', " "${std_libs[@]}" "${macro_libs[@]}")
+cat >"$work/job.yaml" <<JOB
+input_paths:
+  - ['in/ref.v', 'in/ref.v.boxes']
+  - ['in/net.v', 'in/ref.v.boxes']
+verilog_design1_top: '$top'
+verilog_design2_top: '$top'
+liberty_files: [${lib_list%, }]
+mode: replace
+golden_x: free
+coarse_cells: true
+clock: ['clk']
+hints: ['in/stages']
+report_json: 'report.json'
+log_file: 'equiv.log'
+budget_wall_s: 3600
+JOB
+
+cd "$work"
+eqcheck --config job.yaml

@@ -1,0 +1,31 @@
+# ============================================================================
+# tools.mk : command lines of the synthesis and sign-off tools
+# ============================================================================
+# Each function takes the build (m or n), the top, its file list and an output
+# folder. Synthesis also takes the name of the reset input.
+
+# ----------------------------------------------------------------------------
+# Elaboration check
+# ----------------------------------------------------------------------------
+# Refuses latches, combinational loops and undriven or multiply driven nets.
+elab_check = gatesyn lint --top $(2) --rules chip --no-latches -f $(3)
+
+# ----------------------------------------------------------------------------
+# Synthesis at the slow corner, with stages kept for equivalence
+# ----------------------------------------------------------------------------
+synthesize = JOBS=$(JOBS) tools/synth.sh $(1) $(2) $(3) $(4) $(5)
+
+# ----------------------------------------------------------------------------
+# Equivalence of the synthesized netlist with the RTL
+# ----------------------------------------------------------------------------
+equivalence = tools/equiv.sh $(1) $(2) $(3) $(4)
+
+# ----------------------------------------------------------------------------
+# Place and route under OpenROAD-flow-scripts
+# ----------------------------------------------------------------------------
+# Here the third argument is the synthesized netlist, which the flow copies in
+# place of its own synthesis.
+place_and_route = $(MAKE) -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(CURDIR)/syn/config.mk CAS_BUILD=$(1) DESIGN_NAME=$(2) \
+  OPENROAD_EXE=$(shell command -v laypnr) NUM_CORES=$(JOBS) \
+  SYNTH_NETLIST_FILES=$(abspath $(3)) WORK_HOME=$(abspath $(4))
