@@ -1,0 +1,48 @@
+# ============================================================================
+# config.mk : OpenROAD flow settings for the ASAP7 reference flow
+# ============================================================================
+
+CAS_ROOT  := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+CAS_BUILD ?= m
+CAS_FILES := $(shell grep -v '^[+-]' $(CAS_ROOT)/rtl/cas_$(CAS_BUILD).f)
+CAS_INCS  := $(patsubst +incdir+%,%,$(shell grep '^+incdir+' $(CAS_ROOT)/rtl/cas_$(CAS_BUILD).f))
+
+# ----------------------------------------------------------------------------
+# Design
+# ----------------------------------------------------------------------------
+export PLATFORM             = asap7
+export DESIGN_NAME         ?= cas_top_$(CAS_BUILD)
+export DESIGN_NICKNAME     ?= cascais_$(CAS_BUILD)
+export VERILOG_FILES        = $(addprefix $(CAS_ROOT)/,$(CAS_FILES))
+export VERILOG_INCLUDE_DIRS = $(addprefix $(CAS_ROOT)/,$(CAS_INCS))
+export VERILOG_DEFINES      = -D CAS_ASAP7_MACROS
+export SDC_FILE             = $(CAS_ROOT)/syn/cas_top.sdc
+export SYNTH_HDL_FRONTEND   = slang
+
+# ----------------------------------------------------------------------------
+# Macros
+# ----------------------------------------------------------------------------
+# Build N reuses the 2048x39 macros with the top row bit tied, because the
+# platform has no 1024-deep macro.
+CAS_MACROS = fakeram7_2048x39 fakeram7_256x256 fakeram7_64x256 fakeregfile_64x64
+
+export ADDITIONAL_LEFS  = $(foreach m,$(CAS_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
+export ADDITIONAL_LIBS  = $(foreach m,$(CAS_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY  = fake.*
+
+# ----------------------------------------------------------------------------
+# Corners
+# ----------------------------------------------------------------------------
+export CORNER       = WC
+export CORNERS      = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# ----------------------------------------------------------------------------
+# Floorplan and placement
+# ----------------------------------------------------------------------------
+export CORE_UTILIZATION = 45
+export PLACE_DENSITY    = 0.60
+export TNS_END_PERCENT  = 100
+export PRE_CTS_TCL      = $(CAS_ROOT)/syn/time_reset.tcl
