@@ -1,0 +1,150 @@
+==========================
+Cascais-DSP Design Review
+==========================
+
+1 Scope
+=======
+
+The architecture was reviewed before design work by reviewers who took no part
+in it and had only the requirements and the plan. Each finding below came with
+a concrete failing case, was checked against the plan, and changed it. A
+second review of the amended plan added findings 13 to 17. The last column
+names the test or run that covers each finding, or says that none exists yet.
+
+2 Findings
+==========
+
+The findings and their dispositions are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - A DTCM refusal in EX3 with a registered stall lets the next committed
+       bundle overwrite the refused access. A combinational stall from the
+       arbiter to every enable does not fit the cycle.
+     - High
+     - The refused bundle holds in EX3 on a local enable, a one-bundle skid
+       register sits between EX2 and EX3, the global stall is registered, and
+       EX4 load data is held.
+     - TBD
+   * - 2
+     - An element-mode loop whose count comes from a register, or from a
+       control-register write, gives its first body bundle no tail mask.
+     - High
+     - Each bundle carries its tail mask, and commit recomputes it from the
+       architectural loop state and refetches the bundle on a mismatch.
+     - TBD
+   * - 3
+     - A core write to the MPU, a loop register or the trap vector lands after
+       the refetch it triggers, and a loop-register read in a loop-end bundle
+       returns the decremented count.
+     - High
+     - Core control-register accesses are made in EX2, writes at commit, with
+       core priority on the register bus, and the synchronizing refetch
+       follows the write.
+     - TBD
+   * - 4
+     - An interrupt service routine captures its own loop into the loop
+       buffer, and the interrupted loop then replays it.
+     - High
+     - The buffer is tagged with start, end, privilege, domain and a complete
+       bit, replays only on a tag match, and drops a capture cut by a flush.
+     - TBD
+   * - 5
+     - Invalidating the loop buffer on every trap defeats the zero-overhead
+       target whenever interrupts occur.
+     - Medium
+     - Capture resumes at the next loop start, and only ITCM writes inside the
+       captured range and MPU writes invalidate.
+     - TBD
+   * - 6
+     - An MPU write takes effect while DMA bursts checked under the old
+       settings still land in the region.
+     - High
+     - The DMA's TCM side is checked on every 64-bit request, and an MPU write
+       waits until every access checked under the old settings is performed.
+     - TBD
+   * - 7
+     - A masked tail store ending exactly at a region limit faults, because
+       the whole 16 bytes are checked.
+     - Medium
+     - Masked lanes are not accessed, and the MPU checks the first and last
+       enabled byte.
+     - TBD
+   * - 8
+     - The turbo half-iteration needs about 5 load-store operations a bit,
+       which exceeds 2.5 cycles a bit.
+     - High
+     - Pair loads and stores with post-increment, extrinsic results inserted
+       into vector lanes, circular post-increment by a register and a
+       saturating halfword add and pack bring it to 2.375 cycles a bit before
+       stalls (Cascais-DSP Instruction Set, section 10.2).
+     - TBD
+   * - 9
+     - Per-channel DMA buffers cap the AXI4 bridge at two reads a channel, so
+       8 reads and 8 writes never coexist and weighted shares are missed.
+     - High
+     - A shared read pool in 8-beat blocks sized for 8 reads, a write staging
+       block per channel, and allotment not limited to an equal part.
+     - Not built yet (DMA)
+   * - 10
+     - Two stores of one bundle to the same word are serialized, and the
+       second one is aged from its late presentation.
+     - High
+     - The LSU merges same-bundle requests that share a bank word, and an LS
+       wait counts from the bundle's arrival in EX3.
+     - TBD
+   * - 11
+     - A 64-bundle inner loop fills the buffer, so the outer back edge runs
+       from ITCM with two bubbles.
+     - High
+     - The line fetcher follows loop-backs from the fetch-side loop state.
+     - TBD
+   * - 12
+     - Build N's 1024-row DTCM banks have no matching ASAP7 macro.
+     - Medium
+     - The reference flow uses build M's macros with the top row bit tied.
+     - Not run yet (synthesis of build N)
+   * - 13
+     - A control-register write overtakes an older refused DTCM store, so the
+       DMA can read a stale descriptor.
+     - High
+     - A control-register write holds in EX2 until every older core DTCM store
+       has been granted. A store in the same bundle is not ordered before it.
+     - TBD
+   * - 14
+     - No rule says when a DMA descriptor completes, so a chained descriptor
+       can read a buffer before the previous one has filled it.
+     - High
+     - A descriptor completes when all its DTCM writes are granted and all its
+       system write responses have arrived. Only then does the channel fetch
+       the next descriptor or signal done.
+     - Not built yet (DMA)
+   * - 15
+     - Core priority on the register bus lets a user loop that reads loop
+       registers every cycle lock the host out, halt and reset included.
+     - High
+     - After four consecutive core cycles with the host waiting, the host gets
+       the next bus cycle.
+     - TBD
+   * - 16
+     - A bundle that writes an MPU register and stores to the affected region
+       either deadlocks or performs the store after the region was denied.
+     - High
+     - Such a bundle raises the precise fault MPU_CONFLICT.
+     - TBD
+   * - 17
+     - After a host ITCM write, lines already in the fetch queue are captured
+       into the loop buffer and replayed as old code.
+     - High
+     - An ITCM write or MPU write that invalidates the buffer also flushes the
+       fetch queue and lines in flight, and capture starts only from lines
+       read after the write.
+     - TBD

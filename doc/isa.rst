@@ -1,0 +1,711 @@
+=================================
+Cascais-DSP Instruction Set
+=================================
+
+1 Programming model
+===================
+
+Cascais-DSP issues one bundle a cycle. A bundle holds one to five 32-bit
+syllables, each steered to one of five slots: the scalar slot (S), two
+load-store slots (LS0 and LS1), and the two vector slots V0 and V1. All
+syllables of a bundle read their source registers before any syllable of the
+bundle writes, and a bundle either commits whole or not at all.
+
+1.1 Architectural state
+-----------------------
+
+The architectural state is listed below.
+
+=====================  ==========================================================
+State                  Description
+=====================  ==========================================================
+``r0`` to ``r31``      Scalar registers, 32 bits. ``r0`` is an ordinary register.
+``v0`` to ``v31``      Vector registers, 128 bits as eight signed 16-bit lanes.
+                       Lane *i* is bits ``16i+15:16i``.
+``p0`` to ``p7``       Lane-predicate registers, 8 bits, bit *i* for lane *i*.
+                       ``p0`` reads as ``0xFF``; writes to it are discarded.
+PC                     Address of the current bundle, a multiple of 4.
+STICKY                 Sticky saturation flags (section 8).
+CYCLE                  Free-running cycle count, read only.
+Loop state             Two hardware loops (section 7), memory-mapped.
+Privilege, domain      User or supervisor mode, and a domain 0 to 7.
+Trap state             EPC, CAUSE, TVAL, STATUS, TVEC, SCRATCH (section 9).
+=====================  ==========================================================
+
+Block reset and core reset clear the scalar, vector and predicate registers,
+STICKY and CYCLE, deactivate both loops, and enter supervisor mode in domain 0
+with interrupts disabled (STATUS.IE = 0).
+
+1.2 Memory
+----------
+
+The core loads and stores only to the data TCM (DTCM) and the control
+registers. Addresses follow the address map of the Cascais-DSP Interface
+Specification, section 3. All multi-byte data is little-endian. Bundles are
+fetched only from the instruction TCM (ITCM).
+
+2 Syllable and bundle format
+============================
+
+2.1 Syllable
+------------
+
+Every syllable has the common fields below.
+
+=========  =======  =================================================================
+Bits       Field    Meaning
+=========  =======  =================================================================
+31         S        Stop bit. 1 marks the last syllable of the bundle.
+30:28      CLASS    Slot class: 0 scalar, 1 load-store, 2 V0, 3 V1, 4 to 7 reserved.
+27:22      OP       Operation within the class.
+21:0       --       Operand fields, by format.
+=========  =======  =================================================================
+
+2.2 Bundle rules
+----------------
+
+A bundle starts at a word address and ends at the first syllable whose stop bit
+is set. The following rules apply. A bundle that breaks any of them raises an
+illegal-instruction trap (cause ILLEGAL) and commits nothing.
+
+1. A bundle has one to five syllables. If none of the first five syllables
+   has its stop bit set, the bundle is illegal and its length is taken as five.
+2. A bundle holds at most one scalar, two load-store, one V0 and one V1
+   syllable, in any order. The first load-store syllable goes to LS0 and the
+   second to LS1.
+3. Every syllable uses a defined class and opcode, and its must-be-zero fields
+   are zero.
+4. No two syllables of a bundle write the same register. Pair writes count
+   for both registers, and a post-increment counts as a write of the base
+   register. The same applies to predicate registers (``p0`` included).
+5. A syllable stays within its read-port limit (section 2.4).
+6. In build N, VACSF, VACSB and VEXT are illegal.
+
+Two syllables of one bundle may read the same register. A syllable that both
+loads into and post-increments the same register is illegal.
+
+2.3 Operand formats
+-------------------
+
+The operand fields of each format are listed below. Register fields are 5 bits
+wide unless stated. Immediates are two's complement where marked signed.
+
+=======  ===============================================================================
+Format   Fields
+=======  ===============================================================================
+R        ``rd`` 21:17, ``rs1`` 16:12, ``rs2`` 11:7, zero 6:0
+I        ``rd`` 21:17, ``rs1`` 16:12, ``imm12`` 11:0 (signed)
+U        ``rd`` 21:17, ``imm17`` 16:0 (signed)
+B        ``rs1`` 21:17, ``rs2`` 16:12, ``off12`` 11:0 (signed, in words)
+J        ``off22`` 21:0 (signed, in words)
+LI       ``loop`` 21, ``elem`` 20, ``count10`` 19:10, ``end10`` 9:0 (unsigned, words)
+LR       ``loop`` 21, ``elem`` 20, zero 19:17, ``rs1`` 16:12, zero 11:10, ``end10`` 9:0
+P        zero 21:20, ``pd`` 19:17, zero 16:15, ``pa`` 14:12, zero 11:10, ``pb`` 9:7, zero 6:0
+C        ``rd`` 21:17 (CSRR) or zero, ``rs1`` 16:12 (CSRW) or zero, ``csr`` 11:0
+M        ``rt`` 21:17, ``rb`` 16:12, ``amode`` 11:10, mode fields 9:3, ``pred`` 2:0
+V        ``vd`` 21:17, ``va`` 16:12, ``vb`` 11:7, ``f4`` 6:3, ``pred`` 2:0
+=======  ===============================================================================
+
+The M format's mode fields depend on ``amode``:
+
+=======  =========  ====================================================================
+amode    Name       Fields in 9:3
+=======  =========  ====================================================================
+0        IMM        ``imm7`` 9:3 (signed, scaled by the access size)
+1        REG        ``ri`` 9:5, zero 4:3
+2        CIRC       ``ri`` 9:5 or ``imm5`` 9:5 (signed, scaled), ``cimm`` 4, zero 3
+3        BREV       ``ri`` 9:5, zero 4:3
+=======  =========  ====================================================================
+
+2.4 Register ports
+------------------
+
+Each slot has the register ports below. A syllable that needs more scalar
+reads than its slot has is illegal; section 5 names the affected forms.
+
+=====  ===============  ===============  ===============  ==============
+Slot   Scalar reads     Scalar writes    Vector reads     Vector writes
+=====  ===============  ===============  ===============  ==============
+S      2                1                0                0
+LS0    3                2 + 1            1                1
+LS1    3                2 + 1            1                1
+V0     1                1                4                2
+V1     1                1                3                1
+=====  ===============  ===============  ===============  ==============
+
+A load-store slot writes a load result (two registers for a pair) and a
+post-incremented base. S, V0 and V1 each write one predicate register at most.
+
+3 Predication and tail masks
+============================
+
+Every vector syllable (all V0 and V1 syllables, VLD and VST) carries a
+``pred`` field naming ``p0`` to ``p7``. Its effective lane mask is the
+predicate register ANDed with the tail mask of the bundle (section 7.3). Unless
+an instruction says otherwise, a lane whose mask bit is 0 keeps its old
+destination value, sets no sticky flag and, for VLD and VST, is not accessed in
+memory. Scalar syllables have no predication, and the ``pred`` field of a
+scalar load or store must be zero.
+
+4 Scalar slot
+=============
+
+4.1 Arithmetic and logic
+------------------------
+
+The ALU operations are listed below. ``sat32`` and ``sat16`` clamp to the
+signed range of 32 and 16 bits and set STICKY.SCALAR when they clamp. Shift
+amounts use bits 4:0 of the operand.
+
+======  ======  ======  =====================================================================
+OP      Name    Format  Operation
+======  ======  ======  =====================================================================
+0x00    NOP     R       No operation (all operand fields zero)
+0x01    ADD     R       ``rd = rs1 + rs2``
+0x02    SUB     R       ``rd = rs1 - rs2``
+0x03    AND     R       ``rd = rs1 & rs2``
+0x04    OR      R       ``rd = rs1 | rs2``
+0x05    XOR     R       ``rd = rs1 ^ rs2``
+0x06    SLL     R       ``rd = rs1 << rs2[4:0]``
+0x07    SRL     R       ``rd = rs1 >> rs2[4:0]`` (logical)
+0x08    SRA     R       ``rd = rs1 >>> rs2[4:0]`` (arithmetic)
+0x09    SLT     R       ``rd = (signed rs1 < signed rs2) ? 1 : 0``
+0x0A    SLTU    R       ``rd = (rs1 < rs2) ? 1 : 0`` (unsigned)
+0x0B    MIN     R       Signed minimum
+0x0C    MAX     R       Signed maximum
+0x0D    ADDS    R       ``rd = sat32(rs1 + rs2)``
+0x0E    SUBS    R       ``rd = sat32(rs1 - rs2)``
+0x0F    ADDH2S  R       ``rd[15:0] = sat16(rs1[15:0] + rs2[15:0])``,
+                        ``rd[31:16] = sat16(rs1[31:16] + rs2[31:16])``
+0x10    ADDPK   R       ``rd[15:0] = sat16(rs1[15:0] + rs2[15:0])``, ``rd[31:16] = rs1[31:16]``
+0x11    MUL     R       ``rd = (rs1 * rs2)[31:0]``
+0x12    MULH    R       ``rd = (signed rs1 * signed rs2)[63:32]``
+0x13    MULHU   R       ``rd = (rs1 * rs2)[63:32]`` (unsigned)
+0x14    ADDM    R       ``t = rs1 + rs2[15:0]`` (zero-extended);
+                        ``rd = (t >= rs2[31:16]) ? t - rs2[31:16] : t`` (unsigned compare)
+0x18    ADDI    I       ``rd = rs1 + imm12``
+0x19    ANDI    I       ``rd = rs1 & imm12``
+0x1A    ORI     I       ``rd = rs1 | imm12``
+0x1B    XORI    I       ``rd = rs1 ^ imm12``
+0x1C    SLLI    I       ``rd = rs1 << imm12[4:0]``, ``imm12[11:5]`` zero
+0x1D    SRLI    I       Logical right shift by ``imm12[4:0]``, ``imm12[11:5]`` zero
+0x1E    SRAI    I       Arithmetic right shift by ``imm12[4:0]``, ``imm12[11:5]`` zero
+0x1F    SLTI    I       ``rd = (signed rs1 < imm12) ? 1 : 0``
+0x20    MOVI    U       ``rd = imm17`` (sign-extended)
+0x21    MOVHI   U       ``rd = {imm17[15:0], rd[15:0]}`` (reads ``rd``), ``imm17[16]`` zero
+======  ======  ======  =====================================================================
+
+ADDPK forms the turbo branch-metric operand: with ``rs1`` holding parity in the
+upper half and systematic in the lower half, and ``rs2`` holding the a-priori
+value in its lower half, ``rd`` holds parity and systematic-plus-a-priori.
+ADDM advances a QPP interleaver increment: ``rs2`` holds the modulus in its
+upper half and the step in its lower half.
+
+4.2 Control transfer
+--------------------
+
+Branch and jump targets are relative to the address of the bundle that holds
+the syllable. The fall-through address is the bundle address plus four times
+its syllable count. Conditional branches come in two opcodes each, which
+differ only in the static hint that fetch uses to predict them taken.
+
+==============  ==============  ======  =============================================================
+OP (not-taken   Name            Format  Operation
+/ taken hint)
+==============  ==============  ======  =============================================================
+0x24            J               J       ``PC = PC + 4 * off22``
+0x25            CALL            J       ``r31 = fall-through``, ``PC = PC + 4 * off22``
+0x26            JR              R       ``PC = rs1 & ~3`` (``rd``, ``rs2`` zero)
+0x27            CALLR           R       ``r31 = fall-through``, ``PC = rs1 & ~3`` (``rd``, ``rs2`` zero)
+0x28 / 0x38     BEQ             B       Branch if ``rs1 == rs2``
+0x29 / 0x39     BNE             B       Branch if ``rs1 != rs2``
+0x2A / 0x3A     BLT             B       Branch if signed ``rs1 < rs2``
+0x2B / 0x3B     BGE             B       Branch if signed ``rs1 >= rs2``
+0x2C / 0x3C     BLTU            B       Branch if unsigned ``rs1 < rs2``
+0x2D / 0x3D     BGEU            B       Branch if unsigned ``rs1 >= rs2``
+0x2E            RETT            R       Return from trap (section 9.3), supervisor only, fields zero
+0x2F            TRAP            I       Software trap with ``TVAL = imm12`` (section 9.2),
+                                        ``rd`` and ``rs1`` zero
+==============  ==============  ======  =============================================================
+
+A taken branch or jump in a bundle that ends a loop body overrides the
+loop-back, and the loop count is left unchanged.
+
+4.3 Loop setup, CSRs and predicates
+-----------------------------------
+
+The remaining scalar operations are listed below.
+
+======  ======  ======  ==============================================================================
+OP      Name    Format  Operation
+======  ======  ======  ==============================================================================
+0x30    LOOPI   LI      Set up loop ``loop`` with ``count10`` (section 7.1)
+0x31    LOOPR   LR      Set up loop ``loop`` with the count in ``rs1`` (section 7.1)
+0x32    CSRR    C       ``rd = CSR[csr]``
+0x33    CSRW    C       ``CSR[csr] = rs1``
+0x34    PAND    P       ``pd = pa & pb``
+0x35    POR     P       ``pd = pa | pb``
+0x36    PXOR    P       ``pd = pa ^ pb``
+0x37    PANDN   P       ``pd = pa & ~pb``
+0x3E    PMOV    P*      ``pd = rs1[7:0]``, with ``rs1`` in bits 16:12 and ``pa``, ``pb`` fields zero
+0x3F    PGET    P*      ``rd = {24'b0, pa}``, with ``rd`` in bits 21:17 and ``pd``, ``pb`` fields zero
+======  ======  ======  ==============================================================================
+
+The CSRs of the scalar slot are listed below. Any other CSR number is illegal.
+
+======  =======  ======  ==========================================================
+CSR     Name     Access  Description
+======  =======  ======  ==========================================================
+0x000   STICKY   RW      Sticky saturation flags (section 8), any privilege
+0x001   CYCLE    RO      Cycles since reset while the core is not halted, modulo 2^32
+======  =======  ======  ==========================================================
+
+A CSRW to CYCLE is illegal. CSRW STICKY replaces the flags with ``rs1[4:0]``.
+Flags set by other syllables of the same bundle are ORed in after the write.
+
+5 Load-store slots
+==================
+
+5.1 Operations
+--------------
+
+The load-store operations use the M format. ``rt`` is the data register: the
+destination of a load or the source of a store. ``rb`` is the base register,
+and the access address is ``rb`` before its post-increment.
+
+======  ======  =====  =========  ========================================================
+OP      Name    Size   Alignment  Operation
+======  ======  =====  =========  ========================================================
+0x00    LB      1      1          ``rt = sext(mem8)``
+0x01    LBU     1      1          ``rt = zext(mem8)``
+0x02    LH      2      2          ``rt = sext(mem16)``
+0x03    LHU     2      2          ``rt = zext(mem16)``
+0x04    LW      4      4          ``rt = mem32``
+0x05    LD      8      8          ``rt = mem[31:0]``, ``rt+1 = mem[63:32]``; ``rt`` even
+0x06    VLD     16     2          ``vt`` lane *i* ``= mem16[addr + 2i]`` where enabled
+0x08    SB      1      1          ``mem8 = rt[7:0]``
+0x09    SH      2      2          ``mem16 = rt[15:0]``
+0x0A    SW      4      4          ``mem32 = rt``
+0x0B    SD      8      8          ``mem64 = {rt+1, rt}``; ``rt`` even
+0x0C    VST     16     2          ``mem16[addr + 2i] = vt`` lane *i* where enabled
+======  ======  =====  =========  ========================================================
+
+A misaligned access raises MISALIGNED. LD and SD with an odd ``rt`` are
+illegal. VLD merges: a disabled lane keeps the old value of ``vt``. A VLD or
+VST whose lanes are all disabled accesses no memory, cannot fault on its
+address, and still post-increments.
+
+5.2 Addressing modes
+--------------------
+
+Every load and store post-increments ``rb``. The new base is formed as listed
+below, where ``size`` is the access size in bytes.
+
+=======  =============================================================================
+amode    New value of ``rb``
+=======  =============================================================================
+IMM      ``rb + imm7 * size``. An ``imm7`` of zero gives plain register-indirect access.
+REG      ``rb + ri``
+CIRC     ``rb`` must be even and ``rb+1`` holds the buffer descriptor: length ``L`` in
+         bits 31:16 and start offset in bits 15:0. The buffer base is
+         ``B = {rb[31:16], desc[15:0]}``. With ``inc = cimm ? imm5 * size : ri`` and
+         ``n = rb + inc``: ``rb = n - L`` if ``n >= B + L``, ``n + L`` if ``n < B``,
+         otherwise ``n`` (unsigned 32-bit compares).
+BREV     ``rb[15:0] = rev16(rev16(rb[15:0]) + rev16(ri[15:0]))``, ``rb[31:16]`` unchanged,
+         where ``rev16`` reverses the order of 16 bits (reverse-carry addition).
+=======  =============================================================================
+
+Scalar reads of a syllable are the base, ``rb+1`` in CIRC mode, ``ri`` in REG,
+BREV and CIRC with ``cimm`` = 0, and the store data (two registers for SD).
+A syllable that needs more than three scalar reads is illegal: SD in REG,
+BREV or CIRC mode, and SB, SH or SW in CIRC mode with ``cimm`` = 0.
+
+5.3 Address checks
+------------------
+
+Each access is checked in order. The first failing check decides the fault.
+
+1. Alignment (section 5.1): MISALIGNED.
+2. Target. An access wholly inside the DTCM range of the build goes to the
+   DTCM. A 32-bit aligned LW or SW inside the control-register page goes to
+   the register bus. Any other access (ITCM, system addresses, unmapped
+   addresses, other sizes to the control page, a DTCM access that runs past
+   the DTCM's end) raises LOAD_FAULT or STORE_FAULT.
+3. DTCM accesses are checked by the MPU at their first and last enabled byte
+   with the current privilege and domain. A denial raises LOAD_FAULT or
+   STORE_FAULT.
+4. Control-register accesses: from user mode only the LOOP page is allowed,
+   and any other page raises PRIVILEGED. An unmapped offset, a write to a
+   read-only register or a refused write raises MMIO_FAULT. Two control
+   accesses in one bundle raise MMIO_FAULT.
+5. A bundle that writes an MPU control register and also makes a DTCM access
+   in either load-store slot raises MPU_CONFLICT.
+
+TVAL receives the access address of the faulting syllable (LS0 before LS1).
+
+5.4 Ordering within a bundle
+----------------------------
+
+All loads of a bundle read memory before any store of the bundle writes.
+Where the stores of LS0 and LS1 overlap, the bytes of LS1 are written. A
+control-register write of a bundle takes effect when the bundle commits,
+after every DTCM store of older bundles has been performed. A DTCM store in
+the same bundle as a control-register write is not ordered before it.
+
+6 Vector slots
+==============
+
+6.1 Vector ALU (V0 and V1)
+--------------------------
+
+Both vector slots execute the operations below with the V format. ``f4`` is an
+immediate shift amount or selector. ``sat16`` clamps to -32768..32767 and sets
+STICKY.VALU when it clamps on an enabled lane.
+
+======  ========  ================================================================================
+OP      Name      Operation per enabled lane *i*
+======  ========  ================================================================================
+0x00    VADD      ``vd = va + vb`` (wrapping)
+0x01    VSUB      ``vd = va - vb`` (wrapping)
+0x02    VADDS     ``vd = sat16(va + vb)``
+0x03    VSUBS     ``vd = sat16(va - vb)``
+0x04    VMIN      Signed minimum
+0x05    VMAX      Signed maximum
+0x06    VABS      ``vd = sat16(|va|)``, ``vb`` zero
+0x07    VNEG      ``vd = sat16(-va)``, ``vb`` zero
+0x08    VAND      ``vd = va & vb``
+0x09    VOR       ``vd = va | vb``
+0x0A    VXOR      ``vd = va ^ vb``
+0x0B    VSHL      ``vd = va << f4`` (wrapping), ``vb`` zero
+0x0C    VSRA      ``vd = va >>> f4``, ``vb`` zero
+0x0D    VSRL      ``vd = va >> f4`` (logical), ``vb`` zero
+0x0E    VSHLS     ``vd = sat16(va * 2^f4)``, ``vb`` zero
+0x0F    VSEL      ``vd = p[pred][i] ? va : vb``, ``f4`` zero; the predicate selects and only
+                  the tail mask masks
+0x10    VCMPEQ    ``pd[i] = (va == vb)``; ``pd = vd[2:0]``, ``vd[4:3]`` zero; disabled lanes give 0
+0x11    VCMPLT    ``pd[i] = (va < vb)`` signed, as VCMPEQ
+0x12    VCMPLE    ``pd[i] = (va <= vb)`` signed, as VCMPEQ
+0x13    VBCAST    ``vd = rs[15:0]`` with the scalar register ``rs`` in the ``va`` field, ``vb`` zero
+0x14    VMOVI     ``vd = sext(imm10)`` with ``imm10 = {va, vb}`` (bits 16:7)
+0x15    VMOV      ``vd = va``, ``vb`` zero
+0x16    VRADD     Scalar ``rd = sum of enabled lanes of va`` (32-bit, sign-extended lanes);
+                  ``rd`` in the ``vd`` field, ``vb`` zero
+0x17    VRMAX     Scalar ``rd = sext(max of enabled lanes)``, -32768 when none is enabled
+0x18    VRMAXI    Scalar ``rd`` = lowest lane index holding the maximum, 0 when none is enabled
+======  ========  ================================================================================
+
+The compares write every bit of ``pd``. VRADD, VRMAX and VRMAXI write ``rd``
+whatever the mask.
+
+6.2 Multiply-accumulate (V0)
+----------------------------
+
+The MAC operations hold eight 32-bit accumulators in an even-odd vector
+register pair. Accumulator lane *i* is bits ``32i+31:32i`` of the even
+register for *i* < 4, and bits ``32(i-4)+31:32(i-4)`` of the odd register for
+*i* >= 4. For the complex forms, lanes ``2k`` and ``2k+1`` hold the real and
+imaginary parts of complex element *k*. Products are exact. ``sat32`` clamps
+to the signed 32-bit range and sets STICKY.MAC when it clamps on an enabled
+lane. Accumulating forms add or subtract the exact product term to the
+accumulator and saturate once.
+
+======  ========  =====================================================================================
+OP      Name      Operation per enabled lane (``A`` is the accumulator pair named by ``vd``, even)
+======  ========  =====================================================================================
+0x20    VMUL      ``A[i] = va[i] * vb[i]``
+0x21    VMAC      ``A[i] = sat32(A[i] + va[i] * vb[i])``
+0x22    VMSU      ``A[i] = sat32(A[i] - va[i] * vb[i])``
+0x23    VCMUL     ``A[2k] = sat32(ar*br - ai*bi)``, ``A[2k+1] = sat32(ar*bi + ai*br)``
+0x24    VCMAC     ``A[2k] = sat32(A[2k] + ar*br - ai*bi)``, ``A[2k+1] = sat32(A[2k+1] + ar*bi + ai*br)``
+0x25    VCMULJ    ``A[2k] = sat32(ar*br + ai*bi)``, ``A[2k+1] = sat32(ai*br - ar*bi)``
+0x26    VCMACJ    ``A[2k] = sat32(A[2k] + ar*br + ai*bi)``, ``A[2k+1] = sat32(A[2k+1] + ai*br - ar*bi)``
+0x27    VRND      ``vd[i] = sat16(rnd(A'[i], f4))`` where ``A'`` is the pair named by ``va`` (even),
+                  ``vb`` zero
+0x28    VMULR     ``vd[i] = sat16(rnd(va[i] * vb[i], f4))``
+0x29    VCMULR    ``vd[2k] = sat16(rnd(ar*br - ai*bi, f4))``, ``vd[2k+1] = sat16(rnd(ar*bi + ai*br, f4))``
+0x30    VEXT      Turbo extrinsic (section 6.5)
+======  ========  =====================================================================================
+
+Here ``ar = va[2k]``, ``ai = va[2k+1]``, ``br = vb[2k]``, ``bi = vb[2k+1]``.
+The rounding shift is ``rnd(x, s) = (x + 2^(s-1)) >>> s`` for ``s`` > 0 and
+``x`` for ``s`` = 0, computed without overflow, so ties round towards plus
+infinity. A MAC form with an odd ``vd``, or VRND with an odd ``va``, is
+illegal. VCMULR and VCMUL use the same mask bit for a lane as the other
+forms: a disabled lane keeps its old value even when its partner is enabled.
+
+6.3 Permutes (V1)
+-----------------
+
+The permutes write only enabled lanes of ``vd``.
+
+======  ========  ===================================================================================
+OP      Name      Operation
+======  ========  ===================================================================================
+0x20    VILV      ``vd[2j] = va[j + 4h]``, ``vd[2j+1] = vb[j + 4h]`` for ``j`` = 0..3, ``h = f4[0]``
+0x21    VDILV     ``vd[j] = va[2j + h]``, ``vd[j+4] = vb[2j + h]`` for ``j`` = 0..3, ``h = f4[0]``
+0x22    VCILV     As VILV on 32-bit complex elements: ``vd`` elements ``a[h2], b[h2], a[h2+1], b[h2+1]``,
+                  ``h2 = 2 f4[0]``
+0x23    VCDILV    As VDILV on 32-bit elements: ``vd = {a[h], a[2+h], b[h], b[2+h]}`` as elements 0..3
+0x24    VROT      ``vd[i] = va[(i + f4[2:0]) mod 8]``
+0x25    VSPLAT    ``vd[i] = va[f4[2:0]]``
+0x26    VEXTR     Scalar ``rd = sext(va[f4[2:0]])``, ``rd`` in the ``vd`` field; no write when lane
+                  ``f4[2:0]`` is disabled
+0x27    VINS      ``vd[f4[2:0]] = rs[15:0]``, scalar ``rs`` in the ``va`` field; other lanes kept
+0x28    VPERM     ``vd[i] = va[vb[i][2:0]]``
+0x29    VREV      ``vd[i] = va[7 - i]``
+======  ========  ===================================================================================
+
+For VILV, VDILV, VCILV, VCDILV, VROT, VSPLAT, VEXTR and VINS, ``f4`` bits
+not named are zero.
+
+6.4 Soft-bit pack and unpack (V1)
+---------------------------------
+
+Pack converts the sixteen 16-bit LLRs of ``va`` (values 0 to 7) and ``vb``
+(values 8 to 15) to ``W``-bit values and places value *j* at bits
+``Wj+W-1:Wj`` of ``vd``. Bits above ``16W`` are zero. ``vd`` is written whole.
+
+With ``s = f4``, each value is ``q = sign(x) * ((|x| + h) >> s)`` with
+``h = 2^(s-1)`` for ``s`` > 0 and 0 for ``s`` = 0, so rounding is to nearest
+with ties away from zero. ``q`` is then saturated symmetrically to
+``+-(2^(W-1) - 1)``, and saturation sets STICKY.PACK. The value ``-2^(W-1)`` is
+never produced. The lane mask applies to the inputs: value *j* uses mask bit
+``j mod 8``, and a disabled value is packed as 0 without a flag.
+
+Unpack reads eight ``W``-bit values from ``va`` starting at bit ``8Wg``, where
+``g = vb[0]`` is the group (the ``vb`` field is an immediate whose bits 4:1 are
+zero), sign-extends each and scales it: ``vd[i] = sat16(sext(q_i) * 2^s)``
+with ``s = f4``. Saturation sets STICKY.PACK. Disabled lanes keep their value.
+
+======  ========  ======
+OP      Name      W
+======  ========  ======
+0x30    VPACK8    8
+0x31    VPACK6    6
+0x32    VPACK4    4
+0x33    VUNPK8    8
+0x34    VUNPK6    6
+0x35    VUNPK4    4
+======  ========  ======
+
+A six-bit stream is formed by VPACK6 followed by a VST predicated on lanes 0
+to 5, which writes exactly the 12 bytes produced.
+
+6.5 Turbo butterfly (V1 ACS, V0 extrinsic; build M only)
+--------------------------------------------------------
+
+The constituent code is the 8-state recursive systematic code with feedback
+``1 + D^2 + D^3`` and feedforward ``1 + D + D^3``. With the encoder state
+``S = 4 s1 + 2 s2 + s3``, where ``s1`` is the most recent register bit, input
+``u`` gives the feedback bit ``a = u ^ s2 ^ s3``, the parity ``p = a ^ s1 ^ s3``
+and the next state ``4a + 2 s1 + s2``. The trellis is tabulated below.
+
+=====  ===========  =========  ===========  =========
+S      next (u=0)   p (u=0)    next (u=1)   p (u=1)
+=====  ===========  =========  ===========  =========
+0      0            0          4            1
+1      4            0          0            1
+2      5            1          1            0
+3      1            1          5            0
+4      2            1          6            0
+5      6            1          2            0
+6      7            0          3            1
+7      3            0          7            1
+=====  ===========  =========  ===========  =========
+
+The scalar operand ``rs`` (named by the ``vb`` field) holds ``Lsa`` (systematic
+plus a-priori) in bits 15:0 and ``Lp`` (parity) in bits 31:16, both signed.
+The branch metric of a transition with input ``u`` and parity ``p`` is
+``g(u, p) = u * Lsa + p * Lp``. All sums below are exact.
+
+VACSF (OP 0x38, V1) computes forward metrics from ``va = alpha_k``:
+``m(n) = max over the two transitions (S, u) into n of alpha_k(S) + g(u, p)``,
+then ``alpha_k+1(n) = sat16(m(n) - m(0))``.
+
+VACSB (OP 0x39, V1) computes backward metrics from ``va = beta_k+1``:
+``m(S) = max over u of beta_k+1(next(S, u)) + g(u, p(S, u))``, then
+``beta_k(S) = sat16(m(S) - m(0))``.
+
+VEXT (OP 0x30, V0) computes the extrinsic LLR. Its operands are ``vd`` (destination and merge source),
+``va`` (alpha_k), ``vb`` (beta_k+1) and the scalar register whose number is
+``{1, f4}`` (``r16`` to ``r31``), and the lane written is ``pred`` (bits 2:0),
+which for VEXT is a lane index, not a predicate register. With
+``M(u) = max over S of alpha_k(S) + p(S, u) * Lp + beta_k+1(next(S, u))``,
+``vd[lane] = sat16(M(1) - M(0))``; the other lanes keep their value. The tail
+mask applies: if its bit for ``lane`` is 0, nothing is written.
+
+For VACSF and VACSB the lane mask applies per state lane. A saturation on an
+enabled lane sets STICKY.TURBO. ``pred`` selects the mask as usual, and a
+normalized metric of state 0 is always 0.
+
+7 Hardware loops
+================
+
+7.1 Setup
+---------
+
+Two hardware loops, 0 and 1, each have START, END, COUNT and MODE registers,
+memory-mapped in the LOOP page (Cascais-DSP Interface Specification, section
+4) and set by LOOPI and LOOPR. Loop 1 is meant to nest inside loop 0; either
+can be used alone. START is the address of the first bundle of the body and
+END is the address of the first bundle after the body. The body is the
+address range ``[START, END)``.
+
+A setup bundle at address ``PC`` with ``n`` syllables sets ``START = PC + 4n``,
+``END = PC + 4 * end10``, ``COUNT`` to ``count10`` (LOOPI) or ``rs1`` (LOOPR),
+and MODE.ELEMENT to ``elem``. If COUNT is not zero, MODE.ACTIVE is set and the
+next bundle is START. If COUNT is zero, MODE.ACTIVE is cleared, COUNT stays
+zero and the next bundle is END, so the body is skipped. An ``end10`` that
+makes END not greater than START is illegal. A setup bundle never ends a
+loop body itself.
+
+7.2 Loop-back
+-------------
+
+After a bundle commits that has no taken branch, jump, trap or loop setup and
+whose fall-through address equals the END of an active loop, the loop is
+evaluated, loop 1 before loop 0. The step is 8 in element mode and 1
+otherwise. If COUNT is greater than the step, COUNT decreases by the step and
+the next bundle is START. Otherwise COUNT becomes 0, ACTIVE clears and
+execution falls through. When loop 1 falls through at a bundle that also ends
+loop 0, loop 0 is evaluated at the same bundle. When loop 1 loops back, loop
+0 is not evaluated. A trip count of 1 runs the body once, and in element mode
+the trip count is the element count divided by 8, rounded up.
+
+7.3 Tail mask
+-------------
+
+A bundle at address ``A`` has the tail mask ``T = T0 & T1``, where ``Tn`` is
+``(1 << COUNT) - 1`` if loop *n* is active, in element mode, has COUNT < 8 and
+``START <= A < END``, and ``0xFF`` otherwise. The mask follows from the
+architectural loop state alone, so an interrupt taken inside the tail
+iteration returns into the same masked iteration.
+
+8 Sticky flags
+==============
+
+STICKY holds the flags below. A flag is set when a committed syllable
+saturates on an enabled lane and is cleared only by CSRW STICKY or a reset.
+
+=====  ========  ===========================================================
+Bit    Name      Set by
+=====  ========  ===========================================================
+0      SCALAR    ADDS, SUBS, ADDH2S, ADDPK
+1      MAC       VMAC, VMSU, VCMUL to VCMACJ, VRND, VMULR, VCMULR (VMUL never)
+2      VALU      VADDS, VSUBS, VABS, VNEG, VSHLS in either vector slot
+3      PACK      VPACK8 to VUNPK4
+4      TURBO     VACSF, VACSB, VEXT
+=====  ========  ===========================================================
+
+9 Privilege and traps
+=====================
+
+9.1 Modes and domains
+---------------------
+
+The core runs in user or supervisor mode, in one of eight domains. The MPU
+checks fetches and DTCM accesses with the current mode and domain. RETT and
+control-register access outside the LOOP page need supervisor mode.
+
+9.2 Causes
+----------
+
+The trap causes are listed below in priority order. When a bundle has several
+faults, the one listed first is taken.
+
+=====  ============  ===========================================================================
+Code   Name          Condition
+=====  ============  ===========================================================================
+3      FETCH_FAULT   The MPU denies execute on a syllable of the bundle, or fetch left the ITCM
+1      ILLEGAL       A bundle rule of section 2.2 is broken
+2      PRIVILEGED    RETT or a control-register access outside the LOOP page in user mode
+4      MISALIGNED    A misaligned data access
+5      LOAD_FAULT    A load denied by the MPU or outside DTCM and the control page
+6      STORE_FAULT   A store denied by the MPU or outside DTCM and the control page
+7      MMIO_FAULT    An unmapped or refused control-register access, or two in one bundle
+9      MPU_CONFLICT  An MPU control-register write and a DTCM access in one bundle
+8      TRAP          A TRAP syllable (not a fault, see below)
+=====  ============  ===========================================================================
+
+Interrupt causes have bit 31 set and the source number in bits 4:0 once the
+interrupt controller is present.
+
+9.3 Trap entry and return
+-------------------------
+
+A faulting bundle commits nothing. Trap entry sets ``EPC`` to the faulting
+bundle's address, ``CAUSE``, and ``TVAL`` (the data address for causes 4 to 7
+and 9, the bundle address otherwise), saves the mode in STATUS.PPRIV, STATUS.IE
+in STATUS.PIE and the domain in STATUS.PDOMAIN, clears STATUS.IE, enters
+supervisor mode and continues at ``TVEC``. The domain is unchanged.
+
+A bundle holding TRAP commits its other syllables, then enters the trap with
+``CAUSE = 8``, ``EPC`` set to its fall-through address and ``TVAL = imm12``.
+
+A fault in a bundle executed while STATUS.IE is 0 is a double fault. The core
+stops in the fault state: nothing of the bundle commits, the trap registers
+are unchanged, the fault address (the bundle address) and the syndrome are
+latched for the host, and the host interrupt is raised. Only a reset leaves
+the fault state.
+
+RETT sets ``PC = EPC``, the mode from PPRIV, STATUS.IE from PIE and the domain
+from PDOMAIN. Its bundle's other syllables commit.
+
+10 Timing (informative)
+=======================
+
+10.1 Latencies
+--------------
+
+The result latencies from issue to use by a dependent bundle are given below.
+The pipeline interlocks, so code is correct for any spacing.
+
+=========================================================  =======
+Result                                                     Cycles
+=========================================================  =======
+Scalar ALU, CSRR, PGET, predicate logic, post-increment    1
+MUL, MULH, MULHU                                           2
+Vector ALU, MAC, permute, pack, turbo, vector compares     2
+Loads (DTCM and control registers)                         4
+=========================================================  =======
+
+A branch predicted correctly costs no cycle after a taken prediction in the
+align stage beyond one fetch bubble. A mispredicted branch costs five cycles.
+Loop-backs cost no cycle.
+
+10.2 Turbo half-iteration schedule
+----------------------------------
+
+The half-iteration runs the forward recursion of window ``w+1`` interleaved
+with the backward recursion and extrinsic of window ``w``, so the two-cycle
+ACS latency is hidden. One pass of the inner loop handles eight forward and
+eight backward trellis steps.
+
+The DTCM layout spreads the streams over the eight banks. Each 64-bit bank
+word holds two steps of ``{Lp, Ls}`` (banks chosen by address bits 5:3). The
+alpha store of a window is 16 bytes a step, so consecutive steps use bank
+pairs {0,1}, {2,3}, {4,5}, {6,7}. The a-priori array is read by the QPP
+gather, one 16-bit value a step at a pseudo-random bank.
+
+The load-store work for eight forward and eight backward steps is listed
+below.
+
+=================================================  ===========  ==========
+Operation                                          Forward      Backward
+=================================================  ===========  ==========
+LD of two ``{Lp, Ls}`` words                        4            --
+LH gather of a-priori (CIRC with register step)    8            --
+SD of two ADDPK results for the backward pass       4            --
+VST of alpha                                        8            --
+LD of two stored ADDPK results                      --           4
+VLD of alpha                                        --           8
+VST of eight extrinsic values                       --           1
+Total                                               24           13
+=================================================  ===========  ==========
+
+The 37 load-store operations take 19 bundles on two load-store slots. In the
+same 19 bundles V1 issues 8 VACSF and 8 VACSB, V0 issues 8 VEXT, and the
+scalar slot issues 8 ADDPK and 8 ADDM for the interleaver step, all within one
+operation a slot a bundle. The body therefore takes 19 cycles for eight bits
+of each recursion, 2.375 cycles a bit, leaving 0.125 cycles a bit for DTCM
+stalls and window start-up within the 2.5 cycle target.
