@@ -1,0 +1,199 @@
+// ============================================================================
+// tb_dtcm.sv : DTCM unit testbench top
+// ============================================================================
+module tb_dtcm
+  import cas_pkg::*;
+  import cas_dtcm_tb_pkg::*;
+#(
+    parameter int ROW_W = DTCM_ROW_W_M
+);
+
+
+  localparam int HALF_PERIOD = 5;
+  localparam int SHARE_CYCLES = 10000;
+  localparam real SHARE_TOLERANCE = 0.10;
+
+  // --------------------------------------------------------------------------
+  // Clock, ports and unit
+  // --------------------------------------------------------------------------
+  cas_dtcm_tb_ctl_if ctl ();
+  cas_dtcm_if #(.ROW_W(ROW_W)) ls0_if ();
+  cas_dtcm_if #(.ROW_W(ROW_W)) ls1_if ();
+  cas_dtcm_if #(.ROW_W(ROW_W)) dma_if ();
+  cas_dtcm_if #(.ROW_W(ROW_W)) host_if ();
+
+  initial begin
+    ctl.clk = 1'b0;
+    forever #(HALF_PERIOD) ctl.clk = !ctl.clk;
+  end
+
+  cas_dtcm #(
+      .ROW_W(ROW_W)
+  ) u_dut (
+      .clk        (ctl.clk),
+      .rst        (ctl.rst),
+      .ls0        (ls0_if.arbiter),
+      .ls1        (ls1_if.arbiter),
+      .dma        (dma_if.arbiter),
+      .host       (host_if.arbiter),
+      .cfg        (ctl.cfg),
+      .urgent     (ctl.urgent),
+      .wait_cycles(ctl.wait_cycles)
+  );
+
+  // --------------------------------------------------------------------------
+  // Settings
+  // --------------------------------------------------------------------------
+  dtcm_env #(ROW_W) env;
+  int unsigned      seed;
+  string            test;
+
+  function automatic void set_cfg(int unsigned weight[NUM_REQ], int unsigned bound[NUM_REQ]);
+    for (int r = 0; r < NUM_REQ; r++) begin
+      ctl.cfg.weight[r] = ARB_WEIGHT_W'(weight[r]);
+      ctl.cfg.bound[r]  = ARB_BOUND_W'(bound[r]);
+    end
+  endfunction
+
+  function automatic void reset_cfg();
+    for (int r = 0; r < NUM_REQ; r++) begin
+      ctl.cfg.weight[r] = ARB_WEIGHT_W'(1);
+      ctl.cfg.bound[r]  = ARB_BOUND_W'(ARB_BOUND_RST);
+    end
+  endfunction
+
+  function automatic void random_cfg(bit below_min);
+    for (int r = 0; r < NUM_REQ; r++) begin
+      ctl.cfg.weight[r] = ARB_WEIGHT_W'(env.rng.next());
+      ctl.cfg.bound[r] = below_min ? ARB_BOUND_W'(env.rng.below(BOUND_MIN)) :
+          ARB_BOUND_W'(BOUND_MIN + env.rng.below((1 << ARB_BOUND_W) - BOUND_MIN));
+    end
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Scenarios
+  // --------------------------------------------------------------------------
+  task automatic test_random(int phases);
+    reset_cfg();
+    for (int phase = 0; phase < phases; phase++) begin
+      env.set_profile(env.random_profile(phase % 2 == 1));
+      env.run(2000);
+    end
+    env.drain();
+  endtask
+
+  task automatic test_stress();
+    dtcm_profile profile;
+    for (int phase = 0; phase < 12; phase++) begin
+      if (phase < 6) reset_cfg();
+      else random_cfg(phase % 2 == 0);
+      profile                 = env.random_profile(1'b1);
+      profile.bank_span       = 1 + phase % 3;
+      profile.kind_weight     = '{1, 1, 4, 4};
+      profile.far_row_percent = 0;
+      env.set_profile(profile);
+      env.run(2000);
+      env.drain();
+      env.phase_report($sformatf("stress phase %0d, %0d banks", phase, profile.bank_span));
+    end
+  endtask
+
+  task automatic test_bounds();
+    for (int phase = 0; phase < 12; phase++) begin
+      random_cfg(phase % 4 == 3);
+      env.set_profile(env.random_profile(phase % 2 == 1));
+      env.run(1500);
+      env.drain();
+      env.phase_report($sformatf("bounds phase %0d", phase));
+    end
+  endtask
+
+  task automatic test_reset();
+    reset_cfg();
+    for (int phase = 0; phase < 20; phase++) begin
+      env.set_profile(env.random_profile(phase % 2 == 1));
+      env.run(50 + int'(env.rng.below(400)));
+      env.reset(1 + int'(env.rng.below(4)));
+    end
+    env.run(500);
+    env.drain();
+  endtask
+
+  task automatic test_share();
+    int unsigned weight          [NUM_REQ] = '{1, 2, 3, 4};
+    int unsigned bound           [NUM_REQ] = '{63, 63, 63, 63};
+    longint      start           [NUM_REQ];
+    longint      total = 0;
+    int          weight_sum = 0;
+    dtcm_profile profile = new();
+
+    set_cfg(weight, bound);
+    profile.idle_percent    = 0;
+    profile.bank_base       = env.rng.below(DTCM_BANKS);
+    profile.bank_span       = 1;
+    profile.max_banks       = 1;
+    profile.far_row_percent = 0;
+    env.set_profile(profile);
+    env.run(100);
+    foreach (start[r]) start[r] = env.grants[r];
+    env.run(SHARE_CYCLES);
+    foreach (start[r]) begin
+      total += env.grants[r] - start[r];
+      weight_sum += int'(weight[r]);
+    end
+    foreach (start[r]) begin
+      real share = real'(env.grants[r] - start[r]) / real'(total);
+      real target = real'(weight[r]) / real'(weight_sum);
+      $display("share: requester %0d weight %0d got %0.4f, target %0.4f", r, weight[r], share,
+               target);
+      if (share < target * (1.0 - SHARE_TOLERANCE) || share > target * (1.0 + SHARE_TOLERANCE))
+        env.fail($sformatf("requester %0d share %0.4f outside 10%% of %0.4f", r, share, target));
+    end
+    env.drain();
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Run
+  // --------------------------------------------------------------------------
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = $urandom;
+    if (!$value$plusargs("test=%s", test)) test = "random";
+    $display("tb_dtcm: test %s, seed %0d", test, seed);
+
+    ctl.rst = 1'b1;
+    env     = new(ctl, seed);
+    env.attach(REQ_LS0, ls0_if);
+    env.attach(REQ_LS1, ls1_if);
+    env.attach(REQ_DMA, dma_if);
+    env.attach(REQ_HOST, host_if);
+    reset_cfg();
+    env.reset(4);
+
+    case (test)
+      "random": test_random(8);
+      "stress": test_stress();
+      "bounds": test_bounds();
+      "reset":  test_reset();
+      "share":  test_share();
+      "all": begin
+        test_random(4);
+        test_stress();
+        test_bounds();
+        test_reset();
+        test_share();
+      end
+      default:  env.fail($sformatf("unknown test %s", test));
+    endcase
+
+    env.report();
+    if (env.reads_checked == 0) env.fail("no read was checked");
+    if (env.errors == 0) begin
+      $display("TEST PASSED");
+      $finish;
+    end else begin
+      $display("TEST FAILED: %0d errors, first: %s", env.errors, env.first_error);
+      $fatal(1, "tb_dtcm failed");
+    end
+  end
+
+endmodule

@@ -1,0 +1,99 @@
+// ============================================================================
+// cas_dtcm_arb_prop.sv : wait bound proof harness for the DTCM arbiter
+// ============================================================================
+module cas_dtcm_arb_prop
+  import cas_pkg::*;
+(
+    input logic                                      clk,
+    input logic                                      rst,
+    input logic     [   NUM_REQ-1:0]                 req,
+    input logic     [   NUM_REQ-1:0][DTCM_BANKS-1:0] bank_sel,
+    input logic     [DTCM_BANKS-1:0]                 bank_busy,
+    input arb_cfg_t                                  cfg
+);
+
+  localparam int BOUND_MIN = 7;
+  localparam int WAIT_W = 8;
+
+  // --------------------------------------------------------------------------
+  // Arbiter
+  // --------------------------------------------------------------------------
+  logic [NUM_REQ-1:0]             gnt;
+  logic [NUM_REQ-1:0]             urgent;
+  logic [NUM_REQ-1:0][WAIT_W-1:0] wait_cycles;
+
+  cas_dtcm_arb #(
+      .WAIT_W(WAIT_W)
+  ) u_arb (
+      .clk        (clk),
+      .rst        (rst),
+      .req        (req),
+      .bank_sel   (bank_sel),
+      .bank_busy  (bank_busy),
+      .cfg        (cfg),
+      .gnt        (gnt),
+      .urgent     (urgent),
+      .wait_cycles(wait_cycles)
+  );
+
+  // --------------------------------------------------------------------------
+  // Environment
+  // --------------------------------------------------------------------------
+  // The proof starts in reset. Settings hold after it, a request holds until
+  // its grant, and a bank can only be busy in the cycle after its own grant.
+  logic                                      first_q = 1'b1;
+  logic     [   NUM_REQ-1:0]                 req_q;
+  logic     [   NUM_REQ-1:0]                 gnt_q;
+  logic     [   NUM_REQ-1:0][DTCM_BANKS-1:0] bank_sel_q;
+  arb_cfg_t                                  cfg_q;
+  logic     [DTCM_BANKS-1:0]                 granted_q;
+
+  always_ff @(posedge clk) begin
+    first_q    <= 1'b0;
+    req_q      <= req;
+    gnt_q      <= gnt;
+    bank_sel_q <= bank_sel;
+    cfg_q      <= cfg;
+  end
+
+  always_comb begin
+    granted_q = '0;
+    for (int r = 0; r < NUM_REQ; r++) begin
+      if (gnt_q[r]) granted_q |= bank_sel_q[r];
+    end
+  end
+
+  always_comb begin
+    if (first_q) begin
+      assume (rst);
+      assume (bank_busy == '0);
+    end else begin
+      assume (!rst);
+      assume (cfg == cfg_q);
+      assume ((bank_busy & ~granted_q) == '0);
+      for (int r = 0; r < NUM_REQ; r++) begin
+        if (req_q[r] && !gnt_q[r]) assume (req[r] && bank_sel[r] == bank_sel_q[r]);
+      end
+    end
+    for (int r = 0; r < NUM_REQ; r++) begin
+      if (req[r]) assume (bank_sel[r] != '0);
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Wait bound
+  // --------------------------------------------------------------------------
+  logic [NUM_REQ-1:0][7:0] bound_eff;
+
+  always_comb begin
+    for (int r = 0; r < NUM_REQ; r++) begin
+      bound_eff[r] = (cfg.bound[r] < ARB_BOUND_W'(BOUND_MIN)) ? 8'(BOUND_MIN) : 8'(cfg.bound[r]);
+    end
+  end
+
+  for (genvar r = 0; r < NUM_REQ; r++) begin : g_req
+    a_wait_bound :
+    assert property (@(posedge clk) rst || !req[r] || wait_cycles[r] <= bound_eff[r]);
+  end
+
+endmodule
