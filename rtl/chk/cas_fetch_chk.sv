@@ -1,0 +1,116 @@
+// ============================================================================
+// cas_fetch_chk.sv : fetch unit assertions
+// ============================================================================
+module cas_fetch_chk
+  import cas_pkg::*;
+  import cas_fetch_pkg::*;
+(
+    input logic                        clk,
+    input logic                        rst,
+    input logic                        core_rst,
+    input logic      [QUEUE_CNT_W-1:0] queue_count,
+    input logic      [            1:0] pop,
+    input logic      [            1:0] push_valid,
+    input logic      [            1:0] view_valid,
+    input logic                        queue_flush,
+    input logic                        fb_valid,
+    input fbundle_t                    fb,
+    input logic                        fb_ready,
+    input logic                        redirect,
+    input logic                        commit_valid,
+    input logic                        commit_setup,
+    input loop_set_t                   arch_loops,
+    input logic                        rb_req,
+    input logic                        rb_we,
+    input logic                        rb_commit,
+    input logic                        rb_err,
+    input logic                        fetch_gnt,
+    input logic                        host_req,
+    input logic                        host_we,
+    input logic      [ITCM_ADDR_W-1:0] host_addr,
+    input logic                        host_gnt,
+    input logic                        host_rvalid
+);
+
+  logic rb_write;
+
+  assign rb_write = rb_req && rb_we && rb_commit && !rb_err;
+
+  // --------------------------------------------------------------------------
+  // Fetch queue
+  // --------------------------------------------------------------------------
+  a_queue_bound :
+  assert property (@(posedge clk) disable iff (core_rst) queue_count <= QUEUE_CNT_W'(QUEUE_DEPTH));
+
+  a_queue_pop_head :
+  assert property (@(posedge clk) disable iff (core_rst) pop != 2'd0 |-> view_valid[0]);
+
+  a_queue_pop_follow :
+  assert property (@(posedge clk) disable iff (core_rst) pop == 2'd2 |-> view_valid[1]);
+
+  a_queue_pop_range :
+  assert property (@(posedge clk) disable iff (core_rst) pop != 2'd3);
+
+  a_queue_push_order :
+  assert property (@(posedge clk) disable iff (core_rst) push_valid[1] |-> push_valid[0]);
+
+  a_queue_flush_empty :
+  assert property (@(posedge clk) disable iff (core_rst) queue_flush |=> queue_count == '0);
+
+  // --------------------------------------------------------------------------
+  // Bundle handshake
+  // --------------------------------------------------------------------------
+  a_fb_stable :
+  assert property (@(posedge clk) disable iff (core_rst)
+      fb_valid && !fb_ready && !redirect |=> fb_valid && $stable(
+      fb
+  ));
+
+  a_fb_nsyl :
+  assert property (@(posedge clk) disable iff (core_rst)
+      fb_valid |-> fb.nsyl != 3'd0 && fb.nsyl <= 3'(MAX_SYL));
+
+  a_fb_no_stop :
+  assert property (@(posedge clk) disable iff (core_rst)
+      fb_valid && fb.no_stop |-> fb.nsyl == 3'(MAX_SYL));
+
+  // --------------------------------------------------------------------------
+  // Loop registers change only at a commit or a register write
+  // --------------------------------------------------------------------------
+  a_loop_change :
+  assert property (@(posedge clk) disable iff (core_rst) !commit_valid && !rb_write |=> $stable(
+      arch_loops
+  ));
+
+  a_loop_count_active :
+  assert property (@(posedge clk) disable iff (core_rst)
+      commit_valid && !commit_setup && !rb_write |=>
+      arch_loops[0].count <= $past(
+      arch_loops[0].count
+  ) && arch_loops[1].count <= $past(
+      arch_loops[1].count
+  ));
+
+  // --------------------------------------------------------------------------
+  // ITCM host port
+  // --------------------------------------------------------------------------
+  a_host_hold :
+  assert property (@(posedge clk) disable iff (rst) host_req && !host_gnt |=> host_req && $stable(
+      host_addr
+  ) && $stable(
+      host_we
+  ));
+
+  a_host_rvalid :
+  assert property (@(posedge clk) disable iff (rst) host_rvalid |-> $past(
+      host_req && host_gnt && !host_we
+  ));
+
+  a_host_read_data :
+  assert property (@(posedge clk) disable iff (rst)
+      host_req && host_gnt && !host_we |=> host_rvalid);
+
+  a_port_exclusive :
+  assert property (@(posedge clk) disable iff (rst) !(fetch_gnt && host_gnt));
+
+endmodule

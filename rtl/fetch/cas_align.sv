@@ -1,0 +1,317 @@
+// ============================================================================
+// cas_align.sv : bundle alignment, predecode and fetch-side loop copy
+// ============================================================================
+module cas_align
+  import cas_pkg::*;
+  import cas_fetch_pkg::*;
+(
+    input  logic                      clk,
+    input  logic                      rst,
+    input  logic                      redirect,
+    input  logic      [   ADDR_W-1:0] redirect_pc,
+    input  logic                      redirect_halt,
+    input  loop_set_t                 arch_loops,
+    input  logic                      resync,
+    input  logic      [          1:0] view_valid,
+    input  fq_entry_t [          1:0] view,
+    output logic      [          1:0] pop,
+    output logic                      head_update,
+    output logic      [SYL_IDX_W-1:0] head_first,
+    output logic                      restart,
+    output logic      [   ADDR_W-1:0] restart_pc,
+    output logic                      restart_suppress,
+    output loop_set_t                 restart_loops,
+    output logic                      setup_valid,
+    output logic                      setup_loop,
+    output loop_reg_t                 setup_reg,
+    output logic                      fb_valid,
+    output fbundle_t                  fb,
+    input  logic                      fb_ready
+);
+
+  localparam int WIN_IDX_W = SYL_IDX_W + 1;
+
+  // --------------------------------------------------------------------------
+  // State
+  // --------------------------------------------------------------------------
+  logic                   active;
+  logic      [ADDR_W-1:0] expect_pc;
+  loop_set_t              loops_q;
+  logic                   reload;
+  loop_set_t              loops_eff;
+
+  assign loops_eff = reload ? arch_loops : loops_q;
+
+  // --------------------------------------------------------------------------
+  // Stream head
+  // --------------------------------------------------------------------------
+  fq_entry_t                             head;
+  fq_entry_t                             follow;
+  logic      [    ADDR_W-1:0]            head_pc;
+  logic                                  mismatch;
+  logic                                  contiguous;
+  logic      [2*LINE_SYL-1:0][SYL_W-1:0] joined;
+
+  assign head = view[0];
+  assign follow = view[1];
+  assign head_pc = {head.line, head.first, 2'b00};
+  assign mismatch = view_valid[0] && head_pc != expect_pc;
+  assign contiguous = view_valid[1] && head.last == SYL_CNT_W'(LINE_SYL) && follow.first == '0 &&
+      follow.line == head.line + LINE_ADDR_W'(1);
+  assign joined = {follow.data, head.data};
+
+  // --------------------------------------------------------------------------
+  // Stop-bit scan
+  // --------------------------------------------------------------------------
+  logic [MAX_SYL-1:0][SYL_W-1:0] window;
+  logic [MAX_SYL-1:0]            in_head;
+  logic [MAX_SYL-1:0]            in_follow;
+  logic [        2:0]            nsyl;
+  logic                          complete;
+  logic                          straddle;
+  logic                          no_stop;
+
+  always_comb begin
+    for (int k = 0; k < MAX_SYL; k++) begin
+      logic [WIN_IDX_W-1:0] index;
+      index = WIN_IDX_W'(head.first) + WIN_IDX_W'(k);
+      window[k] = joined[index];
+      in_head[k] = index < WIN_IDX_W'(head.last);
+      in_follow[k] = !in_head[k] && contiguous &&
+          (index - WIN_IDX_W'(LINE_SYL)) < WIN_IDX_W'(follow.last);
+    end
+  end
+
+  always_comb begin
+    logic done;
+    done     = 1'b0;
+    nsyl     = '0;
+    complete = 1'b0;
+    straddle = 1'b0;
+    no_stop  = 1'b0;
+    for (int k = 0; k < MAX_SYL; k++) begin
+      if (!done) begin
+        if (!(in_head[k] || in_follow[k])) begin
+          done     = 1'b1;
+          straddle = view_valid[1];
+        end else if (window[k][STOP_BIT]) begin
+          done     = 1'b1;
+          complete = 1'b1;
+          nsyl     = 3'(k + 1);
+        end else if (k == MAX_SYL - 1) begin
+          complete = 1'b1;
+          no_stop  = 1'b1;
+          nsyl     = 3'(MAX_SYL);
+        end
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Bundle and consumption
+  // --------------------------------------------------------------------------
+  logic [MAX_SYL-1:0][SYL_W-1:0] syllables;
+  logic [        2:0]            used_head;
+  logic [        2:0]            used_follow;
+  logic                          fetch_fault;
+  logic [ ADDR_W-1:0]            fallthrough;
+
+  always_comb begin
+    used_head   = '0;
+    used_follow = '0;
+    for (int k = 0; k < MAX_SYL; k++) begin
+      syllables[k] = (3'(k) < nsyl) ? window[k] : '0;
+      if (3'(k) < nsyl && in_head[k]) begin
+        used_head = used_head + 3'd1;
+      end
+      if (3'(k) < nsyl && in_follow[k]) begin
+        used_follow = used_follow + 3'd1;
+      end
+    end
+  end
+
+  assign fetch_fault = head.fault || (used_follow != '0 && follow.fault);
+  assign fallthrough = head_pc + ADDR_W'({nsyl, 2'b00});
+
+  always_comb begin
+    pop         = '0;
+    head_update = 1'b0;
+    head_first  = '0;
+    if (!emit) begin
+      pop = '0;
+    end else if (used_follow == '0) begin
+      if (WIN_IDX_W'(head.first) + WIN_IDX_W'(nsyl) == WIN_IDX_W'(head.last)) begin
+        pop = 2'd1;
+      end else begin
+        head_update = 1'b1;
+        head_first  = head.first + SYL_IDX_W'(nsyl);
+      end
+    end else if (SYL_CNT_W'(used_follow) == follow.last) begin
+      pop = 2'd2;
+    end else begin
+      pop         = 2'd1;
+      head_update = 1'b1;
+      head_first  = SYL_IDX_W'(used_follow);
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Predecode of the scalar syllable
+  // --------------------------------------------------------------------------
+  logic [ SYL_W-1:0] scalar;
+  logic              has_scalar;
+  logic [       5:0] opcode;
+  logic              is_jump;
+  logic              is_hint;
+  logic              is_loopi;
+  logic              is_loopr;
+  logic [ADDR_W-1:0] target;
+  logic [ADDR_W-1:0] setup_end;
+
+  always_comb begin
+    scalar     = '0;
+    has_scalar = 1'b0;
+    for (int k = MAX_SYL - 1; k >= 0; k--) begin
+      if (3'(k) < nsyl && syl_class_e'(window[k][30:28]) == CLS_S) begin
+        scalar     = window[k];
+        has_scalar = 1'b1;
+      end
+    end
+  end
+
+  assign opcode = scalar[27:22];
+  assign is_jump = has_scalar && !fetch_fault && (opcode == S_J || opcode == S_CALL);
+  assign is_hint  = has_scalar && !fetch_fault && opcode >= (S_BEQ | S_BR_HINT) &&
+      opcode <= (S_BGEU | S_BR_HINT);
+  assign is_loopi = has_scalar && !fetch_fault && opcode == S_LOOPI;
+  assign is_loopr = has_scalar && !fetch_fault && opcode == S_LOOPR;
+
+  always_comb begin
+    if (is_jump) begin
+      target = head_pc + {{8{scalar[21]}}, scalar[21:0], 2'b00};
+    end else begin
+      target = head_pc + {{18{scalar[11]}}, scalar[11:0], 2'b00};
+    end
+  end
+
+  assign setup_end = head_pc + ADDR_W'({scalar[9:0], 2'b00});
+
+  always_comb begin
+    setup_loop         = scalar[21];
+    setup_reg.start_pc = fallthrough;
+    setup_reg.end_pc   = setup_end;
+    setup_reg.elem     = scalar[20];
+    if (is_loopi) begin
+      setup_reg.count  = 32'(scalar[19:10]);
+      setup_reg.active = scalar[19:10] != '0;
+    end else begin
+      setup_reg.count  = COUNT_UNKNOWN;
+      setup_reg.active = 1'b1;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Next bundle prediction
+  // --------------------------------------------------------------------------
+  loop_result_t              back;
+  loop_set_t                 loops_next;
+  logic         [ADDR_W-1:0] next_pc;
+  logic                      jump_now;
+
+  assign back = loop_back(loops_eff, fallthrough);
+
+  logic unused_bits;
+  assign unused_bits = ^{back.back, back.cut_pc, scalar[31:28], redirect_pc[1:0]};
+
+  always_comb begin
+    loops_next = loops_eff;
+    jump_now   = 1'b0;
+    if (is_jump || is_hint) begin
+      next_pc  = target;
+      jump_now = 1'b1;
+    end else if (is_loopi || is_loopr) begin
+      loops_next[setup_loop] = setup_reg;
+      next_pc                = setup_reg.active ? fallthrough : setup_end;
+      jump_now               = !setup_reg.active;
+    end else begin
+      loops_next = back.loops;
+      next_pc    = back.next_pc;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Emission and restarts
+  // --------------------------------------------------------------------------
+  logic emit;
+  logic head_ok;
+
+  assign head_ok = active && !redirect && view_valid[0] && !mismatch && !resync;
+  assign emit    = head_ok && complete && (!fb_valid || fb_ready);
+
+  always_comb begin
+    restart          = 1'b0;
+    restart_pc       = expect_pc;
+    restart_suppress = 1'b0;
+    restart_loops    = loops_eff;
+    if (active && !redirect) begin
+      if (resync || mismatch) begin
+        restart = 1'b1;
+      end else if (head_ok && straddle && !complete) begin
+        restart          = 1'b1;
+        restart_suppress = 1'b1;
+      end else if (emit && jump_now) begin
+        restart       = 1'b1;
+        restart_pc    = next_pc;
+        restart_loops = loops_next;
+      end
+    end
+  end
+
+  assign setup_valid = emit && (is_loopi || is_loopr) && !jump_now;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      active    <= 1'b0;
+      expect_pc <= ITCM_BASE;
+      loops_q   <= '0;
+      reload    <= 1'b0;
+    end else if (redirect) begin
+      active    <= !redirect_halt;
+      expect_pc <= {redirect_pc[ADDR_W-1:2], 2'b00};
+      reload    <= 1'b1;
+    end else begin
+      reload  <= 1'b0;
+      loops_q <= loops_eff;
+      if (emit) begin
+        expect_pc <= next_pc;
+        loops_q   <= loops_next;
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Output register
+  // --------------------------------------------------------------------------
+  always_ff @(posedge clk) begin
+    if (rst || redirect) begin
+      fb_valid <= 1'b0;
+    end else if (emit) begin
+      fb_valid <= 1'b1;
+    end else if (fb_ready) begin
+      fb_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (emit) begin
+      fb.pc          <= head_pc;
+      fb.next_pc     <= next_pc;
+      fb.nsyl        <= nsyl;
+      fb.syl         <= syllables;
+      fb.tail_mask   <= loop_tail_mask(loops_eff, head_pc);
+      fb.fetch_fault <= fetch_fault;
+      fb.no_stop     <= no_stop;
+    end
+  end
+
+endmodule

@@ -1,0 +1,166 @@
+// ============================================================================
+// cas_fetch_pkg.sv : fetch types and loop evaluation functions
+// ============================================================================
+package cas_fetch_pkg;
+  import cas_pkg::*;
+
+  // --------------------------------------------------------------------------
+  // Lines and queue
+  // --------------------------------------------------------------------------
+  localparam int LINE_SYL = 8;
+  localparam int LINE_BYTES = 32;
+  localparam int LINE_NUM_W = 11;
+  localparam int LINE_ADDR_W = ADDR_W - 5;
+  localparam int SYL_IDX_W = 3;
+  localparam int SYL_CNT_W = 4;
+  localparam int QUEUE_DEPTH = 4;
+  localparam int QUEUE_PTR_W = 2;
+  localparam int QUEUE_CNT_W = 3;
+  localparam int ITCM_MACROS = 8;
+  localparam int MACRO_ROW_W = 8;
+
+  typedef struct packed {
+    logic [LINE_ADDR_W-1:0]         line;
+    logic [SYL_IDX_W-1:0]           first;
+    logic [SYL_CNT_W-1:0]           last;
+    logic                           fault;
+    logic [LINE_SYL-1:0][SYL_W-1:0] data;
+  } fq_entry_t;
+
+  // --------------------------------------------------------------------------
+  // Loop state
+  // --------------------------------------------------------------------------
+  localparam int LOOPS = 2;
+  localparam logic [31:0] COUNT_UNKNOWN = 32'hFFFF_FFFF;
+  localparam logic [31:0] STEP_ELEMENT = 32'd8;
+  localparam logic [31:0] STEP_TRIP = 32'd1;
+
+  typedef struct packed {
+    logic [ADDR_W-1:0] start_pc;
+    logic [ADDR_W-1:0] end_pc;
+    logic [31:0]       count;
+    logic              active;
+    logic              elem;
+  } loop_reg_t;
+
+  typedef loop_reg_t [LOOPS-1:0] loop_set_t;
+
+  typedef struct packed {
+    logic              back;
+    logic [ADDR_W-1:0] next_pc;
+    logic [ADDR_W-1:0] cut_pc;
+    loop_set_t         loops;
+  } loop_result_t;
+
+  function automatic logic [31:0] loop_step(logic elem);
+    return elem ? STEP_ELEMENT : STEP_TRIP;
+  endfunction
+
+  function automatic logic [LANES-1:0] loop_tail_mask(loop_set_t loops, logic [ADDR_W-1:0] pc);
+    logic [LANES-1:0] mask;
+    mask = '1;
+    for (int n = 0; n < LOOPS; n++) begin
+      if (loops[n].active && loops[n].elem && loops[n].count < 32'd8 &&
+          pc >= loops[n].start_pc && pc < loops[n].end_pc) begin
+        mask &= LANES'((9'd1 << loops[n].count[3:0]) - 9'd1);
+      end
+    end
+    return mask;
+  endfunction
+
+  // One loop at its end: go back or finish
+  function automatic loop_reg_t loop_advance(loop_reg_t loop, output logic back);
+    loop_reg_t next;
+    next = loop;
+    back = loop.count > loop_step(loop.elem);
+    if (back) begin
+      next.count = loop.count - loop_step(loop.elem);
+    end else begin
+      next.count  = '0;
+      next.active = 1'b0;
+    end
+    return next;
+  endfunction
+
+  // Loop-back of a bundle whose fall-through is known, loop 1 first
+  function automatic loop_result_t loop_back(loop_set_t loops, logic [ADDR_W-1:0] fallthrough);
+    loop_result_t result;
+    logic         hit1;
+    logic         hit0;
+    logic         back1;
+    logic         back0;
+    result.loops   = loops;
+    result.back    = 1'b0;
+    result.next_pc = fallthrough;
+    result.cut_pc  = fallthrough;
+    hit1           = loops[1].active && loops[1].end_pc == fallthrough;
+    hit0           = loops[0].active && loops[0].end_pc == fallthrough;
+    back1          = 1'b0;
+    back0          = 1'b0;
+    if (hit1) begin
+      result.loops[1] = loop_advance(loops[1], back1);
+    end
+    if (hit0 && !back1) begin
+      result.loops[0] = loop_advance(loops[0], back0);
+    end
+    if (back1) begin
+      result.back    = 1'b1;
+      result.next_pc = loops[1].start_pc;
+    end else if (back0) begin
+      result.back    = 1'b1;
+      result.next_pc = loops[0].start_pc;
+    end
+    return result;
+  endfunction
+
+  // Loop-back of the line fetcher over the byte range (low, high]
+  function automatic loop_result_t loop_back_range(loop_set_t loops, logic [ADDR_W-1:0] low,
+                                                   logic [ADDR_W-1:0] high);
+    loop_result_t result;
+    logic         in1;
+    logic         in0;
+    logic         one_first;
+    logic         back_a;
+    logic         back_b;
+    result.loops   = loops;
+    result.back    = 1'b0;
+    result.next_pc = high;
+    result.cut_pc  = high;
+    in1 = loops[1].active && loops[1].end_pc > low && loops[1].end_pc <= high;
+    in0 = loops[0].active && loops[0].end_pc > low && loops[0].end_pc <= high;
+    one_first = in1 && (!in0 || loops[1].end_pc <= loops[0].end_pc);
+    back_a = 1'b0;
+    back_b = 1'b0;
+    if (one_first) begin
+      result.loops[1] = loop_advance(loops[1], back_a);
+      if (back_a) begin
+        result.back    = 1'b1;
+        result.next_pc = loops[1].start_pc;
+        result.cut_pc  = loops[1].end_pc;
+      end else if (in0) begin
+        result.loops[0] = loop_advance(loops[0], back_b);
+        if (back_b) begin
+          result.back    = 1'b1;
+          result.next_pc = loops[0].start_pc;
+          result.cut_pc  = loops[0].end_pc;
+        end
+      end
+    end else if (in0) begin
+      result.loops[0] = loop_advance(loops[0], back_a);
+      if (back_a) begin
+        result.back    = 1'b1;
+        result.next_pc = loops[0].start_pc;
+        result.cut_pc  = loops[0].end_pc;
+      end else if (in1) begin
+        result.loops[1] = loop_advance(loops[1], back_b);
+        if (back_b) begin
+          result.back    = 1'b1;
+          result.next_pc = loops[1].start_pc;
+          result.cut_pc  = loops[1].end_pc;
+        end
+      end
+    end
+    return result;
+  endfunction
+
+endpackage

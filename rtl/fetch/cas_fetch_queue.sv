@@ -1,0 +1,83 @@
+// ============================================================================
+// cas_fetch_queue.sv : fetch line queue with an F2 bypass view
+// ============================================================================
+module cas_fetch_queue
+  import cas_pkg::*;
+  import cas_fetch_pkg::*;
+(
+    input  logic                        clk,
+    input  logic                        rst,
+    input  logic                        flush,
+    input  logic      [            1:0] push_valid,
+    input  fq_entry_t [            1:0] push_entry,
+    input  logic      [            1:0] pop,
+    input  logic                        head_update,
+    input  logic      [  SYL_IDX_W-1:0] head_first,
+    output logic      [            1:0] view_valid,
+    output fq_entry_t [            1:0] view,
+    output logic      [QUEUE_CNT_W-1:0] count
+);
+
+  fq_entry_t [QUEUE_DEPTH-1:0] entries;
+  logic      [QUEUE_PTR_W-1:0] head;
+  logic      [QUEUE_PTR_W-1:0] head_next;
+  logic      [QUEUE_PTR_W-1:0] tail;
+  logic      [QUEUE_PTR_W-1:0] head_plus_one;
+  logic      [            1:0] pushes;
+
+  assign head_plus_one = head + QUEUE_PTR_W'(1);
+  assign tail          = head + QUEUE_PTR_W'(count);
+  assign pushes        = 2'(push_valid[0]) + 2'(push_valid[1]);
+  assign head_next     = head + QUEUE_PTR_W'(pop);
+
+  // --------------------------------------------------------------------------
+  // Head view, queued entries first, then the lines arriving from F2
+  // --------------------------------------------------------------------------
+  always_comb begin
+    if (count >= QUEUE_CNT_W'(1)) begin
+      view[0]       = entries[head];
+      view_valid[0] = 1'b1;
+    end else begin
+      view[0]       = push_entry[0];
+      view_valid[0] = push_valid[0];
+    end
+    if (count >= QUEUE_CNT_W'(2)) begin
+      view[1]       = entries[head_plus_one];
+      view_valid[1] = 1'b1;
+    end else if (count == QUEUE_CNT_W'(1)) begin
+      view[1]       = push_entry[0];
+      view_valid[1] = push_valid[0];
+    end else begin
+      view[1]       = push_entry[1];
+      view_valid[1] = push_valid[1];
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Storage
+  // --------------------------------------------------------------------------
+  always_ff @(posedge clk) begin
+    if (!flush) begin
+      if (push_valid[0]) begin
+        entries[tail] <= push_entry[0];
+      end
+      if (push_valid[1]) begin
+        entries[tail+QUEUE_PTR_W'(1)] <= push_entry[1];
+      end
+      if (head_update) begin
+        entries[head_next].first <= head_first;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst || flush) begin
+      head  <= '0;
+      count <= '0;
+    end else begin
+      head  <= head_next;
+      count <= count + QUEUE_CNT_W'(pushes) - QUEUE_CNT_W'(pop);
+    end
+  end
+
+endmodule
