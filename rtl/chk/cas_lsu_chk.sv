@@ -1,0 +1,108 @@
+// ============================================================================
+// cas_lsu_chk.sv : load-store unit assertions
+// ============================================================================
+module cas_lsu_chk
+  import cas_pkg::*;
+  import cas_lsu_pkg::*;
+#(
+    parameter int ROW_W = DTCM_ROW_W_M
+) (
+    input logic                                       clk,
+    input logic                                       rst,
+    input logic                                       ex2_commit,
+    input ls_ex2_t   [1:0]                            ex2,
+    input logic                                       hold,
+    input logic                                       stall,
+    input logic                                       push,
+    input logic      [1:0]                            new_present,
+    input logic      [1:0]                            ex3_wait,
+    input logic      [1:0]                            ex3_present,
+    input bank_req_t [1:0]                            ex3_req,
+    input logic      [1:0][DTCM_BANKS-1:0][ROW_W-1:0] ex3_rows,
+    input logic      [1:0]                            skid_wait,
+    input logic      [1:0]                            skid_present,
+    input logic                                       ex3_free,
+    input logic      [1:0]                            gnt,
+    input logic      [1:0]                            ex4_valid,
+    input ld_info_t  [1:0]                            ex4_info,
+    input logic                                       ex4_port0,
+    input logic      [1:0]                            rvalid,
+    input logic                                       rb_req,
+    input logic                                       rb_we,
+    input logic                                       rb_commit,
+    input logic                                       stores_pending
+);
+
+  localparam int COUNT_W = 32;
+
+  // --------------------------------------------------------------------------
+  // Commit rules
+  // --------------------------------------------------------------------------
+  a_commit_not_held :
+  assert property (@(posedge clk) disable iff (rst) ex2_commit |-> !hold && !stall)
+  else $error("bundle committed while the LSU held or stalled it");
+
+  a_no_access_on_fault :
+  assert property (@(posedge clk) disable iff (rst) push |-> !ex2[0].fault && !ex2[1].fault)
+  else $error("faulting bundle entered EX3");
+
+  a_skid_not_overwritten :
+  assert property (@(posedge clk) disable iff (rst) push |-> !(|skid_wait) || ex3_free)
+  else $error("committed bundle arrived with the skid register full");
+
+  a_ctrl_write_after_stores :
+  assert property (@(posedge clk) disable iff (rst) rb_req && rb_we && rb_commit |-> !stores_pending)
+  else $error("control write committed before older DTCM stores were granted");
+
+  // --------------------------------------------------------------------------
+  // Per slot
+  // --------------------------------------------------------------------------
+  for (genvar slot = 0; slot < 2; slot++) begin : g_slot
+    logic                                          req;
+    logic [                           COUNT_W-1:0] count_in;
+    logic [                           COUNT_W-1:0] count_out;
+    logic [                           COUNT_W-1:0] outstanding;
+    logic [$bits(bank_req_t)+DTCM_BANKS*ROW_W-1:0] fields;
+
+    assign req         = ex3_wait[slot] && ex3_present[slot];
+    assign fields      = {ex3_req[slot], ex3_rows[slot]};
+    assign outstanding = COUNT_W'(req) + COUNT_W'(skid_wait[slot] && skid_present[slot]);
+
+    logic                                          refused_q;
+    logic [$bits(bank_req_t)+DTCM_BANKS*ROW_W-1:0] fields_q;
+
+    always_ff @(posedge clk) begin
+      refused_q <= !rst && req && !gnt[slot];
+      fields_q  <= fields;
+      if (rst) begin
+        count_in  <= '0;
+        count_out <= '0;
+      end else begin
+        count_in  <= count_in + COUNT_W'(push && new_present[slot]);
+        count_out <= count_out + COUNT_W'(gnt[slot]);
+      end
+    end
+
+    a_request_stable :
+    assert property (@(posedge clk) disable iff (rst) refused_q |-> req && fields == fields_q)
+    else $error("slot %0d changed its DTCM request before the grant", slot);
+
+    a_nothing_dropped :
+    assert property (@(posedge clk) disable iff (rst) count_in - count_out == outstanding)
+    else
+      $error(
+          "slot %0d: %0d requests committed, %0d granted, %0d outstanding",
+          slot,
+          count_in,
+          count_out,
+          outstanding
+      );
+
+    a_load_data_returned :
+    assert property (@(posedge clk) disable iff (rst)
+        ex4_valid[slot] && !ex4_info[slot].ctrl |->
+        rvalid[(slot == 1 && ex4_port0) ? 0 : slot])
+    else $error("slot %0d writes back a load without read data", slot);
+  end
+
+endmodule

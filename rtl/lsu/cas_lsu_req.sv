@@ -1,0 +1,98 @@
+// ============================================================================
+// cas_lsu_req.sv : EX2 address checks and DTCM request of one slot
+// ============================================================================
+module cas_lsu_req
+  import cas_pkg::*;
+  import cas_lsu_pkg::*;
+#(
+    parameter bit BUILD_M = 1'b1,
+    parameter int ROW_W   = DTCM_ROW_W_M
+) (
+    input  logic                                  valid,
+    input  logic      [           5:0]            opcode,
+    // verilator lint_off UNUSEDSIGNAL
+    // The range checks use first and last, so the top address bits are not needed here
+    input  logic      [    ADDR_W-1:0]            addr,
+    // verilator lint_on UNUSEDSIGNAL
+    input  logic      [    ADDR_W-1:0]            first,
+    input  logic      [    ADDR_W-1:0]            last,
+    input  logic                                  none,
+    input  logic      [          63:0]            sdata,
+    input  logic      [      VLEN-1:0]            vdata,
+    input  logic      [     LANES-1:0]            mask,
+    output ls_kind_t                              kind,
+    output logic                                  misaligned,
+    output logic                                  target_fault,
+    output logic                                  dtcm,
+    output logic                                  ctrl,
+    output logic      [    PAGE_W-1:0]            ctrl_page,
+    output bank_req_t                             bank_req,
+    output logic      [DTCM_BANKS-1:0][ROW_W-1:0] rows
+);
+
+  localparam logic [ADDR_W-1:0] DTCM_SIZE = BUILD_M ? DTCM_SIZE_M : DTCM_SIZE_N;
+  localparam int CTRL_TAG_LSB = RB_ADDR_W;
+
+  // --------------------------------------------------------------------------
+  // Checks in the order of the address rules
+  // --------------------------------------------------------------------------
+  logic              active;
+  logic [OFFSET_W:0] align_mask;
+  logic              in_dtcm;
+  logic              in_ctrl;
+
+  assign kind = ls_kind(opcode);
+  assign active = valid && kind.legal && !none;
+  assign align_mask = kind.vec ? (OFFSET_W + 1)'(1) : (OFFSET_W + 1)'((1 << kind.size_log) - 1);
+  assign misaligned = active && |(addr[OFFSET_W:0] & align_mask);
+
+  assign in_dtcm = (first < DTCM_SIZE) && (last < DTCM_SIZE);
+  assign in_ctrl = !kind.vec && !kind.pair && kind.size_log == 3'd2 &&
+      first[ADDR_W-1:CTRL_TAG_LSB] == CTRL_BASE[ADDR_W-1:CTRL_TAG_LSB];
+
+  assign dtcm = active && !misaligned && in_dtcm;
+  assign ctrl = active && !misaligned && !in_dtcm && in_ctrl;
+  assign target_fault = active && !misaligned && !in_dtcm && !in_ctrl;
+  assign ctrl_page = addr[RB_ADDR_W-1-:PAGE_W];
+
+  // --------------------------------------------------------------------------
+  // Byte lanes of the three-word span
+  // --------------------------------------------------------------------------
+  logic [ VEC_BYTES-1:0] bytes;
+  logic [      VLEN-1:0] data;
+  logic [SPAN_BYTES-1:0] span_bytes;
+  logic [    SPAN_W-1:0] span_data;
+  logic [    BANK_W-1:0] first_bank;
+  logic [     ROW_W-1:0] first_row;
+  logic [     ROW_W-1:0] next_row;
+
+  assign bytes      = enabled_bytes(kind.vec, kind.size_log, mask);
+  assign data       = kind.vec ? vdata : VLEN'(sdata);
+  assign span_bytes = SPAN_BYTES'(bytes) << addr[OFFSET_W-1:0];
+  assign span_data  = SPAN_W'(data) << {addr[OFFSET_W-1:0], 3'b000};
+  assign first_bank = addr[OFFSET_W+:BANK_W];
+  assign first_row  = addr[OFFSET_W+BANK_W+:ROW_W];
+  assign next_row   = first_row + 1'b1;
+
+  // --------------------------------------------------------------------------
+  // Rotation onto the banks
+  // --------------------------------------------------------------------------
+  always_comb begin
+    bank_req = '0;
+    for (int bank = 0; bank < DTCM_BANKS; bank++) begin
+      rows[bank] = (BANK_W'(bank) < first_bank) ? next_row : first_row;
+    end
+
+    for (int word = 0; word < SPAN_WORDS; word++) begin
+      logic [    BANK_W-1:0] bank;
+      logic [WORD_BYTES-1:0] word_bytes;
+      bank                 = first_bank + BANK_W'(word);
+      word_bytes           = span_bytes[word*WORD_BYTES+:WORD_BYTES];
+      bank_req.sel[bank]   = dtcm && |word_bytes;
+      bank_req.rd[bank]    = dtcm && |word_bytes && kind.load;
+      bank_req.be[bank]    = (dtcm && kind.store) ? word_bytes : '0;
+      bank_req.wdata[bank] = span_data[word*WORD_W+:WORD_W];
+    end
+  end
+
+endmodule
