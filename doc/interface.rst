@@ -1,0 +1,631 @@
+=====================================
+Cascais-DSP Interface Specification
+=====================================
+
+1. Overview
+===========
+
+Cascais-DSP is a VLIW vector DSP block with its own instruction TCM (ITCM),
+data TCM (DTCM), DMA engine, MPU and host port. Every port runs on one clock
+(``clk``) and one block reset (``rst_n``). The host reaches both TCMs and the
+control registers through a 32-bit AXI4 slave. The DMA moves data between
+the DTCM and system memory through an AXI4 master in build M and an AHB5
+master in build N. The two builds differ only in their DMA master and the
+DTCM size.
+
+The ports of the block are shown below.
+
+.. code-block:: text
+
+                  +-----------------------------------------------------+
+    clk, rst_n -->|                cas_top_m / cas_top_n                |
+                  |                                                     |
+    s_axi_* <---->|-- cas_sys --+--> DTCM <------- core (LSU)           |
+                  |   host port +--> ITCM <------- core (fetch)         |
+                  |             +--> register bus <-- core              |
+                  |                  SYS DBG LOOP MPU TRAP IRQ DMA      |
+                  |                                                     |
+                  |             DTCM <--> cas_dma <-------------------->|<--> m_axi_* (M)
+                  |                                                     |<--> m_ahb_* (N)
+    irq[15:0] --->|-- cas_sync --> interrupt controller (cas_mpu)       |
+                  |                                                     |
+                  |   cas_sys ----------------------------------------->|--> host_irq, halted,
+                  |                                                     |    fault, fault_addr,
+                  +-----------------------------------------------------+    fault_synd
+
+2. Ports
+========
+
+2.1 Clock, reset and interrupts
+-------------------------------
+
+The following ports are common to both builds.
+
+==============  =====  =====  ================================================
+Name            Dir    Width  Description
+==============  =====  =====  ================================================
+``clk``         in     1      Block clock, 307.2 MHz
+``rst_n``       in     1      Block reset, synchronous, active low
+``irq``         in     16     Level-sensitive interrupt lines, asynchronous,
+                              synchronized inside the block
+``host_irq``    out    1      Host interrupt, see ``SYS_HIRQ_STATUS``
+``halted``      out    1      Core halted (``SYS_STATUS.HALTED``)
+``fault``       out    1      Core stopped on a double fault
+``fault_addr``  out    32     Value of ``SYS_FAULT_ADDR``
+``fault_synd``  out    32     Value of ``SYS_FAULT_SYND``
+==============  =====  =====  ================================================
+
+2.2 Host AXI4 slave
+-------------------
+
+The host port is an AXI4 slave with 32-bit data and a 4-bit ID. It is the
+same in both builds.
+
+==================  =====  =====  ============================================
+Name                Dir    Width  Description
+==================  =====  =====  ============================================
+``s_axi_awid``      in     4      Write address ID
+``s_axi_awaddr``    in     32     Write address, bits 19:0 decoded
+``s_axi_awlen``     in     8      Burst length minus one
+``s_axi_awsize``    in     3      Beat size, 0 to 2
+``s_axi_awburst``   in     2      FIXED, INCR or WRAP
+``s_axi_awvalid``   in     1      Write address valid
+``s_axi_awready``   out    1      Write address ready
+``s_axi_wdata``     in     32     Write data
+``s_axi_wstrb``     in     4      Write byte strobes
+``s_axi_wlast``     in     1      Last write beat
+``s_axi_wvalid``    in     1      Write data valid
+``s_axi_wready``    out    1      Write data ready
+``s_axi_bid``       out    4      Write response ID
+``s_axi_bresp``     out    2      Write response
+``s_axi_bvalid``    out    1      Write response valid
+``s_axi_bready``    in     1      Write response ready
+``s_axi_arid``      in     4      Read address ID
+``s_axi_araddr``    in     32     Read address, bits 19:0 decoded
+``s_axi_arlen``     in     8      Burst length minus one
+``s_axi_arsize``    in     3      Beat size, 0 to 2
+``s_axi_arburst``   in     2      FIXED, INCR or WRAP
+``s_axi_arvalid``   in     1      Read address valid
+``s_axi_arready``   out    1      Read address ready
+``s_axi_rid``       out    4      Read data ID
+``s_axi_rdata``     out    32     Read data
+``s_axi_rresp``     out    2      Read response
+``s_axi_rlast``     out    1      Last read beat
+``s_axi_rvalid``    out    1      Read data valid
+``s_axi_rready``    in     1      Read data ready
+==================  =====  =====  ============================================
+
+2.3 Build M DMA master (AXI4)
+-----------------------------
+
+Build M has a 64-bit AXI4 master. The ID carries the DMA channel number.
+
+==================  =====  =====  ============================================
+Name                Dir    Width  Description
+==================  =====  =====  ============================================
+``m_axi_awid``      out    2      Write address ID (channel)
+``m_axi_awaddr``    out    32     Write address
+``m_axi_awlen``     out    8      Burst length minus one
+``m_axi_awsize``    out    3      Beat size
+``m_axi_awburst``   out    2      Burst type
+``m_axi_awvalid``   out    1      Write address valid
+``m_axi_awready``   in     1      Write address ready
+``m_axi_wdata``     out    64     Write data
+``m_axi_wstrb``     out    8      Write byte strobes
+``m_axi_wlast``     out    1      Last write beat
+``m_axi_wvalid``    out    1      Write data valid
+``m_axi_wready``    in     1      Write data ready
+``m_axi_bid``       in     2      Write response ID
+``m_axi_bresp``     in     2      Write response
+``m_axi_bvalid``    in     1      Write response valid
+``m_axi_bready``    out    1      Write response ready
+``m_axi_arid``      out    2      Read address ID (channel)
+``m_axi_araddr``    out    32     Read address
+``m_axi_arlen``     out    8      Burst length minus one
+``m_axi_arsize``    out    3      Beat size
+``m_axi_arburst``   out    2      Burst type
+``m_axi_arvalid``   out    1      Read address valid
+``m_axi_arready``   in     1      Read address ready
+``m_axi_rid``       in     2      Read data ID
+``m_axi_rdata``     in     64     Read data
+``m_axi_rresp``     in     2      Read response
+``m_axi_rlast``     in     1      Last read beat
+``m_axi_rvalid``    in     1      Read data valid
+``m_axi_rready``    out    1      Read data ready
+==================  =====  =====  ============================================
+
+2.4 Build N DMA master (AHB5)
+-----------------------------
+
+Build N has a 32-bit AHB5 master in place of the AXI4 master.
+
+==================  =====  =====  ============================================
+Name                Dir    Width  Description
+==================  =====  =====  ============================================
+``m_ahb_haddr``     out    32     Address
+``m_ahb_htrans``    out    2      Transfer type
+``m_ahb_hwrite``    out    1      Write
+``m_ahb_hsize``     out    3      Transfer size
+``m_ahb_hburst``    out    3      Burst type
+``m_ahb_hprot``     out    4      Protection control
+``m_ahb_hwdata``    out    32     Write data
+``m_ahb_hrdata``    in     32     Read data
+``m_ahb_hready``    in     1      Transfer done
+``m_ahb_hresp``     in     1      Transfer error
+==================  =====  =====  ============================================
+
+3. Address map
+==============
+
+All requesters share one 32-bit physical map, so an MPU region means the same
+to the core, the DMA and the host. The block occupies a 1 MiB window at
+address 0. The host port decodes address bits 19:0 and ignores bits 31:20.
+Addresses at or above ``0x0010_0000`` are system memory and are reached only
+by the DMA.
+
+The window holds the regions below. Every address in the window outside them
+is unmapped.
+
+==================  ===============  ===========  ===========
+Region              Base             Size (M)     Size (N)
+==================  ===============  ===========  ===========
+DTCM                ``0x0000_0000``  128 KiB      64 KiB
+ITCM                ``0x0004_0000``  64 KiB       64 KiB
+Control registers   ``0x000F_0000``  64 KiB       64 KiB
+==================  ===============  ===========  ===========
+
+The control region is divided into 4 KiB pages. A page not listed in the
+following table is unmapped.
+
+======  ======================  ========  ======================================
+Page    Base                    Name      Core access
+======  ======================  ========  ======================================
+0x0     ``0x000F_0000``         SYS       Supervisor only
+0x1     ``0x000F_1000``         DBG       None (host only)
+0x3     ``0x000F_3000``         LOOP      User and supervisor
+0x4     ``0x000F_4000``         MPU       Supervisor only
+0x5     ``0x000F_5000``         TRAP      Supervisor only
+0x6     ``0x000F_6000``         IRQ       Supervisor only (reserved)
+0x8     ``0x000F_8000``         DMA       Supervisor only (reserved)
+======  ======================  ========  ======================================
+
+Every control register is 32 bits wide and word aligned. An offset inside a
+mapped page that holds no register is refused (SLVERR for the host, a precise
+fault for the core). Reserved bits read as zero and ignore writes.
+
+4. Registers
+============
+
+The access types used in the tables are listed below.
+
+======  ================================================================
+Type    Behaviour
+======  ================================================================
+RW      Read and write
+RO      Read only, a write is refused
+W1C     A 1 written to a bit clears it, a 0 leaves it unchanged
+W1S     A 1 written to a bit sets it or starts its action, reads as 0
+======  ================================================================
+
+4.1 SYS page
+------------
+
+The system page holds identification, core reset, run status, the host
+interrupt and the DTCM arbiter settings. Core accesses need supervisor mode.
+
+=========  =====================  ======  ===============  =================================
+Offset     Name                   Access  Reset            Fields
+=========  =====================  ======  ===============  =================================
+0x000      ``SYS_ID``             RO      ``0xCA5D_0100``  31:0 block identification
+0x004      ``SYS_CTRL``           RW      0                0 CORE_RESET
+0x008      ``SYS_STATUS``         RO      0x0000_0001      0 HALTED, 1 FAULT,
+                                                           2 CORE_IN_RESET, 5:4 HALT_CAUSE
+0x00C      ``SYS_START_PC``       RW      ``0x0004_0000``  31:2 start address, 1:0 zero
+0x010      ``SYS_HIRQ_STATUS``    W1C     0                0 FAULT, 1 DOORBELL, 2 HALTED,
+                                                           7:4 DMA_DONE, 11:8 DMA_ERR
+0x014      ``SYS_HIRQ_ENABLE``    RW      0                Same bits as SYS_HIRQ_STATUS
+0x018      ``SYS_DOORBELL_H``     W1S     0                0 DOORBELL
+0x01C      ``SYS_DOORBELL_C``     W1S     0                0 DOORBELL (reserved)
+0x020      ``SYS_FAULT_ADDR``     RO      0                31:0 address of the second fault
+0x024      ``SYS_FAULT_SYND``     RO      0                31 VALID, 12:8 FIRST_CAUSE,
+                                                           4:0 SECOND_CAUSE
+0x028      ``SYS_HOST_DOMAIN``    RW      0                2:0 host MPU domain
+0x040+4r   ``SYS_ARB_WEIGHT[r]``  RW      1                3:0 weight of requester r
+0x050+4r   ``SYS_ARB_BOUND[r]``   RW      8                5:0 wait bound of requester r
+=========  =====================  ======  ===============  =================================
+
+While ``SYS_CTRL.CORE_RESET`` is 1 the core is held in reset. The core reset
+clears the pipeline, the loop registers, the trap registers and the privilege
+state. It leaves the TCM contents, the MPU, the DMA and the host port alone.
+The core enters reset two cycles after the cycle of the write and leaves it
+two cycles after ``CORE_RESET`` is written back to 0.
+
+``SYS_STATUS`` shows the state of the core. HALTED is also 1 while the core is
+in reset and in the fault state. HALT_CAUSE uses the encoding of
+``DBG_STATUS``.
+
+``SYS_START_PC`` is the address at which the core starts on its first resume
+after a block reset or a core reset. A write to ``DBG_PC`` before that resume
+overrides it.
+
+``SYS_HIRQ_STATUS`` collects the host interrupt sources, and ``host_irq`` is
+the OR of every status bit ANDed with its enable. FAULT is set when the core
+enters the fault state. DOORBELL is set when 1 is written to
+``SYS_DOORBELL_H``, normally by the core. HALTED is set when
+``SYS_STATUS.HALTED`` changes from 0 to 1, so a block reset or a core reset
+does not set it. DMA_DONE(n) and DMA_ERR(n) are set when channel n completes
+its chain or stops with an error. They stay 0 while the DMA unit is not part
+of the build. A source that is set in the same cycle as a W1C clears it stays
+set.
+
+``SYS_DOORBELL_C`` raises the host doorbell source of the core interrupt
+controller. It is reserved until the interrupt controller is part of the
+build, and a write to it is accepted and has no effect.
+
+``SYS_FAULT_ADDR`` and ``SYS_FAULT_SYND`` are latched when the core enters the
+fault state and keep their values until the next double fault or a block
+reset. SECOND_CAUSE is the cause of the fault that could not be taken and
+FIRST_CAUSE is the cause that ``TRAP_CAUSE`` already held. The cause codes are
+those of the Cascais-DSP Instruction Set (section 9.2, Causes).
+
+``SYS_HOST_DOMAIN`` is the MPU domain of every host access. It is frozen when
+``MPU_CTRL.LOCK`` is 1, and a host write then gets SLVERR and changes nothing.
+
+The arbiter settings are indexed by requester r, which is 0 for LS0, 1 for
+LS1, 2 for the DMA and 3 for the host. A weight written as 0 is stored as 1.
+A bound below the minimum of 7 is stored as 7.
+
+4.2 DBG page
+------------
+
+The debug page controls the core and reads and writes its registers. Only the
+host reaches it. A core access is refused and the core takes a precise fault.
+
+=========  ===================  ======  ===========  ====================================
+Offset     Name                 Access  Reset        Fields
+=========  ===================  ======  ===========  ====================================
+0x000      ``DBG_CTRL``         W1S     0            0 HALT, 1 RESUME, 2 STEP
+0x004      ``DBG_STATUS``       RO      0x0000_0001  0 HALTED, 2:1 CAUSE
+0x008      ``DBG_PC``           RW      see text     31:2 next bundle address, 1:0 zero
+0x010+8i   ``DBG_BP_ADDR[i]``   RW      0            31:2 bundle address, 1:0 zero
+0x014+8i   ``DBG_BP_CTRL[i]``   RW      0            0 ENABLE
+0x040      ``DBG_REG_SEL``      RW      0            1:0 CLASS, 8:4 INDEX, 13:12 WORD
+0x044      ``DBG_REG_DATA``     RW      n/a          31:0 selected register
+=========  ===================  ======  ===========  ====================================
+
+The halt causes in ``DBG_STATUS.CAUSE`` are encoded as follows.
+
+=====  ==========  ==================================================
+Code   Name        Meaning
+=====  ==========  ==================================================
+0      RESET       Halted since a block reset or core reset
+1      DEBUG       Halted by ``DBG_CTRL.HALT`` or in the fault state
+2      STEP        Halted after a single step
+3      BREAK       Halted before a bundle that matched a breakpoint
+=====  ==========  ==================================================
+
+A write to ``DBG_CTRL`` with HALT set stops the core at the next bundle
+boundary. RESUME restarts a halted core at ``DBG_PC``. STEP runs exactly one
+bundle from ``DBG_PC`` and halts again. If several bits are written at once,
+HALT is taken first, then STEP, and RESUME last. A request that does not fit
+the state (HALT while halted, RESUME or STEP while running) has no effect.
+RESUME and STEP after a breakpoint halt execute the bundle at the breakpoint
+address without stopping on it again.
+
+``DBG_PC`` reads the address of the next bundle to execute. A write while the
+core is halted sets the address at which the core continues. A write while
+the core runs or is in reset gets SLVERR and changes nothing.
+
+The four breakpoints compare bundle addresses. The core halts with cause
+BREAK before executing a bundle whose address equals an enabled
+``DBG_BP_ADDR``.
+
+``DBG_REG_SEL`` picks the register that ``DBG_REG_DATA`` reads and writes. The
+classes are listed below.
+
+=====  ==========  ===========  ==================================================
+CLASS  Name        INDEX        Contents of DBG_REG_DATA
+=====  ==========  ===========  ==================================================
+0      SCALAR      0 to 31      Scalar register
+1      VECTOR      0 to 31      32-bit word WORD of the vector register
+2      PRED        0 to 7       Predicate register in bits 7:0
+3      CSR         CSR number   Control and status register of the ISA
+=====  ==========  ===========  ==================================================
+
+``DBG_REG_DATA`` is accessible only while the core is halted. An access while
+the core runs or is in reset gets SLVERR, and a refused write changes nothing.
+
+4.3 LOOP page
+-------------
+
+The loop page holds the two hardware loops. Loop 1 nests inside loop 0. The
+registers of loop n are placed at 0x010 times n, and both user and supervisor
+code can access them.
+
+=============  ==================  ======  =====  ================================
+Offset         Name                Access  Reset  Fields
+=============  ==================  ======  =====  ================================
+0x000+0x10n    ``LOOPn_START``     RW      0      31:2 first body bundle, 1:0 zero
+0x004+0x10n    ``LOOPn_END``       RW      0      31:2 first bundle after body, 1:0 zero
+0x008+0x10n    ``LOOPn_COUNT``     RW      0      31:0 remaining count
+0x00C+0x10n    ``LOOPn_MODE``      RW      0      0 ACTIVE, 1 ELEMENT
+=============  ==================  ======  =====  ================================
+
+START is the byte address of the first bundle of the body and END is the byte
+address of the first bundle after the body. COUNT holds the remaining iterations,
+including the one in progress. In element mode (ELEMENT = 1) it holds the
+remaining elements, and the step is 8. Otherwise the step is 1.
+
+When a bundle whose fall-through address equals END commits while ACTIVE is 1,
+the loop goes back to START if COUNT is greater than the step and then
+subtracts the step from COUNT. Otherwise execution falls through, COUNT becomes
+0 and ACTIVE clears. The full rules, including nesting, are in the Cascais-DSP
+Instruction Set, section 7. In
+element mode the iteration in which COUNT is less than 8 is the tail, and its
+lane mask is (1 << COUNT) - 1. Every other iteration runs all 8 lanes.
+
+A host or core write to any loop register is a synchronizing write. The core
+refetches every bundle after the one that made the write.
+
+4.4 MPU page
+------------
+
+The MPU page holds the control register and 16 regions. Region i is placed at
+0x100 + 0x10 times i. Core accesses need supervisor mode.
+
+=============  =======================  ======  =====  ===================================
+Offset         Name                     Access  Reset  Fields
+=============  =======================  ======  =====  ===================================
+0x000          ``MPU_CTRL``             RW      0      0 ENABLE, 1 LOCK (set only)
+0x100+0x10i    ``MPU_RGN_BASE[i]``      RW      0      31:6 first granule, 0 RGN_ENABLE
+0x104+0x10i    ``MPU_RGN_LIMIT[i]``     RW      0      31:6 last granule (inclusive)
+0x108+0x10i    ``MPU_RGN_SUP[i]``       RW      0      2 X, 1 W, 0 R (supervisor)
+0x10C+0x10i    ``MPU_RGN_USER[i]``      RW      0      3d+2 X, 3d+1 W, 3d R for domain d
+=============  =======================  ======  =====  ===================================
+
+A granule is 64 bytes. An access is granted if every byte of it lies in an
+enabled region that grants the access type to the requester. Where regions
+overlap, a byte is allowed if any enabled region covering it allows it. While
+``MPU_CTRL.ENABLE`` is 0 every access is granted, which is the reset state.
+The core uses its current privilege and domain. The host and each DMA channel
+use their own domain with user permissions.
+
+LOCK can only be set. It is cleared by a block reset and by nothing else.
+While LOCK is 1 a host write to any MPU register, to ``SYS_HOST_DOMAIN`` or to
+a DMA channel domain gets SLVERR and changes nothing. Core writes are not
+affected.
+
+An MPU register write is a synchronizing write for the core. It takes effect
+only after every access that was checked under the old settings has been
+performed.
+
+4.5 TRAP page
+-------------
+
+The trap page holds the trap and privilege state of the core. Core accesses
+need supervisor mode, and the host can read and write every register.
+
+=========  ==================  ======  ===========  ===========================================
+Offset     Name                Access  Reset        Fields
+=========  ==================  ======  ===========  ===========================================
+0x000      ``TRAP_EPC``        RW      0            31:2 return address, 1:0 zero
+0x004      ``TRAP_CAUSE``      RW      0            31 INTERRUPT, 4:0 CAUSE
+0x008      ``TRAP_TVAL``       RW      0            31:0 faulting address or value
+0x00C      ``TRAP_STATUS``     RW      0x0000_0004  0 IE, 1 PIE, 2 PRIV (RO), 3 PPRIV,
+                                                    10:8 PDOMAIN
+0x010      ``TRAP_TVEC``       RW      0            31:2 trap vector, 1:0 zero
+0x014      ``TRAP_DOMAIN``     RW      0            2:0 current domain
+0x018      ``TRAP_SCRATCH``    RW      0            31:0 scratch
+=========  ==================  ======  ===========  ===========================================
+
+PRIV is 1 in supervisor mode, and the core leaves either reset in supervisor
+mode. The cause codes are defined in the Cascais-DSP Instruction Set (section
+9.2, Causes). Writes to ``TRAP_STATUS``, ``TRAP_TVEC`` and ``TRAP_DOMAIN`` are
+synchronizing writes.
+
+4.6 IRQ page
+------------
+
+The IRQ page is reserved for the interrupt controller. In this release every
+access to it is refused as an unmapped offset.
+
+4.7 DMA page
+------------
+
+The DMA page is reserved for the DMA channel registers. In this release every
+access to it is refused as an unmapped offset.
+
+5. Host port
+============
+
+5.1 Transfers
+-------------
+
+The host port accepts one write burst and one read burst at a time. A new
+write address is accepted once the response of the previous write has been
+taken. A new read address is accepted once every beat of the previous read
+has entered the block, so read bursts can overlap on the R channel.
+``s_axi_bid`` and ``s_axi_rid`` return the ID of the burst.
+
+The port supports the burst types below. A burst outside these rules is
+answered with SLVERR on every beat and writes nothing.
+
+======  ==================  ============================================
+Burst   Beats               Rule
+======  ==================  ============================================
+FIXED   1 to 16             Every beat uses the same address
+INCR    1 to 256            Beats step by the beat size
+WRAP    2, 4, 8 or 16       Address aligned to the beat size
+======  ==================  ============================================
+
+The beat size can be 1, 2 or 4 bytes, and a size above 4 bytes is refused with
+SLVERR. A narrow or unaligned beat uses only the byte lanes that AXI4 assigns
+to it, and the write strobes select the bytes written within them. A write
+beat with no strobe set accesses nothing and counts as OKAY.
+
+Read and write beats are merged into one stream, alternating when both are
+waiting, and every beat is performed in the order of that stream. A DTCM beat
+is one request of the host requester for one 64-bit bank word, with the byte
+enables of the beat. An ITCM beat is one 32-bit access to the ITCM host port.
+A control register beat is one access of the control register bus.
+
+Control registers take only 32-bit writes. A write beat to a control register
+whose strobes are not all set is refused with SLVERR. A read of any size
+returns the register on the lanes of the beat.
+
+With the DTCM granting at once and no backpressure, write beats are performed
+at one a cycle and read beats at one every two cycles (``make test``, test
+``sys_throughput``).
+
+5.2 Responses
+-------------
+
+Each beat gets one of the responses below. A refused beat changes nothing,
+and the other beats of the burst proceed.
+
+=========  ================================================================
+Response   Cause
+=========  ================================================================
+OKAY       Beat performed
+SLVERR     Denied by the MPU, locked register, write to a read-only
+           register, unmapped offset inside a page, ``DBG_PC`` written or
+           ``DBG_REG_DATA`` accessed while the core is not halted,
+           partial write to a control register, illegal burst or size
+DECERR     Unmapped address in the window or unmapped control page
+=========  ================================================================
+
+Every DTCM and ITCM beat is checked by the MPU with the host domain
+(``SYS_HOST_DOMAIN``) and user permissions. A read beat is checked from its
+first to its last byte lane, and a write beat from its first to its last
+strobed byte. A denied beat does not reach the memory. Control register
+beats are not checked by the MPU.
+
+A read beat that is refused returns zero data. The write response carries
+DECERR if any beat got DECERR, otherwise SLVERR if any beat got SLVERR, and
+otherwise OKAY.
+
+5.3 Ordering
+------------
+
+The write response is sent only after every beat of the burst has taken
+effect. A read accepted after that response, and any core or DMA access
+granted after it, sees the data. A read and a write that are in the block at
+the same time are performed in their beat order in the merged stream, and the
+host must not rely on that order.
+
+6. Resets
+=========
+
+The block reset (``rst_n`` low) resets all control state of the block, and
+the TCM contents are not reset. While ``rst_n`` is low every ready output of
+the host port is low and no transfer is accepted. A burst in progress when
+``rst_n`` goes low is dropped without a response, so the host must be reset
+with the block. A host access presented in the first cycle after ``rst_n``
+goes high is served normally. The core leaves the block reset halted with
+cause RESET.
+
+The core reset (``SYS_CTRL.CORE_RESET``) affects transfers in flight as
+follows.
+
+=================================  ==================================================
+Transfer                           Outcome
+=================================  ==================================================
+Host transfers                     Proceed
+DMA transfers                      Proceed
+DTCM and ITCM accesses of others   Proceed
+Core store granted by the DTCM     Completes
+Core store not yet granted         Dropped
+Core load or register access       Abandoned
+=================================  ==================================================
+
+The core leaves the core reset halted with cause RESET and starts at
+``SYS_START_PC`` on its first resume.
+
+7. Meeting points
+=================
+
+The outcome where two requests meet on one address or resource is listed
+below.
+
+===================================  ===========================================================
+Meeting                              Outcome
+===================================  ===========================================================
+LS0 and LS1 of one bundle on one     Both loads see memory before any store of the bundle.
+word                                 Where the stores overlap, the LS1 bytes are written.
+Core, DMA and host on one bank       The order of the DTCM grants decides. The requests of
+word                                 each requester are granted in their own order.
+Host and fetch on the ITCM           Round-robin. Fetch sees a host ITCM write for every
+                                     bundle fetched after the write response. A host write
+                                     inside the range held by the loop buffer invalidates
+                                     the buffer and flushes lines already fetched.
+Core and host on the control         The core goes first. After 4 consecutive cycles in
+register bus                         which the core holds the bus while the host waits, the
+                                     host gets the next cycle and keeps the bus until its
+                                     access is done.
+MPU write and accesses in flight     The write takes effect only after every access checked
+                                     under the old settings has been performed.
+MPU or ``SYS_HOST_DOMAIN`` write     The write waits on the register bus until every host
+and host beats                       beat already checked by the MPU has been performed, and
+                                     no host beat is checked while it waits.
+Core control register write and      The write waits in EX2 until every older DTCM store of
+older DTCM stores                    the core has been granted.
+MPU register write and DTCM access   Precise fault of the bundle (Cascais-DSP Instruction
+in one bundle                        Set, section 9.2, Causes).
+Host write and host read             Free. See section 5.3.
+===================================  ===========================================================
+
+8. DTCM arbitration
+===================
+
+The DTCM has eight interleaved 64-bit banks, and address bits 5:3 select the
+bank. Four requesters share them, numbered as in ``SYS_ARB_WEIGHT``. Each
+requester presents at most one request a cycle, for one to three banks, and
+all banks of a request are granted in the same cycle. A write of less than a
+32-bit half of a bank word is a read-modify-write and holds its bank for two
+cycles.
+
+Each cycle the arbiter serves urgent requesters first, oldest first, and the
+others by weighted round-robin on ``SYS_ARB_WEIGHT``. A requester becomes
+urgent when its wait reaches its bound (``SYS_ARB_BOUND``) less 6 cycles. An urgent requester that is blocked reserves its banks,
+so no later requester takes them. Every request is granted within its bound
+as long as every bound is at least 7, which is the smallest legal bound.
+With the reset settings no requester waits more than 8 cycles. The wait of an
+LS request is counted from the cycle its bundle enters EX3.
+
+Appendix A. Control register bus
+================================
+
+The control register bus connects the core and the host to the register
+pages. The arbiter in the system unit passes one access at a time to the
+slave of the addressed page. The signals of one slave port are listed below.
+
+==========  ======  =====  ====================================================
+Signal      From    Width  Description
+==========  ======  =====  ====================================================
+``req``     master  1      Access valid, address and data held until ready
+``we``      master  1      Write
+``addr``    master  16     Byte offset in the control region, word aligned
+``wdata``   master  32     Write data
+``priv``    master  1      Supervisor access
+``host``    master  1      Host access
+``commit``  master  1      The write may take effect
+``ready``   slave   1      The access is done in this cycle
+``err``     slave   1      The access is refused
+``rdata``   slave   32     Read data, valid while req and ready are high
+==========  ======  =====  ====================================================
+
+The slave drives ``ready``, ``err`` and ``rdata`` as combinational functions of
+``req``, ``addr``, ``we``, ``priv``, ``host`` and its own registered state,
+and never of ``commit``. The core can therefore form ``commit`` from ``err``
+without a loop. A read has no side effect. A write takes effect at the clock
+edge where ``req``, ``we``, ``ready`` and ``commit`` are high and ``err`` is
+low. The host master drives ``commit`` high.
+
+With ``ready`` low the master holds the access, and the core holds its bundle
+in EX2. With ``err`` high the access is refused, the core takes a precise
+fault and the host gets SLVERR. The arbiter itself refuses an unmapped page, a
+core access to the DBG page and a user-mode access to a supervisor-only page,
+and the slave is not asked. A slave raises ``err`` for an unmapped offset and
+for a write to a read-only or locked register. The MPU slave answers the MPU,
+TRAP and IRQ pages and must refuse the IRQ page while it is reserved. The DMA
+page must be refused in the same way until the DMA unit is part of the build.
