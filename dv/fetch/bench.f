@@ -10,6 +10,7 @@ rtl/fetch/cas_itcm.sv
 rtl/fetch/cas_fetch_line.sv
 rtl/fetch/cas_fetch_queue.sv
 rtl/fetch/cas_align.sv
+rtl/fetch/cas_lbuf.sv
 rtl/fetch/cas_fetch.sv
 rtl/chk/cas_fetch_chk.sv
 rtl/chk/cas_fetch_bind.sv

@@ -10,6 +10,8 @@ package cas_fetch_tb_pkg;
   localparam int unsigned CODE_BASE = 32'h0004_0000;
   localparam int unsigned ISR_BASE = 32'h0004_F000;
   localparam int SREG_VALUES = 32;
+  localparam int unsigned DENY_BASE = 32'h0004_E000;
+  localparam int unsigned DENY_SIZE = 32'h80;
 
   function automatic bit [31:0] scalar_syl(bit [5:0] op, bit [21:0] fields);
     return {1'b0, 3'(CLS_S), op, fields};
@@ -39,6 +41,7 @@ package cas_fetch_tb_pkg;
     bit                 loop_back;
     bit                 first_back;
     bit                 rett;
+    bit                 fault;
   endclass
 
   // --------------------------------------------------------------------------
@@ -58,6 +61,7 @@ package cas_fetch_tb_pkg;
     int unsigned        sreg                 [SREG_VALUES];
     int unsigned        visits[int unsigned];
     int unsigned        seed;
+    bit                 deny;
 
     function new(int unsigned seed);
       this.seed = seed;
@@ -148,6 +152,9 @@ package cas_fetch_tb_pkg;
           r.no_stop = 0;
           break;
         end
+      end
+      for (int k = 0; k < r.nsyl; k++) begin
+        if (deny && pc + 4 * k >= DENY_BASE && pc + 4 * k < DENY_BASE + DENY_SIZE) r.fault = 1;
       end
       r.tail = tail_mask(pc);
       r.fallthrough = pc + 4 * r.nsyl;
@@ -329,12 +336,39 @@ package cas_fetch_tb_pkg;
       bundle(1, 1, scalar_syl(S_J, 22'd0));
     endfunction
 
-    function void isr();
+    function void isr(bit with_loop = 0);
       int unsigned saved = addr;
       addr = ISR_BASE;
       for (int i = 0; i < 3; i++) straight();
+      if (with_loop) simple_loop(1'b1, 6, $urandom_range(5, 2));
       bundle(2, 1, scalar_syl(S_RETT, 22'd0));
       addr = saved;
+    endfunction
+
+    // Loop of a given body length in bundles and trip count, body without transfers
+    function void simple_loop(bit loop_id, int unsigned cnt, int body);
+      int unsigned at = addr;
+      int unsigned finish;
+      addr += 4;
+      for (int i = 0; i < body; i++) straight();
+      finish = addr;
+      addr   = at;
+      bundle(1, 1, scalar_syl(S_LOOPI, {loop_id, 1'b0, 10'(cnt), 10'((finish - at) / 4)}));
+      addr = finish;
+    endfunction
+
+    // Outer loop 0 around an inner loop 1 and a few more bundles
+    function void nest(int unsigned outer, int unsigned inner, int body);
+      int unsigned at = addr;
+      int unsigned finish;
+      addr += 4;
+      straight();
+      simple_loop(1'b1, inner, body);
+      straight();
+      finish = addr;
+      addr   = at;
+      bundle(1, 1, scalar_syl(S_LOOPI, {1'b0, 1'b0, 10'(outer), 10'((finish - at) / 4)}));
+      addr = finish;
     endfunction
   endclass
 

@@ -6,7 +6,6 @@ module tb_fetch;
   import cas_fetch_tb_pkg::*;
 
   localparam int WATCHDOG_CYCLES = 400000;
-  localparam int STALE_WINDOW = 4;
   localparam int FIRST_BACK_MAX = 2;
 
   // --------------------------------------------------------------------------
@@ -36,13 +35,56 @@ module tb_fetch;
   // With split_regions set, code sits in 64-byte regions that start at odd lines, so a lookup
   // that spans two of them is refused although both allow execution
   bit split_regions = 1'b0;
-  assign mpu.allow = !mpu.valid || !split_regions ||
-      ((mpu.addr_first + 32'd32) >> 6) == ((mpu.addr_last + 32'd32) >> 6);
+  bit deny_region = 1'b0;
+  assign mpu.allow = !mpu.valid || ((!split_regions ||
+      ((mpu.addr_first + 32'd32) >> 6) == ((mpu.addr_last + 32'd32) >> 6)) &&
+      !(deny_region && mpu.addr_last >= DENY_BASE && mpu.addr_first < DENY_BASE + DENY_SIZE));
 
   int window_retries;
   int straddle_restarts;
   always @(posedge clk) if (u_dut.restart && u_dut.restart_suppress) straddle_restarts++;
   always @(posedge clk) if (u_dut.u_line.f2_retry) window_retries++;
+
+  // --------------------------------------------------------------------------
+  // Loop buffer monitors
+  // --------------------------------------------------------------------------
+  int edge_count;
+  int fb_load_edge;
+  bit fb_from_lbuf;
+  int replayed;
+  int replay_entries;
+  int captures;
+  int replay_reads;
+  int prefetch_reads;
+  int writes_in_replay;
+  int writes_in_capture;
+  int unsigned captured_starts[$];
+
+  always @(posedge clk) begin
+    edge_count++;
+    if (u_dut.emit) begin
+      fb_load_edge = edge_count;
+      fb_from_lbuf = u_dut.replay;
+      if (u_dut.replay) replayed++;
+    end
+    if (u_dut.lbuf_load_head && !u_dut.replay) replay_entries++;
+    if (u_dut.u_lbuf.finishing) begin
+      captures++;
+      captured_starts.push_back(u_dut.lbuf_start);
+    end else if (u_dut.u_lbuf.start && u_dut.u_lbuf.closing) begin
+      captures++;
+      captured_starts.push_back(u_dut.u_lbuf.start_reg.start_pc);
+    end
+    if (!core_rst && u_dut.fetch_gnt && u_dut.replay && !u_dut.prefetched) replay_reads++;
+    if (!core_rst && u_dut.fetch_gnt && u_dut.replay && u_dut.prefetched) prefetch_reads++;
+    if (u_dut.host_write) begin
+      if (u_dut.replay) writes_in_replay++;
+      if (u_dut.lbuf_capturing) writes_in_capture++;
+      for (int i = 0; i < written_edge.size(); i++) begin
+        if (written_edge[i] < 0) written_edge[i] = edge_count;
+      end
+    end
+  end
 
   cas_fetch u_dut (
       .clk          (clk),
@@ -68,48 +110,79 @@ module tb_fetch;
   // --------------------------------------------------------------------------
   // Test state
   // --------------------------------------------------------------------------
-  string    test;
-  int       cycle;
-  int       errors;
-  fetch_ref model;
-  prog_gen  gen;
-  int       ready_pct;
-  int       hold_pct;
-  int       irq_pct;
-  int       host_writes;
-  bit       check_cycles;
-  bit       check_straight;
-  bit       done;
+  string       test;
+  int          cycle;
+  int          errors;
+  fetch_ref    model;
+  prog_gen     gen;
+  int          ready_pct;
+  int          hold_pct;
+  int          irq_pct;
+  int          host_writes;
+  bit          check_cycles;
+  bit          check_straight;
+  bit          done;
 
-  int       commits;
-  int       mispredicts;
-  int       mask_refetches;
-  int       irqs;
-  int       back_edges;
-  int       first_back_edges;
-  int       first_back_bubbles;
-  int       seq_edges;
-  int       rb_reads;
-  int       stale_accepts;
-  int       mmio_pct;
-  int       mmio_writes;
-  bit       sync_expected;
-  bit       core_sync;
+  int          commits;
+  int          mispredicts;
+  int          mask_refetches;
+  int          irqs;
+  int          back_edges;
+  int          first_back_edges;
+  int          first_back_bubbles;
+  int          seq_edges;
+  int          rb_reads;
+  int          stale_accepts;
+  int          mmio_pct;
+  int          mmio_writes;
+  bit          sync_expected;
+  bit          core_sync;
+  int          halt_pct;
+  int          halt_left;
+  int          halts;
+  int          core_resets;
+  int          core_reset_max;
+  int          faults;
+  int          reset_left;
+  bit          reset_resume;
+  int          lbuf_backs;
+  int          exits;
+  int          exit_bubbles;
+  int          irq_in_replay;
+  int          irq_in_capture;
+  int unsigned fit_start;
+  int unsigned over_start;
+  int unsigned fault_recover      [int unsigned];
+
+  // Committed stream of the first pass of the ab test
+  typedef struct {
+    int unsigned pc;
+    int unsigned next_pc;
+    bit [7:0]    tail;
+    bit [MAX_SYL-1:0][31:0] syl;
+  } stream_t;
+  stream_t stream     [$];
+  bit      ab_compare;
+  int      ab_index;
 
   typedef struct {
     bit       valid;
     fbundle_t b;
     int       accepted;
+    int       loaded;
+    bit       from_lbuf;
   } stage_t;
 
-  stage_t             pipe         [3];
+  stage_t             pipe           [3];
   bit                 prev_valid;
   int                 prev_accept;
   bundle_ref          prev_ref;
+  bit                 prev_from_lbuf;
 
-  int unsigned        written_addr [$];
-  bit          [31:0] written_old  [$];
-  int                 written_cycle[$];
+  int unsigned        written_addr   [$];
+  bit          [31:0] written_old    [$];
+  int                 written_cycle  [$];
+  int                 written_edge   [$];
 
   function void fail(string msg);
     errors++;
@@ -165,12 +238,15 @@ module tb_fetch;
       int unsigned a = keys[$urandom_range(keys.size()-1, 0)];
       bit [31:0] old = model.mem[a];
       bit [31:0] value = {old[31:28], 28'($urandom)};
-      repeat ($urandom_range(60, 5)) @(negedge clk);
+      // Short gaps make a write land in the capture that follows the previous one
+      if ($urandom_range(1, 0) == 0) repeat ($urandom_range(60, 5)) @(negedge clk);
+      else repeat ($urandom_range(25, 3)) @(negedge clk);
       if (done) break;
       host_access(1'b1, a, value, data);
       written_addr.push_back(a);
       written_old.push_back(old);
       written_cycle.push_back(cycle);
+      written_edge.push_back(-1);
     end
   endtask
 
@@ -247,9 +323,12 @@ module tb_fetch;
   // --------------------------------------------------------------------------
   // Stand-in commit stage
   // --------------------------------------------------------------------------
-  function bit stale_ok(int unsigned a, bit [31:0] seen, int accepted);
+  // A bundle loaded into the fetch output register at or before the edge that merged a host
+  // write may hold the old word; every bundle loaded after that edge holds the new one
+  function bit stale_ok(int unsigned a, bit [31:0] seen, int loaded);
     for (int i = 0; i < written_addr.size(); i++) begin
-      if (written_addr[i] == a && written_old[i] == seen && accepted <= written_cycle[i] + STALE_WINDOW) begin
+      if (written_addr[i] == a && written_old[i] == seen &&
+          (written_edge[i] < 0 || loaded <= written_edge[i])) begin
         return 1;
       end
     end
@@ -269,6 +348,8 @@ module tb_fetch;
     if (irq_pct > 0 && !model.in_isr && $urandom_range(99, 0) < irq_pct) begin
       model.interrupt();
       irqs++;
+      if (u_dut.replay) irq_in_replay++;
+      if (u_dut.lbuf_capturing) irq_in_capture++;
       flush_pipe(ISR_BASE);
       return;
     end
@@ -276,6 +357,14 @@ module tb_fetch;
     if (b.pc != r.pc) begin
       fail($sformatf("bundle pc %h, expected %h", b.pc, r.pc));
       flush_pipe(r.pc);
+      return;
+    end
+    if (r.fault) begin
+      if (!b.fetch_fault) fail($sformatf("bundle %h from a denied line without fetch fault", b.pc));
+      faults++;
+      if (!fault_recover.exists(b.pc)) fail($sformatf("unplanned fault at %h", b.pc));
+      model.pc = fault_recover[b.pc];
+      flush_pipe(model.pc);
       return;
     end
     if (b.fetch_fault) fail($sformatf("fetch fault at %h", b.pc));
@@ -291,7 +380,7 @@ module tb_fetch;
     end
     for (int k = 0; k < MAX_SYL; k++) begin
       bit [31:0] expect_syl = (k < r.nsyl) ? r.syl[k] : 32'h0;
-      if (b.syl[k] !== expect_syl && !stale_ok(b.pc + 4 * k, b.syl[k], pipe[2].accepted)) begin
+      if (b.syl[k] !== expect_syl && !stale_ok(b.pc + 4 * k, b.syl[k], pipe[2].loaded)) begin
         fail($sformatf("bundle %h syllable %0d %h, expected %h", b.pc, k, b.syl[k], expect_syl));
       end else if (b.syl[k] !== expect_syl) begin
         stale_accepts++;
@@ -323,8 +412,42 @@ module tb_fetch;
     end
     commits++;
 
+    // Stream of the first ab pass, compared in the second
+    if (test == "ab") begin
+      stream_t e;
+      e.pc = b.pc;
+      e.next_pc = b.next_pc;
+      e.tail = b.tail_mask;
+      e.syl = b.syl;
+      if (!ab_compare) begin
+        stream.push_back(e);
+      end else if (ab_index >= stream.size()) begin
+        fail($sformatf("ab: bundle %h beyond the first pass stream", b.pc));
+      end else begin
+        if (stream[ab_index] != e) begin
+          fail($sformatf(
+               "ab: bundle %0d at %h next %h mask %h, without buffer %h next %h mask %h",
+               ab_index,
+               e.pc,
+               e.next_pc,
+               e.tail,
+               stream[ab_index].pc,
+               stream[ab_index].next_pc,
+               stream[ab_index].tail
+               ));
+        end
+        ab_index++;
+      end
+    end
+
     // Bubbles on loop-backs and in straight code
-    if (prev_valid && prev_ref.loop_back) begin
+    if (prev_valid && prev_ref.loop_back && pipe[2].from_lbuf) begin
+      int gap = pipe[2].accepted - prev_accept - 1;
+      lbuf_backs++;
+      if (check_cycles && gap != 0) begin
+        fail($sformatf("buffered loop-back to %h took %0d bubbles", b.pc, gap));
+      end
+    end else if (prev_valid && prev_ref.loop_back) begin
       int gap = pipe[2].accepted - prev_accept - 1;
       if (prev_ref.first_back) begin
         first_back_edges++;
@@ -340,11 +463,16 @@ module tb_fetch;
     end else if (prev_valid && !prev_ref.redirect && !prev_ref.setup) begin
       int gap = pipe[2].accepted - prev_accept - 1;
       seq_edges++;
+      if (prev_from_lbuf && !pipe[2].from_lbuf) begin
+        exits++;
+        exit_bubbles += gap;
+      end
       if (check_straight && gap != 0) fail($sformatf("bundle %h came %0d cycles late", b.pc, gap));
     end
-    prev_valid  = 1;
-    prev_accept = pipe[2].accepted;
-    prev_ref    = r;
+    prev_valid     = 1;
+    prev_accept    = pipe[2].accepted;
+    prev_ref       = r;
+    prev_from_lbuf = pipe[2].from_lbuf;
 
     if (b.pc == gen.end_pc) begin
       done = 1;
@@ -368,10 +496,57 @@ module tb_fetch;
              ));
         break;
       end
-      redirect    = 1'b0;
-      loop_commit = '0;
-      fb_ready    = 1'b0;
-      rb.req      = 1'b0;
+      redirect      = 1'b0;
+      redirect_halt = 1'b0;
+      loop_commit   = '0;
+      fb_ready      = 1'b0;
+      rb.req        = 1'b0;
+
+      // Halt in mid-run: nothing delivered and no ITCM read until the resume
+      if (halt_left > 0) begin
+        if (fb_valid) fail("bundle delivered while halted");
+        if (u_dut.fetch_gnt) fail("ITCM read while halted");
+        halt_left--;
+        if (halt_left == 0) flush_pipe(model.pc);
+        continue;
+      end
+      if (halt_pct > 0 && $urandom_range(999, 0) < halt_pct) begin
+        flush_pipe(model.pc);
+        redirect_halt = 1'b1;
+        halt_left = $urandom_range(8, 2);
+        halts++;
+        foreach (pipe[i]) pipe[i].valid = 0;
+        continue;
+      end
+
+      // Core reset in mid-run: the program restarts with reset loop state
+      if (reset_left > 0) begin
+        reset_left--;
+        if (reset_left == 0) core_rst = 1'b0;
+        continue;
+      end
+      if (reset_resume) begin
+        reset_resume = 0;
+        if (fb_valid || u_dut.lbuf_complete || u_dut.lbuf_capturing || u_dut.replay) begin
+          fail("fetch or loop buffer state left after a core reset");
+        end
+        if (u_dut.arch_loops != '0) fail("loop registers not cleared by a core reset");
+        flush_pipe(CODE_BASE);
+        continue;
+      end
+      if (core_resets < core_reset_max && $urandom_range(999, 0) < 15) begin
+        core_rst = 1'b1;
+        reset_left = $urandom_range(4, 1);
+        reset_resume = 1;
+        core_resets++;
+        model.reset();
+        model.pc = CODE_BASE;
+        prev_valid = 0;
+        sync_expected = 0;
+        core_sync = 0;
+        foreach (pipe[i]) pipe[i].valid = 0;
+        continue;
+      end
       if (loop_sync !== sync_expected)
         fail($sformatf("loop_sync %b, expected %b", loop_sync, sync_expected));
       hold = pipe[2].valid && $urandom_range(99, 0) < hold_pct;
@@ -389,12 +564,14 @@ module tb_fetch;
       if (redirect || done) begin
         foreach (pipe[i]) pipe[i].valid = 0;
       end else if (!hold) begin
-        pipe[2]          = pipe[1];
-        pipe[1]          = pipe[0];
-        fb_ready         = $urandom_range(99, 0) < ready_pct;
-        pipe[0].valid    = fb_valid && fb_ready;
-        pipe[0].b        = fb;
-        pipe[0].accepted = cycle;
+        pipe[2]           = pipe[1];
+        pipe[1]           = pipe[0];
+        fb_ready          = $urandom_range(99, 0) < ready_pct;
+        pipe[0].valid     = fb_valid && fb_ready;
+        pipe[0].b         = fb;
+        pipe[0].accepted  = cycle;
+        pipe[0].loaded    = fb_load_edge;
+        pipe[0].from_lbuf = fb_from_lbuf;
       end
     end
     @(negedge clk);
@@ -471,6 +648,65 @@ module tb_fetch;
           gen.loop_nest(0, 1, 3, 0);
         end
       end
+      "lbuf", "ab": begin
+        int unsigned counts[6] = '{1, 2, 3, 7, 40, 300};
+        int bodies[4] = '{1, 2, 5, 17};
+        foreach (counts[i]) begin
+          foreach (bodies[k]) begin
+            gen.straight();
+            gen.simple_loop(1'(k % 2), counts[i], bodies[k]);
+          end
+        end
+        gen.straight();
+        fit_start = gen.addr + 4;
+        gen.simple_loop(1'b1, 4, 64);
+        gen.straight();
+        over_start = gen.addr + 4;
+        gen.simple_loop(1'b0, 3, 65);
+        gen.nest(3, 5, 6);
+        gen.nest(2, 30, 64);
+        gen.nest(4, 1, 2);
+        for (int i = 0; i < 10; i++) begin
+          gen.straight();
+          gen.loop_nest(0, 1, 6, $urandom_range(2, 0) == 0);
+        end
+      end
+      "lbuf_irq": begin
+        for (int i = 0; i < 12; i++) begin
+          gen.straight();
+          gen.simple_loop(1'b0, $urandom_range(300, 20), $urandom_range(30, 1));
+        end
+      end
+      "lbuf_host": begin
+        for (int i = 0; i < 10; i++) begin
+          gen.straight();
+          gen.simple_loop(1'b0, $urandom_range(200, 30), $urandom_range(20, 2));
+        end
+      end
+      "fault": begin
+        // Jumps to bundles in or reaching into a line without execute permission
+        int unsigned targets[4] = '{
+            DENY_BASE - 8,
+            DENY_BASE + 32'h20,
+            DENY_BASE + 32'h34,
+            DENY_BASE + 32'h48
+        };
+        foreach (targets[t]) begin
+          int unsigned at;
+          int unsigned saved;
+          for (int i = 0; i < 6; i++) begin
+            if ($urandom_range(3, 0) == 0) gen.loop_nest(0, 1, 4, 0);
+            else gen.straight();
+          end
+          at = gen.addr;
+          gen.bundle(1, 1, scalar_syl(S_J, 22'((targets[t] - at) / 4)));
+          fault_recover[targets[t]] = gen.addr;
+          saved = gen.addr;
+          gen.addr = targets[t];
+          gen.bundle(5, 0, 0);
+          gen.addr = saved;
+        end
+      end
       "loops": begin
         gen.loop_pct = 40;
         gen.branch_pct = 0;
@@ -490,7 +726,7 @@ module tb_fetch;
       end
     endcase
     gen.finish_program();
-    gen.isr();
+    gen.isr(test == "lbuf_irq");
   endtask
 
   // --------------------------------------------------------------------------
@@ -510,13 +746,38 @@ module tb_fetch;
     mmio_pct = 0;
     check_cycles = 0;
     check_straight = 0;
+    halt_pct = 0;
+    core_reset_max = 0;
     case (test)
       "straight": begin
         check_straight = 1;
         check_cycles   = 1;
       end
-      "nest64": check_cycles = 1;
-      "loops": check_cycles = 1;
+      "nest64":   check_cycles = 1;
+      "lbuf":     check_cycles = 1;
+      "ab":       check_cycles = 1;
+      "lbuf_irq": begin
+        ready_pct = 90;
+        irq_pct   = 3;
+      end
+      "lbuf_host": begin
+        host_writes = 80;
+      end
+      "fault": begin
+        ready_pct   = 90;
+        deny_region = 1'b1;
+        model.deny  = 1'b1;
+      end
+      "halt": begin
+        ready_pct = 80;
+        irq_pct   = 1;
+        halt_pct  = 8;
+      end
+      "corerst": begin
+        ready_pct      = 90;
+        core_reset_max = 3;
+      end
+      "loops":    check_cycles = 1;
       "random": begin
         ready_pct = 70;
         hold_pct  = 10;
@@ -584,10 +845,40 @@ module tb_fetch;
     @(negedge clk);
     redirect = 1'b0;
 
+    if (test == "ab") begin
+      force u_dut.u_lbuf.start = 1'b0;
+    end
     fork
       run_cycles();
       host_writer();
     join
+
+    // Second ab pass with the buffer, compared with the first
+    if (test == "ab") begin
+      $display("ab: first pass without buffer, %0d bundles, %0d captures", stream.size(), captures);
+      if (captures != 0 || replayed != 0) fail("ab: buffer used in the first pass");
+      release u_dut.u_lbuf.start;
+      core_rst = 1'b1;
+      repeat (3) @(negedge clk);
+      core_rst = 1'b0;
+      @(negedge clk);
+      model.reset();
+      model.pc = CODE_BASE;
+      done = 0;
+      prev_valid = 0;
+      foreach (pipe[i]) pipe[i].valid = 0;
+      ab_compare = 1;
+      redirect = 1'b1;
+      redirect_pc = CODE_BASE;
+      @(negedge clk);
+      redirect = 1'b0;
+      run_cycles();
+      if (ab_index != stream.size()) begin
+        fail($sformatf("ab: %0d bundles with buffer, %0d without", ab_index, stream.size()));
+      end
+      $display("ab: second pass with buffer, %0d bundles compared, %0d replayed", ab_index,
+               replayed);
+    end
 
     $display(
         "test %s: %0d commits in %0d cycles, %0d mispredicts, %0d mask refetches, %0d interrupts",
@@ -596,7 +887,37 @@ module tb_fetch;
              back_edges, first_back_edges, first_back_bubbles, seq_edges);
     $display("host writes %0d, stale syllables accepted %0d, loop page reads %0d, loop writes %0d",
              written_addr.size(), stale_accepts, rb_reads, mmio_writes);
+    $display("loop buffer: %0d captures, %0d replay entries, %0d bundles replayed", captures,
+             replay_entries, replayed);
+    $display("loop buffer: %0d buffered loop-backs, %0d exits with %0d bubbles", lbuf_backs, exits,
+             exit_bubbles);
+    $display("loop buffer: ITCM reads in replay %0d, exit prefetch reads %0d", replay_reads,
+             prefetch_reads);
+    $display("interrupts in replay %0d, in capture %0d; host writes in replay %0d, in capture %0d",
+             irq_in_replay, irq_in_capture, writes_in_replay, writes_in_capture);
+    $display("faults %0d, halts %0d, core resets %0d", faults, halts, core_resets);
     if (commits == 0) fail("nothing committed");
+    if (replay_reads != 0) fail("ITCM read while replaying from the loop buffer");
+    if (test == "lbuf" || test == "ab") begin
+      bit fit_seen = 0;
+      bit over_seen = 0;
+      foreach (captured_starts[i]) begin
+        if (captured_starts[i] == fit_start) fit_seen = 1;
+        if (captured_starts[i] == over_start) over_seen = 1;
+      end
+      if (!fit_seen) fail($sformatf("64-bundle loop at %h not captured", fit_start));
+      if (over_seen) fail($sformatf("65-bundle loop at %h captured", over_start));
+      if (lbuf_backs == 0) fail("no loop-back from the buffer");
+    end
+    if (test == "lbuf_irq" && (irq_in_replay == 0 || irq_in_capture == 0)) begin
+      fail("no interrupt in replay or in capture");
+    end
+    if (test == "lbuf_host" && (writes_in_replay == 0 || writes_in_capture == 0)) begin
+      fail("no host write in replay or in capture");
+    end
+    if (test == "fault" && faults != 4) fail($sformatf("%0d fetch faults, 4 planned", faults));
+    if (test == "halt" && halts == 0) fail("no halt");
+    if (test == "corerst" && core_resets == 0) fail("no core reset");
     if (test == "straddle") begin
       $display("%0d straddle restarts", straddle_restarts);
       if (straddle_restarts == 0) fail("no bundle straddled a loop end");

@@ -29,7 +29,23 @@ module cas_fetch_chk
     input logic                        host_we,
     input logic      [ITCM_ADDR_W-1:0] host_addr,
     input logic                        host_gnt,
-    input logic                        host_rvalid
+    input logic                        host_rvalid,
+    input logic                        priv,
+    input logic      [   DOMAIN_W-1:0] domain,
+    input logic                        mpu_changed,
+    input loop_set_t                   loops_eff,
+    input logic                        emit,
+    input logic                        replay,
+    input logic                        prefetched,
+    input logic                        lbuf_capturing,
+    input logic                        lbuf_complete,
+    input logic      [     ADDR_W-1:0] lbuf_start,
+    input logic      [     ADDR_W-1:0] lbuf_end,
+    input logic                        lbuf_priv,
+    input logic      [   DOMAIN_W-1:0] lbuf_domain,
+    input logic                        lbuf_write_inside,
+    input logic                        ram_we,
+    input logic                        ram_read
 );
 
   logic rb_write;
@@ -112,5 +128,44 @@ module cas_fetch_chk
 
   a_port_exclusive :
   assert property (@(posedge clk) disable iff (rst) !(fetch_gnt && host_gnt));
+
+  // --------------------------------------------------------------------------
+  // Loop buffer
+  // --------------------------------------------------------------------------
+  logic tags_match;
+
+  always_comb begin
+    tags_match = 1'b0;
+    for (int n = 0; n < LOOPS; n++) begin
+      if (loops_eff[n].active && loops_eff[n].start_pc == lbuf_start &&
+          loops_eff[n].end_pc == lbuf_end) begin
+        tags_match = 1'b1;
+      end
+    end
+  end
+
+  a_lbuf_replay_complete :
+  assert property (@(posedge clk) disable iff (core_rst) replay |-> lbuf_complete);
+
+  a_lbuf_replay_tags :
+  assert property (@(posedge clk) disable iff (core_rst)
+      replay && emit |-> tags_match && priv == lbuf_priv && domain == lbuf_domain);
+
+  a_lbuf_port :
+  assert property (@(posedge clk) disable iff (core_rst) !(ram_we && ram_read));
+
+  a_lbuf_capture_idle :
+  assert property (@(posedge clk) disable iff (core_rst) !(lbuf_capturing && replay));
+
+  a_lbuf_mpu_invalid :
+  assert property (@(posedge clk) disable iff (core_rst)
+      mpu_changed |=> !lbuf_complete && !lbuf_capturing && !replay);
+
+  a_lbuf_write_invalid :
+  assert property (@(posedge clk) disable iff (core_rst)
+      lbuf_write_inside |=> !lbuf_complete && !lbuf_capturing && !replay);
+
+  a_lbuf_no_itcm_read :
+  assert property (@(posedge clk) disable iff (core_rst) replay && !prefetched |-> !fetch_gnt);
 
 endmodule

@@ -5,28 +5,47 @@ module cas_align
   import cas_pkg::*;
   import cas_fetch_pkg::*;
 (
-    input  logic                      clk,
-    input  logic                      rst,
-    input  logic                      redirect,
-    input  logic      [   ADDR_W-1:0] redirect_pc,
-    input  logic                      redirect_halt,
-    input  loop_set_t                 arch_loops,
-    input  logic                      resync,
-    input  logic      [          1:0] view_valid,
-    input  fq_entry_t [          1:0] view,
-    output logic      [          1:0] pop,
-    output logic                      head_update,
-    output logic      [SYL_IDX_W-1:0] head_first,
-    output logic                      restart,
-    output logic      [   ADDR_W-1:0] restart_pc,
-    output logic                      restart_suppress,
-    output loop_set_t                 restart_loops,
-    output logic                      setup_valid,
-    output logic                      setup_loop,
-    output loop_reg_t                 setup_reg,
-    output logic                      fb_valid,
-    output fbundle_t                  fb,
-    input  logic                      fb_ready
+    input  logic                         clk,
+    input  logic                         rst,
+    input  logic                         redirect,
+    input  logic        [    ADDR_W-1:0] redirect_pc,
+    input  logic                         redirect_halt,
+    input  loop_set_t                    arch_loops,
+    input  logic                         resync,
+    input  logic        [           1:0] view_valid,
+    input  fq_entry_t   [           1:0] view,
+    output logic        [           1:0] pop,
+    output logic                         head_update,
+    output logic        [ SYL_IDX_W-1:0] head_first,
+    output logic                         park,
+    output logic                         restart,
+    output logic        [    ADDR_W-1:0] restart_pc,
+    output logic                         restart_suppress,
+    output loop_set_t                    restart_loops,
+    output logic                         setup_valid,
+    output logic                         setup_loop,
+    output loop_reg_t                    setup_reg,
+    output logic                         fb_valid,
+    output fbundle_t                     fb,
+    input  logic                         fb_ready,
+    output logic                         emit,
+    output logic                         replay,
+    output logic                         prefetched,
+    output logic        [    ADDR_W-1:0] src_pc,
+    output logic        [    ADDR_W-1:0] fallthrough,
+    output logic        [    ADDR_W-1:0] next_pc,
+    output logic                         plain,
+    output lbuf_entry_t                  emit_entry,
+    output loop_set_t                    loops_eff,
+    output loop_set_t                    loops_next,
+    input  logic                         lbuf_hit,
+    input  logic        [    ADDR_W-1:0] lbuf_start,
+    input  logic        [    ADDR_W-1:0] lbuf_end,
+    input  lbuf_entry_t                  lbuf_entry,
+    input  logic        [LBUF_IDX_W-1:0] lbuf_index,
+    input  logic        [LBUF_IDX_W-1:0] lbuf_last_index,
+    output logic                         lbuf_load_head,
+    output logic                         lbuf_load_next
 );
 
   localparam int WIN_IDX_W = SYL_IDX_W + 1;
@@ -38,7 +57,6 @@ module cas_align
   logic      [ADDR_W-1:0] expect_pc;
   loop_set_t              loops_q;
   logic                   reload;
-  loop_set_t              loops_eff;
 
   assign loops_eff = reload ? arch_loops : loops_q;
 
@@ -67,7 +85,7 @@ module cas_align
   logic [MAX_SYL-1:0]            in_head;
   logic [MAX_SYL-1:0]            in_follow;
   logic [        2:0]            nsyl;
-  logic                          complete;
+  logic                          whole;
   logic                          straddle;
   logic                          no_stop;
 
@@ -86,7 +104,7 @@ module cas_align
     logic done;
     done     = 1'b0;
     nsyl     = '0;
-    complete = 1'b0;
+    whole    = 1'b0;
     straddle = 1'b0;
     no_stop  = 1'b0;
     for (int k = 0; k < MAX_SYL; k++) begin
@@ -95,13 +113,13 @@ module cas_align
           done     = 1'b1;
           straddle = view_valid[1];
         end else if (window[k][STOP_BIT]) begin
-          done     = 1'b1;
-          complete = 1'b1;
-          nsyl     = 3'(k + 1);
+          done  = 1'b1;
+          whole = 1'b1;
+          nsyl  = 3'(k + 1);
         end else if (k == MAX_SYL - 1) begin
-          complete = 1'b1;
-          no_stop  = 1'b1;
-          nsyl     = 3'(MAX_SYL);
+          whole   = 1'b1;
+          no_stop = 1'b1;
+          nsyl    = 3'(MAX_SYL);
         end
       end
     end
@@ -114,7 +132,6 @@ module cas_align
   logic [        2:0]            used_head;
   logic [        2:0]            used_follow;
   logic                          fetch_fault;
-  logic [ ADDR_W-1:0]            fallthrough;
 
   always_comb begin
     used_head   = '0;
@@ -131,13 +148,27 @@ module cas_align
   end
 
   assign fetch_fault = head.fault || (used_follow != '0 && follow.fault);
-  assign fallthrough = head_pc + ADDR_W'({nsyl, 2'b00});
+
+  // --------------------------------------------------------------------------
+  // Source select, fetched line or loop buffer
+  // --------------------------------------------------------------------------
+  logic [MAX_SYL-1:0][SYL_W-1:0] src_syl;
+  logic [        2:0]            src_nsyl;
+  logic                          src_no_stop;
+  logic                          src_fault;
+
+  assign src_pc      = replay ? expect_pc : head_pc;
+  assign src_syl     = replay ? lbuf_entry.syl : syllables;
+  assign src_nsyl    = replay ? lbuf_entry.nsyl : nsyl;
+  assign src_no_stop = replay ? lbuf_entry.no_stop : no_stop;
+  assign src_fault   = !replay && fetch_fault;
+  assign fallthrough = src_pc + ADDR_W'({src_nsyl, 2'b00});
 
   always_comb begin
     pop         = '0;
     head_update = 1'b0;
     head_first  = '0;
-    if (!emit) begin
+    if (!emit || replay) begin
       pop = '0;
     end else if (used_follow == '0) begin
       if (WIN_IDX_W'(head.first) + WIN_IDX_W'(nsyl) == WIN_IDX_W'(head.last)) begin
@@ -172,29 +203,29 @@ module cas_align
     scalar     = '0;
     has_scalar = 1'b0;
     for (int k = MAX_SYL - 1; k >= 0; k--) begin
-      if (3'(k) < nsyl && syl_class_e'(window[k][30:28]) == CLS_S) begin
-        scalar     = window[k];
+      if (3'(k) < src_nsyl && syl_class_e'(src_syl[k][30:28]) == CLS_S) begin
+        scalar     = src_syl[k];
         has_scalar = 1'b1;
       end
     end
   end
 
   assign opcode = scalar[27:22];
-  assign is_jump = has_scalar && !fetch_fault && (opcode == S_J || opcode == S_CALL);
-  assign is_hint  = has_scalar && !fetch_fault && opcode >= (S_BEQ | S_BR_HINT) &&
+  assign is_jump = has_scalar && !src_fault && (opcode == S_J || opcode == S_CALL);
+  assign is_hint  = has_scalar && !src_fault && opcode >= (S_BEQ | S_BR_HINT) &&
       opcode <= (S_BGEU | S_BR_HINT);
-  assign is_loopi = has_scalar && !fetch_fault && opcode == S_LOOPI;
-  assign is_loopr = has_scalar && !fetch_fault && opcode == S_LOOPR;
+  assign is_loopi = has_scalar && !src_fault && opcode == S_LOOPI;
+  assign is_loopr = has_scalar && !src_fault && opcode == S_LOOPR;
 
   always_comb begin
     if (is_jump) begin
-      target = head_pc + {{8{scalar[21]}}, scalar[21:0], 2'b00};
+      target = src_pc + {{8{scalar[21]}}, scalar[21:0], 2'b00};
     end else begin
-      target = head_pc + {{18{scalar[11]}}, scalar[11:0], 2'b00};
+      target = src_pc + {{18{scalar[11]}}, scalar[11:0], 2'b00};
     end
   end
 
-  assign setup_end = head_pc + ADDR_W'({scalar[9:0], 2'b00});
+  assign setup_end = src_pc + ADDR_W'({scalar[9:0], 2'b00});
 
   always_comb begin
     setup_loop         = scalar[21];
@@ -213,10 +244,8 @@ module cas_align
   // --------------------------------------------------------------------------
   // Next bundle prediction
   // --------------------------------------------------------------------------
-  loop_result_t              back;
-  loop_set_t                 loops_next;
-  logic         [ADDR_W-1:0] next_pc;
-  logic                      jump_now;
+  loop_result_t back;
+  logic         jump_now;
 
   assign back = loop_back(loops_eff, fallthrough);
 
@@ -240,23 +269,73 @@ module cas_align
   end
 
   // --------------------------------------------------------------------------
-  // Emission and restarts
+  // Emission
   // --------------------------------------------------------------------------
-  logic emit;
   logic head_ok;
+  logic src_ok;
 
   assign head_ok = active && !redirect && view_valid[0] && !mismatch && !resync;
-  assign emit    = head_ok && complete && (!fb_valid || fb_ready);
+  assign src_ok  = replay || (view_valid[0] && !mismatch && whole);
+  assign emit    = active && !redirect && !resync && src_ok && (!fb_valid || fb_ready);
+  assign plain   = !src_fault && !is_jump && !is_hint && !is_loopi && !is_loopr;
 
+  always_comb begin
+    emit_entry.last    = 1'b0;
+    emit_entry.no_stop = src_no_stop;
+    emit_entry.nsyl    = src_nsyl;
+    emit_entry.syl     = src_syl;
+  end
+
+  // --------------------------------------------------------------------------
+  // Loop buffer replay
+  // --------------------------------------------------------------------------
+  logic         enter;
+  logic         proceed;
+  logic         leave;
+  logic         prefetch;
+  loop_result_t exit_eval;
+
+  assign enter = emit && lbuf_hit && !jump_now;
+  assign proceed = replay && emit && !enter && !lbuf_entry.last && next_pc == fallthrough;
+  assign leave = replay && emit && !enter && !proceed;
+  assign exit_eval = loop_back(loops_next, lbuf_end);
+
+  // Fetch the exit path while the last bundle of the final iteration replays, so the exit costs
+  // no bubble; one-bundle loops have no earlier bundle to start it from
+  assign prefetch = proceed && !prefetched && lbuf_index + LBUF_IDX_W'(1) == lbuf_last_index &&
+      exit_eval.next_pc != lbuf_start;
+
+  assign lbuf_load_head = enter;
+  assign lbuf_load_next = proceed;
+  assign park = enter && (!replay || prefetched);
+
+  logic unused_exit;
+  assign unused_exit = ^{exit_eval.back, exit_eval.cut_pc};
+
+  // --------------------------------------------------------------------------
+  // Restarts of the line fetcher
+  // --------------------------------------------------------------------------
   always_comb begin
     restart          = 1'b0;
     restart_pc       = expect_pc;
     restart_suppress = 1'b0;
     restart_loops    = loops_eff;
     if (active && !redirect) begin
-      if (resync || mismatch) begin
+      if (resync) begin
         restart = 1'b1;
-      end else if (head_ok && straddle && !complete) begin
+      end else if (replay) begin
+        if (prefetch) begin
+          restart       = 1'b1;
+          restart_pc    = exit_eval.next_pc;
+          restart_loops = exit_eval.loops;
+        end else if (leave && !prefetched) begin
+          restart       = 1'b1;
+          restart_pc    = next_pc;
+          restart_loops = loops_next;
+        end
+      end else if (mismatch) begin
+        restart = 1'b1;
+      end else if (head_ok && straddle && !whole) begin
         restart          = 1'b1;
         restart_suppress = 1'b1;
       end else if (emit && jump_now) begin
@@ -267,24 +346,38 @@ module cas_align
     end
   end
 
-  assign setup_valid = emit && (is_loopi || is_loopr) && !jump_now;
+  assign setup_valid = emit && !replay && (is_loopi || is_loopr) && !jump_now;
 
   always_ff @(posedge clk) begin
     if (rst) begin
-      active    <= 1'b0;
-      expect_pc <= ITCM_BASE;
-      loops_q   <= '0;
-      reload    <= 1'b0;
+      active     <= 1'b0;
+      expect_pc  <= ITCM_BASE;
+      loops_q    <= '0;
+      reload     <= 1'b0;
+      replay     <= 1'b0;
+      prefetched <= 1'b0;
     end else if (redirect) begin
-      active    <= !redirect_halt;
-      expect_pc <= {redirect_pc[ADDR_W-1:2], 2'b00};
-      reload    <= 1'b1;
+      active     <= !redirect_halt;
+      expect_pc  <= {redirect_pc[ADDR_W-1:2], 2'b00};
+      reload     <= 1'b1;
+      replay     <= 1'b0;
+      prefetched <= 1'b0;
     end else begin
       reload  <= 1'b0;
       loops_q <= loops_eff;
       if (emit) begin
         expect_pc <= next_pc;
         loops_q   <= loops_next;
+      end
+      if (resync || enter || leave) begin
+        prefetched <= 1'b0;
+      end else if (prefetch) begin
+        prefetched <= 1'b1;
+      end
+      if (resync || leave) begin
+        replay <= 1'b0;
+      end else if (enter) begin
+        replay <= 1'b1;
       end
     end
   end
@@ -304,13 +397,13 @@ module cas_align
 
   always_ff @(posedge clk) begin
     if (emit) begin
-      fb.pc          <= head_pc;
+      fb.pc          <= src_pc;
       fb.next_pc     <= next_pc;
-      fb.nsyl        <= nsyl;
-      fb.syl         <= syllables;
-      fb.tail_mask   <= loop_tail_mask(loops_eff, head_pc);
-      fb.fetch_fault <= fetch_fault;
-      fb.no_stop     <= no_stop;
+      fb.nsyl        <= src_nsyl;
+      fb.syl         <= src_syl;
+      fb.tail_mask   <= loop_tail_mask(loops_eff, src_pc);
+      fb.fetch_fault <= src_fault;
+      fb.no_stop     <= src_no_stop;
     end
   end
 

@@ -40,6 +40,7 @@ module cas_fetch
   logic                                         fetch_gnt;
   logic      [            1:0][ITCM_LINE_W-1:0] fetch_data;
   logic                                         host_write;
+  logic      [ITCM_ADDR_W-1:0]                  host_write_addr;
   logic      [            1:0]                  push_valid;
   fq_entry_t [            1:0]                  push_entry;
   logic      [            1:0]                  pop;
@@ -48,6 +49,7 @@ module cas_fetch
   logic      [            1:0]                  view_valid;
   fq_entry_t [            1:0]                  view;
   logic      [QUEUE_CNT_W-1:0]                  queue_count;
+  logic                                         park;
   logic                                         restart;
   logic      [     ADDR_W-1:0]                  restart_pc;
   logic                                         restart_suppress;
@@ -59,7 +61,31 @@ module cas_fetch
   logic                                         queue_flush;
 
   assign resync      = host_write || mpu_changed;
-  assign queue_flush = redirect || restart;
+  assign queue_flush = redirect || restart || park;
+
+  // --------------------------------------------------------------------------
+  // Loop buffer connections
+  // --------------------------------------------------------------------------
+  logic                         emit;
+  logic                         replay;
+  logic                         prefetched;
+  logic        [    ADDR_W-1:0] src_pc;
+  logic        [    ADDR_W-1:0] fallthrough;
+  logic        [    ADDR_W-1:0] next_pc;
+  logic                         plain;
+  lbuf_entry_t                  emit_entry;
+  loop_set_t                    loops_eff;
+  loop_set_t                    loops_next;
+  logic                         lbuf_hit;
+  logic        [    ADDR_W-1:0] lbuf_start;
+  logic        [    ADDR_W-1:0] lbuf_end;
+  lbuf_entry_t                  lbuf_entry;
+  logic        [LBUF_IDX_W-1:0] lbuf_index;
+  logic        [LBUF_IDX_W-1:0] lbuf_last_index;
+  logic                         lbuf_load_head;
+  logic                         lbuf_load_next;
+  logic                         lbuf_capturing;
+  logic                         lbuf_complete;
 
   // --------------------------------------------------------------------------
   // Units
@@ -75,15 +101,16 @@ module cas_fetch
   );
 
   cas_itcm u_itcm (
-      .clk         (clk),
-      .rst         (rst),
-      .fetch_req   (fetch_req),
-      .fetch_line  (fetch_line),
-      .fetch_window(fetch_window),
-      .fetch_gnt   (fetch_gnt),
-      .fetch_data  (fetch_data),
-      .host_write  (host_write),
-      .host        (itcm_host)
+      .clk            (clk),
+      .rst            (rst),
+      .fetch_req      (fetch_req),
+      .fetch_line     (fetch_line),
+      .fetch_window   (fetch_window),
+      .fetch_gnt      (fetch_gnt),
+      .fetch_data     (fetch_data),
+      .host_write     (host_write),
+      .host_write_addr(host_write_addr),
+      .host           (itcm_host)
   );
 
   cas_fetch_line u_line (
@@ -93,6 +120,7 @@ module cas_fetch
       .redirect_pc     (redirect_pc),
       .redirect_halt   (redirect_halt),
       .arch_loops      (arch_loops),
+      .park            (park),
       .restart         (restart),
       .restart_pc      (restart_pc),
       .restart_suppress(restart_suppress),
@@ -140,6 +168,7 @@ module cas_fetch
       .pop             (pop),
       .head_update     (head_update),
       .head_first      (head_first),
+      .park            (park),
       .restart         (restart),
       .restart_pc      (restart_pc),
       .restart_suppress(restart_suppress),
@@ -149,7 +178,55 @@ module cas_fetch
       .setup_reg       (setup_reg),
       .fb_valid        (fb_valid),
       .fb              (fb),
-      .fb_ready        (fb_ready)
+      .fb_ready        (fb_ready),
+      .emit            (emit),
+      .replay          (replay),
+      .prefetched      (prefetched),
+      .src_pc          (src_pc),
+      .fallthrough     (fallthrough),
+      .next_pc         (next_pc),
+      .plain           (plain),
+      .emit_entry      (emit_entry),
+      .loops_eff       (loops_eff),
+      .loops_next      (loops_next),
+      .lbuf_hit        (lbuf_hit),
+      .lbuf_start      (lbuf_start),
+      .lbuf_end        (lbuf_end),
+      .lbuf_entry      (lbuf_entry),
+      .lbuf_index      (lbuf_index),
+      .lbuf_last_index (lbuf_last_index),
+      .lbuf_load_head  (lbuf_load_head),
+      .lbuf_load_next  (lbuf_load_next)
+  );
+
+  cas_lbuf u_lbuf (
+      .clk             (clk),
+      .rst             (core_rst),
+      .priv            (priv),
+      .domain          (domain),
+      .mpu_changed     (mpu_changed),
+      .host_write      (host_write),
+      .host_write_addr (host_write_addr),
+      .flush           (redirect),
+      .emit            (emit),
+      .replay          (replay),
+      .emit_pc         (src_pc),
+      .emit_fallthrough(fallthrough),
+      .emit_next_pc    (next_pc),
+      .emit_plain      (plain),
+      .emit_entry      (emit_entry),
+      .emit_loops      (loops_eff),
+      .emit_loops_next (loops_next),
+      .hit             (lbuf_hit),
+      .tag_start       (lbuf_start),
+      .tag_end         (lbuf_end),
+      .load_head       (lbuf_load_head),
+      .load_next       (lbuf_load_next),
+      .entry           (lbuf_entry),
+      .index           (lbuf_index),
+      .last_index      (lbuf_last_index),
+      .capturing       (lbuf_capturing),
+      .complete        (lbuf_complete)
   );
 
 endmodule

@@ -11,6 +11,7 @@ module cas_fetch_line
     input  logic                [     ADDR_W-1:0]                  redirect_pc,
     input  logic                                                   redirect_halt,
     input  loop_set_t                                              arch_loops,
+    input  logic                                                   park,
     input  logic                                                   restart,
     input  logic                [     ADDR_W-1:0]                  restart_pc,
     input  logic                                                   restart_suppress,
@@ -110,7 +111,7 @@ module cas_fetch_line
   assign need = window ? (QUEUE_CNT_W + 1)'(2) : (QUEUE_CNT_W + 1)'(1);
   assign credit = (QUEUE_CNT_W + 1)'(queue_count) + f2_entries + need <= (QUEUE_CNT_W + 1)'(QUEUE_DEPTH);
 
-  assign fetch_req = active && credit && !f2_retry && !restart && !redirect;
+  assign fetch_req = active && credit && !f2_retry && !restart && !redirect && !park;
   assign fetch_line = pc[ITCM_ADDR_W-1:5];
   assign fetch_window = window;
   assign fetch_go = fetch_req && fetch_gnt;
@@ -142,7 +143,12 @@ module cas_fetch_line
       window   <= 1'b1;
       suppress <= 1'b0;
       reload   <= 1'b1;
+    end else if (park) begin
+      active   <= 1'b0;
+      suppress <= 1'b0;
+      reload   <= 1'b0;
     end else if (restart) begin
+      active   <= 1'b1;
       pc       <= restart_pc;
       window   <= 1'b1;
       suppress <= restart_suppress;

@@ -28,6 +28,21 @@ package cas_fetch_pkg;
   } fq_entry_t;
 
   // --------------------------------------------------------------------------
+  // Loop buffer
+  // --------------------------------------------------------------------------
+  localparam int LBUF_IDX_W = $clog2(LBUF_ENTRIES);
+  localparam int LBUF_RAM_W = 256;
+
+  typedef struct packed {
+    logic                          last;
+    logic                          no_stop;
+    logic [2:0]                    nsyl;
+    logic [MAX_SYL-1:0][SYL_W-1:0] syl;
+  } lbuf_entry_t;
+
+  localparam int LBUF_ENTRY_W = $bits(lbuf_entry_t);
+
+  // --------------------------------------------------------------------------
   // Loop state
   // --------------------------------------------------------------------------
   localparam int LOOPS = 2;

@@ -5,15 +5,16 @@ module cas_itcm
   import cas_pkg::*;
   import cas_fetch_pkg::*;
 (
-    input  logic                                                    clk,
-    input  logic                                                    rst,
-    input  logic                                                    fetch_req,
-    input  logic                  [LINE_NUM_W-1:0]                  fetch_line,
-    input  logic                                                    fetch_window,
-    output logic                                                    fetch_gnt,
-    output logic                  [           1:0][ITCM_LINE_W-1:0] fetch_data,
-    output logic                                                    host_write,
-           cas_itcm_host_if.fetch                                   host
+    input  logic                                                     clk,
+    input  logic                                                     rst,
+    input  logic                                                     fetch_req,
+    input  logic                  [ LINE_NUM_W-1:0]                  fetch_line,
+    input  logic                                                     fetch_window,
+    output logic                                                     fetch_gnt,
+    output logic                  [            1:0][ITCM_LINE_W-1:0] fetch_data,
+    output logic                                                     host_write,
+    output logic                  [ITCM_ADDR_W-1:0]                  host_write_addr,
+           cas_itcm_host_if.fetch                                    host
 );
 
   localparam int WORD_SEL_W = 3;
@@ -116,6 +117,7 @@ module cas_itcm
   logic [            1:0] odd_macro_q;
   logic [            2:0] host_macro_q;
   logic [ WORD_SEL_W-1:0] host_word_q;
+  logic [ITCM_ADDR_W-1:0] host_addr_q;
   logic                   host_read_q;
   logic [ITCM_LINE_W-1:0] even_data;
   logic [ITCM_LINE_W-1:0] odd_data;
@@ -130,6 +132,7 @@ module cas_itcm
     if (host_take) begin
       host_macro_q <= {host_line[0], host_line[10:9]};
       host_word_q  <= host_word;
+      host_addr_q  <= host.addr;
     end
   end
 
@@ -141,14 +144,16 @@ module cas_itcm
     end
   end
 
-  assign even_data     = rdata[{1'b0, even_macro_q}];
-  assign odd_data      = rdata[{1'b1, odd_macro_q}];
-  assign fetch_data[0] = fetch_odd_q ? odd_data : even_data;
-  assign fetch_data[1] = fetch_odd_q ? even_data : odd_data;
-  assign host_data     = rdata[host_macro_q];
+  assign even_data       = rdata[{1'b0, even_macro_q}];
+  assign odd_data        = rdata[{1'b1, odd_macro_q}];
+  assign fetch_data[0]   = fetch_odd_q ? odd_data : even_data;
+  assign fetch_data[1]   = fetch_odd_q ? even_data : odd_data;
+  assign host_data       = rdata[host_macro_q];
 
-  assign host.rvalid   = host_read_q;
-  assign host.rdata    = host_data[host_word_q*32+:32];
+  assign host_write_addr = host_addr_q;
+
+  assign host.rvalid     = host_read_q;
+  assign host.rdata      = host_data[host_word_q*32+:32];
 
   // --------------------------------------------------------------------------
   // Host write merge
