@@ -487,7 +487,7 @@ package cas_pkg;
   // --------------------------------------------------------------------------
   // Commit trace for the testbench's monitor
   // --------------------------------------------------------------------------
-  localparam int TRACE_SW = 7;
+  localparam int TRACE_SW = 9;
   localparam int TRACE_VW = 6;
   localparam int TRACE_PW = 3;
 
