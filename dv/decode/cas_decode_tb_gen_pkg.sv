@@ -1,0 +1,421 @@
+// ============================================================================
+// cas_decode_tb_gen_pkg.sv : random bundle programs for the decode bench
+// ============================================================================
+package cas_decode_tb_gen_pkg;
+  import cas_pkg::*;
+  import cas_decode_tb_pkg::*;
+
+  class prog_gen;
+    int unsigned        addr;
+    int unsigned        end_pc;
+    // knobs, in percent
+    int                 p_ls           = 40;
+    int                 p_vec          = 40;
+    int                 p_branch       = 10;
+    int                 p_loop         = 8;
+    int                 p_fault        = 6;
+    int                 p_mul          = 15;
+    bit                 use_mem        = 1;
+    bit                 use_vec        = 1;
+    int                 unit_count     = 60;
+    int                 fault_kind     = -1;
+    bit                 user_mode      = 0;
+    bit                 build_n        = 0;
+
+    logic        [31:0] bundle_syl[$];
+    logic        [31:0] s_used;
+    logic        [31:0] v_used;
+    logic        [ 7:0] p_used;
+
+    function automatic int rnd(int lo, int hi);
+      return $urandom_range(hi, lo);
+    endfunction
+
+    function automatic bit chance(int percent);
+      return rnd(0, 99) < percent;
+    endfunction
+
+    // ------------------------------------------------------------------------
+    // Layout
+    // ------------------------------------------------------------------------
+    function automatic void emit(logic [31:0] syls[$]);
+      for (int i = 0; i < syls.size(); i++) begin
+        logic [31:0] s;
+        s = syls[i];
+        s[31] = (i == syls.size() - 1);
+        imem[addr[31:2]] = s;
+        addr += 4;
+      end
+    endfunction
+
+    function automatic void shuffle_emit(logic [31:0] syls[$]);
+      syls.shuffle();
+      emit(syls);
+    endfunction
+
+    function automatic int scalar_dest();
+      int rd;
+      do rd = rnd(1, 22); while (s_used[rd]);
+      return rd;
+    endfunction
+
+    function automatic int any_src();
+      return chance(70) ? rnd(1, 8) : rnd(0, 26);
+    endfunction
+
+    // ------------------------------------------------------------------------
+    // Random syllables, no control flow
+    // ------------------------------------------------------------------------
+    function automatic logic [31:0] scalar_syllable();
+      int kind;
+      int rd;
+      logic [5:0] op;
+      logic [5:0] alu[] = '{
+          S_ADD,
+          S_SUB,
+          S_AND,
+          S_OR,
+          S_XOR,
+          S_SLL,
+          S_SRL,
+          S_SRA,
+          S_SLT,
+          S_SLTU,
+          S_MIN,
+          S_MAX,
+          S_ADDS,
+          S_SUBS,
+          S_ADDH2S,
+          S_ADDPK,
+          S_ADDM
+      };
+      logic [5:0] imm[] = '{S_ADDI, S_ANDI, S_ORI, S_XORI, S_SLTI};
+      logic [5:0] pop[] = '{S_PAND, S_POR, S_PXOR, S_PANDN};
+      kind = rnd(0, 99);
+      rd   = scalar_dest();
+      if (kind < p_mul) begin
+        op = (rnd(0, 2) == 0) ? S_MUL : ((rnd(0, 1) == 0) ? S_MULH : S_MULHU);
+        s_used[rd] = 1;
+        return enc_r(op, rd, any_src(), any_src());
+      end
+      if (kind < 45) begin
+        s_used[rd] = 1;
+        return enc_r(alu[rnd(0, alu.size()-1)], rd, any_src(), any_src());
+      end
+      if (kind < 60) begin
+        s_used[rd] = 1;
+        return enc_i(imm[rnd(0, imm.size()-1)], rd, any_src(), rnd(0, 4095));
+      end
+      if (kind < 66) begin
+        s_used[rd] = 1;
+        op = (rnd(0, 2) == 0) ? S_SLLI : ((rnd(0, 1) == 0) ? S_SRLI : S_SRAI);
+        return enc_i(op, rd, any_src(), rnd(0, 31));
+      end
+      if (kind < 72) begin
+        s_used[rd] = 1;
+        return enc_u(S_MOVI, rd, rnd(0, 131071));
+      end
+      if (kind < 76) begin
+        s_used[rd] = 1;
+        return enc_u(S_MOVHI, rd, rnd(0, 65535));
+      end
+      if (kind < 80) begin
+        s_used[rd] = 1;
+        return {1'b0, 3'(CLS_S), S_CSRR, 5'(rd), 5'd0, 12'd0};
+      end
+      if (kind < 83) return {1'b0, 3'(CLS_S), S_CSRW, 5'd0, 5'(any_src()), 12'd0};
+      if (kind < 92) begin
+        int pd;
+        pd = rnd(0, 7);
+        if (p_used[pd]) return '0;
+        p_used[pd] = 1;
+        if (rnd(0, 3) == 0) return {1'b0, 3'(CLS_S), S_PMOV, 2'd0, 3'(pd), 5'(any_src()), 12'd0};
+        return enc_p(pop[rnd(0, pop.size()-1)], pd, rnd(0, 7), rnd(0, 7));
+      end
+      if (kind < 97) begin
+        s_used[rd] = 1;
+        return {1'b0, 3'(CLS_S), S_PGET, 5'(rd), 2'd0, 3'(rnd(0, 7)), 12'd0};
+      end
+      return '0;
+    endfunction
+
+    function automatic logic [31:0] vector_syllable(bit v1);
+      syl_class_e cls;
+      int         pick;
+      int         vd;
+      cls  = v1 ? CLS_V1 : CLS_V0;
+      pick = rnd(0, 9);
+      case (pick)
+        0, 1, 2, 3: begin
+          logic [5:0] ops[] = '{V_ADD, V_SUB, V_ADDS, V_SEL};
+          do vd = rnd(0, 15); while (v_used[vd]);
+          v_used[vd] = 1;
+          return enc_v(cls, ops[rnd(0, 3)], vd, rnd(0, 15), rnd(0, 15), 0, rnd(0, 7));
+        end
+        4: begin
+          do vd = rnd(0, 15); while (v_used[vd]);
+          v_used[vd] = 1;
+          return enc_v(cls, V_MOV, vd, rnd(0, 15), 0, 0, rnd(0, 7));
+        end
+        5: begin
+          do vd = rnd(0, 15); while (v_used[vd]);
+          v_used[vd] = 1;
+          return enc_v(cls, V_BCAST, vd, any_src(), 0, 0, rnd(0, 7));
+        end
+        6: begin
+          int pd;
+          pd = rnd(0, 7);
+          if (p_used[pd]) return '0;
+          p_used[pd] = 1;
+          return enc_v(cls, V_CMPEQ, pd, rnd(0, 15), rnd(0, 15), 0, rnd(0, 7));
+        end
+        7: begin
+          int rd;
+          rd = scalar_dest();
+          s_used[rd] = 1;
+          return enc_v(cls, V_RADD, rd, rnd(0, 15), 0, 0, rnd(0, 7));
+        end
+        default: begin
+          if (!v1) begin
+            do vd = 2 * rnd(0, 7); while (v_used[vd] || v_used[vd+1]);
+            v_used[vd]   = 1;
+            v_used[vd+1] = 1;
+            return enc_v(cls, 6'h20, vd, rnd(0, 15), rnd(0, 15), 0, rnd(0, 7));
+          end else begin
+            int rd;
+            rd = scalar_dest();
+            s_used[rd] = 1;
+            return enc_v(cls, 6'h26, rd, rnd(0, 15), 0, rnd(0, 7), rnd(0, 7));
+          end
+        end
+      endcase
+    endfunction
+
+    // Pointers stay 16-byte aligned, so every access size is aligned
+    function automatic logic [31:0] ls_syllable(int slot);
+      int         kind;
+      int         rb;
+      int         rt;
+      int         mode;
+      int         pred;
+      logic [5:0] op;
+      rb   = slot ? R_PTR1 : R_PTR0;
+      kind = rnd(0, 5);
+      pred = 0;
+      case (kind)
+        0: op = LS_LW;
+        1: op = LS_SW;
+        2: op = LS_LD;
+        3: op = LS_SD;
+        4: op = LS_VLD;
+        default: op = LS_VST;
+      endcase
+      case (op)
+        LS_LW: mode = (rnd(0, 1) == 0) ? 0 : ((rnd(0, 1) == 0) ? 4 : 124);
+        LS_SW: mode = (rnd(0, 1) == 0) ? 0 : ((rnd(0, 1) == 0) ? 4 : 124);
+        LS_LD, LS_SD: mode = (rnd(0, 1) == 0) ? 0 : ((rnd(0, 1) == 0) ? 2 : 126);
+        default: mode = (rnd(0, 1) == 0) ? 0 : ((rnd(0, 1) == 0) ? 1 : 127);
+      endcase
+      if (op == LS_LW || op == LS_LD) begin
+        do begin
+          rt = (op == LS_LD) ? 2 * rnd(1, 10) : scalar_dest();
+        end while (s_used[rt] || (op == LS_LD && s_used[rt+1]));
+        s_used[rt] = 1;
+        if (op == LS_LD) s_used[rt+1] = 1;
+      end else if (op == LS_VLD) begin
+        do rt = rnd(0, 15); while (v_used[rt]);
+        v_used[rt] = 1;
+        pred = rnd(0, 7);
+      end else if (op == LS_VST) begin
+        rt   = rnd(0, 15);
+        pred = rnd(0, 7);
+      end else begin
+        rt = (op == LS_SD) ? 2 * rnd(0, 11) : any_src();
+      end
+      // A REG-mode access uses r23, which holds 16
+      if (op != LS_SD && rnd(0, 3) == 0) return enc_m(op, rt, rb, 1, R_FREE << 2, pred);
+      return enc_m(op, rt, rb, 0, mode, pred);
+    endfunction
+
+    function automatic void plain_bundle(bit allow_ls = 1);
+      logic [31:0] syls[$];
+      logic [31:0] s;
+      s_used = '0;
+      v_used = '0;
+      p_used = '0;
+      s_used[R_PTR0] = 1;
+      s_used[R_PTR1] = 1;
+      if (chance(85)) begin
+        s = scalar_syllable();
+        syls.push_back(s);
+      end
+      if (use_vec && chance(p_vec)) begin
+        s = vector_syllable(0);
+        if (s != 0) syls.push_back(s);
+      end
+      if (use_vec && chance(p_vec)) begin
+        s = vector_syllable(1);
+        if (s != 0) syls.push_back(s);
+      end
+      if (use_mem && allow_ls && chance(p_ls)) syls.push_back(ls_syllable(0));
+      if (use_mem && allow_ls && chance(p_ls / 2)) syls.push_back(ls_syllable(1));
+      if (syls.size() == 0) syls.push_back('0);
+      shuffle_emit(syls);
+    endfunction
+
+    // ------------------------------------------------------------------------
+    // Control flow units
+    // ------------------------------------------------------------------------
+    function automatic void branch_unit();
+      int unsigned       at;
+      int                skip;
+      int                kind;
+      logic        [5:0] op;
+      skip = rnd(0, 3);
+      kind = rnd(0, 5);
+      at   = addr;
+      if (kind == 5) begin
+        emit('{'0});
+      end else begin
+        emit('{'0});
+      end
+      for (int i = 0; i < skip; i++) plain_bundle();
+      // patch the control syllable now that the target is known
+      case (kind)
+        0, 1, 2: begin
+          op = 6'(6'h28 + rnd(0, 5)) | (rnd(0, 1) ? 6'h10 : 6'h00);
+          imem[at[31:2]] = enc_b(op, rnd(1, 8), rnd(0, 8), int'(addr - at) / 4) | 32'h8000_0000;
+        end
+        3: imem[at[31:2]] = enc_j(rnd(0, 1) ? S_J : S_CALL, int'(addr - at) / 4) | 32'h8000_0000;
+        default: begin
+          // JR through r28, loaded one bundle ahead
+          int unsigned target;
+          target = addr + 4;
+          imem[at[31:2]] = enc_u(S_MOVI, R_JUMP, int'(target)) | 32'h8000_0000;
+          emit('{{1'b0, 3'(CLS_S), (rnd(0, 1) ? S_JR : S_CALLR), 5'd0, 5'(R_JUMP), 12'd0}});
+        end
+      endcase
+    endfunction
+
+    function automatic void loop_unit();
+      int          loop;
+      bit          elem;
+      int          count;
+      int          body;
+      int unsigned at;
+      int          counts    [] = '{0, 1, 2, 3, 5, 8, 13, 17};
+      bit          reg_count;
+      loop      = rnd(0, 1);
+      elem      = rnd(0, 1);
+      count     = elem ? counts[rnd(0, 7)] : rnd(0, 4);
+      body      = rnd(1, 4);
+      reg_count = rnd(0, 1);
+      if (reg_count) emit('{enc_u(S_MOVI, R_JUMP, count)});
+      at = addr;
+      emit('{'0});
+      for (int i = 0; i < body; i++) plain_bundle();
+      if (reg_count)
+        imem[at[31:2]] = enc_lr(loop, elem, R_JUMP, int'(addr - at) / 4) | 32'h8000_0000;
+      else imem[at[31:2]] = enc_li(loop, elem, count, int'(addr - at) / 4) | 32'h8000_0000;
+    endfunction
+
+    // Every fault is preceded by the address where the handler resumes
+    function automatic void fault_unit();
+      int                 kind;
+      int unsigned        cont;
+      logic        [31:0] syls [$];
+      kind = (fault_kind >= 0) ? fault_kind : rnd(0, 16);
+      if (fault_kind < 0 && user_mode && rnd(0, 3) == 0) kind = rnd(17, 18);
+      if (fault_kind < 0 && build_n && rnd(0, 3) == 0) kind = rnd(19, 20);
+      case (kind)
+        0: syls = '{enc_r(S_ADD, 1, 2, 3), enc_r(S_SUB, 4, 5, 6)};
+        1: syls = '{32'h5000_0000};
+        2: syls = '{enc_r(S_NOP, 0, 0, 1)};
+        3: syls = '{enc_r(S_ADD, 5, 1, 2), enc_v(CLS_V0, V_RADD, 5, 1, 0, 0, 0)};
+        4: syls = '{enc_m(LS_LD, 3, R_PTR0, 0, 0, 0)};
+        5: syls = '{enc_li(0, 0, 3, 1)};
+        6: syls = '{{1'b0, 3'(CLS_S), S_CSRW, 5'd0, 5'd1, 12'd1}};
+        7: syls = '{enc_m(LS_LW, R_PTR0, R_PTR0, 0, 0, 0)};
+        8: syls = '{enc_m(LS_SD, 2, R_PTR0, 1, R_FREE << 2, 0)};
+        9: syls = '{enc_v(CLS_V0, 6'h3F, 1, 2, 3, 0, 0)};
+        10:
+        syls = '{
+            enc_m(LS_LW, 1, R_PTR0, 0, 0, 0),
+            enc_m(LS_LW, 2, R_PTR1, 0, 0, 0),
+            enc_m(LS_SW, 3, R_JUMP, 0, 0, 0)
+        };
+        11: syls = '{enc_v(CLS_V0, 6'h20, 3, 1, 2, 0, 0)};
+        12: syls = '{{1'b0, 3'(CLS_S), S_TRAP, 10'd0, 12'(rnd(0, 4095))}};
+        17: syls = '{{1'b0, 3'(CLS_S), S_RETT, 22'd0}};
+        18: syls = '{enc_m(LS_SW, R_CONT, R_EPCA, 0, 0, 0)};
+        19: syls = '{enc_v(CLS_V0, V0_EXT, 1, 2, 3, 4, 5)};
+        20: syls = '{enc_v(CLS_V1, V1_ACSF, 1, 2, 3, 0, 0)};
+        13: begin
+          emit('{enc_u(S_MOVI, R_JUMP, 16'h0102)});
+          syls = '{enc_m(LS_LW, 7, R_JUMP, 0, 0, 0)};
+        end
+        14: begin
+          emit('{enc_u(S_MOVI, R_JUMP, 16'h2000)});
+          syls = '{enc_m(rnd(0, 1) ? LS_LW : LS_SW, 7, R_JUMP, 0, 0, 0), enc_r(S_ADD, 9, 1, 2)};
+        end
+        15: begin
+          // no stop bit in five syllables
+          cont = addr + 4 + 20;
+          emit('{enc_u(S_MOVI, R_CONT, int'(cont))});
+          for (int i = 0; i < 5; i++) imem[(addr>>2)+i] = enc_r(S_NOP, 0, 0, 0);
+          addr += 20;
+          return;
+        end
+        default: begin
+          // fetch fault past the end of the code
+          emit('{enc_u(S_MOVI, R_CONT, int'(addr + 8))});
+          emit('{enc_j(S_J, int'(CODE_LIMIT + 32'h40 - addr) / 4)});
+          return;
+        end
+      endcase
+      cont = addr + 4 + 4 * syls.size();
+      emit('{enc_u(S_MOVI, R_CONT, int'(cont))});
+      shuffle_emit(syls);
+    endfunction
+
+    // ------------------------------------------------------------------------
+    // Whole program
+    // ------------------------------------------------------------------------
+    function automatic void build();
+      foreach (imem[i]) imem[i] = 32'h8000_0000;
+      addr = START_PC;
+      emit('{enc_u(S_MOVI, R_EPCA, 16'h5000)});
+      emit('{enc_u(S_MOVHI, R_EPCA, int'(EPC_ADDR >> 16))});
+      emit('{enc_u(S_MOVI, R_PTR0, 16'h0400)});
+      emit('{enc_u(S_MOVI, R_PTR1, 16'h0A00)});
+      emit('{enc_u(S_MOVI, R_FREE, 16)});
+      for (int i = 1; i <= 16; i++) begin
+        emit('{enc_u(S_MOVI, i, rnd(0, 131071)), enc_v(CLS_V0, V_BCAST, i - 1, i, 0, 0, 0)});
+      end
+      for (int i = 1; i < 8; i++) emit('{enc_p(S_PMOV, i, 0, 0) | (32'(rnd(1, 16)) << 12)});
+
+      for (int u = 0; u < unit_count && addr < TVEC - 32'h400; u++) begin
+        int pick;
+        pick = rnd(0, 99);
+        if (u % 8 == 7) begin
+          emit('{enc_u(S_MOVI, R_PTR0, 16 * rnd(32, 96))});
+          emit('{enc_u(S_MOVI, R_PTR1, 16 * rnd(128, 200))});
+        end
+        if (pick < p_branch) branch_unit();
+        else if (pick < p_branch + p_loop) loop_unit();
+        else if (pick < p_branch + p_loop + p_fault) fault_unit();
+        else plain_bundle();
+      end
+      end_pc = addr;
+      emit('{'0});
+      emit('{enc_j(S_J, 0)});
+
+      // Trap handler: count, point EPC at the resume address, return
+      addr = TVEC;
+      emit('{enc_i(S_ADDI, R_TRAPS, R_TRAPS, 1), enc_m(LS_SW, R_CONT, R_EPCA, 0, 0, 0)});
+      emit('{{1'b0, 3'(CLS_S), S_RETT, 22'd0}});
+    endfunction
+
+  endclass
+
+endpackage

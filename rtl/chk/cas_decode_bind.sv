@@ -1,0 +1,21 @@
+// ============================================================================
+// cas_decode_bind.sv : binds the decode checker
+// ============================================================================
+bind cas_decode cas_decode_chk u_cas_decode_chk (
+    .clk       (clk),
+    .rst       (rst),
+    .fb_valid  (fb_valid),
+    .fb_ready  (fb_ready),
+    .hazard    (hazard),
+    .flush     (flush),
+    .ex1_adv   (ex1_adv),
+    .ex2_commit(ex2_commit),
+    .ls_hold   (ls_hold),
+    .ls_stall  (ls_stall),
+    .ld_tags   (ld_tags),
+    .ls_ex2    (ls_ex2),
+    .ex1       (ex1_q),
+    .ex2       (ex2_q),
+    .trap_req  (trap_req),
+    .arch_pc   (u_commit.arch_pc_q)
+);

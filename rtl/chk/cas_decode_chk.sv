@@ -1,0 +1,137 @@
+// ============================================================================
+// cas_decode_chk.sv : decode pipeline control assertions
+// ============================================================================
+module cas_decode_chk
+  import cas_pkg::*;
+  import cas_decode_pkg::*;
+(
+    input logic                                clk,
+    input logic                                rst,
+    input logic                                fb_valid,
+    input logic                                fb_ready,
+    input logic                                hazard,
+    input logic                                flush,
+    input logic                                ex1_adv,
+    input logic                                ex2_commit,
+    input logic                                ls_hold,
+    input logic                                ls_stall,
+    input ld_tag_t   [       1:0][LD_TAGS-1:0] ld_tags,
+    input ls_ex2_t   [       1:0]              ls_ex2,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input bundle_t                             ex1,
+    input bundle_t                             ex2,
+    /* verilator lint_on UNUSEDSIGNAL */
+    /* verilator lint_off UNUSEDSIGNAL */
+    input trap_req_t                           trap_req,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic      [ADDR_W-1:0]              arch_pc
+);
+
+  // --------------------------------------------------------------------------
+  // Derived terms
+  // --------------------------------------------------------------------------
+  logic [NUM_SREGS-1:0] ex1_s_read;
+  logic [NUM_VREGS-1:0] ex1_v_read;
+  logic [NUM_SREGS-1:0] ex2_s_slow;
+  logic [NUM_VREGS-1:0] ex2_v_write;
+  logic [NUM_SREGS-1:0] tag_s;
+  logic [NUM_VREGS-1:0] tag_v;
+  logic                 ex2_fault;
+
+  always_comb begin
+    ex1_s_read  = '0;
+    ex1_v_read  = '0;
+    ex2_s_slow  = '0;
+    ex2_v_write = '0;
+    for (int s = 0; s < SLOTS; s++) begin
+      for (int p = 0; p < SR_PORTS; p++) begin
+        if (ex1.slot[s].sr_en[p]) ex1_s_read[ex1.slot[s].sr_addr[p]] = 1'b1;
+      end
+      for (int p = 0; p < VR_PORTS; p++) begin
+        if (ex1.slot[s].vr_en[p]) ex1_v_read[ex1.slot[s].vr_addr[p]] = 1'b1;
+      end
+      if (ex2.slot[s].sw_en && ex2.slot[s].sw_slow) ex2_s_slow[ex2.slot[s].sw_addr] = 1'b1;
+      if (ex2.slot[s].vw_en) begin
+        ex2_v_write[ex2.slot[s].vw_addr] = 1'b1;
+        if (ex2.slot[s].vw_pair) ex2_v_write[ex2.slot[s].vw_addr|5'd1] = 1'b1;
+      end
+    end
+
+    tag_s = '0;
+    tag_v = '0;
+    for (int l = 0; l < 2; l++) begin
+      for (int t = 0; t < LD_TAGS; t++) begin
+        if (ld_tags[l][t].valid && ld_tags[l][t].vec) tag_v[ld_tags[l][t].rd] = 1'b1;
+        if (ld_tags[l][t].valid && !ld_tags[l][t].vec) begin
+          tag_s[ld_tags[l][t].rd] = 1'b1;
+          if (ld_tags[l][t].pair) tag_s[ld_tags[l][t].rd|5'd1] = 1'b1;
+        end
+      end
+    end
+
+    ex2_fault = ex2.fetch_fault || ex2.illegal || ex2.privileged ||
+        (ex2.slot[SLOT_LS0].present && ls_ex2[0].fault) ||
+        (ex2.slot[SLOT_LS1].present && ls_ex2[1].fault);
+  end
+
+  // --------------------------------------------------------------------------
+  // Issue and operands
+  // --------------------------------------------------------------------------
+  a_no_issue_on_hazard :
+  assert property (@(posedge clk) disable iff (rst) fb_valid && fb_ready |-> !hazard)
+  else $error("bundle issued with an open hazard");
+
+  a_no_advance_on_load :
+  assert property (@(posedge clk) disable iff (rst)
+      ex1_adv |-> !(|(ex1_s_read & tag_s)) && !(|(ex1_v_read & tag_v)))
+  else $error("EX1 advanced while a source still waits for a load");
+
+  a_no_advance_on_slow :
+  assert property (@(posedge clk) disable iff (rst)
+      ex1_adv && ex2.valid |-> !(|(ex1_s_read & ex2_s_slow)) && !(|(ex1_v_read & ex2_v_write)))
+  else $error("EX1 advanced past a result that EX2 has not retired");
+
+  a_advance_has_bundle :
+  assert property (@(posedge clk) disable iff (rst) ex1_adv |-> ex1.valid)
+  else $error("ex1_adv without a bundle in EX1");
+
+  // --------------------------------------------------------------------------
+  // Commit
+  // --------------------------------------------------------------------------
+  a_no_faulting_commit :
+  assert property (@(posedge clk) disable iff (rst) ex2_commit |-> ex2.valid && !ex2_fault)
+  else $error("bundle at %h committed with a fault", ex2.pc);
+
+  a_fault_trap_not_commit :
+  assert property (@(posedge clk) disable iff (rst) trap_req.trap && trap_req.fault |-> !ex2_commit)
+  else $error("fault trap in a commit cycle");
+
+  a_commit_once :
+  assert property (@(posedge clk) disable iff (rst) ex2_commit && !ex1_adv |=> !ex2.valid)
+  else $error("bundle left in EX2 after its commit");
+
+  a_ex2_on_path :
+  assert property (@(posedge clk) disable iff (rst) ex2.valid |-> ex2.pc == arch_pc)
+  else $error("EX2 holds %h, architectural pc %h", ex2.pc, arch_pc);
+
+  // --------------------------------------------------------------------------
+  // Flush and hold
+  // --------------------------------------------------------------------------
+  a_flush_clears :
+  assert property (@(posedge clk) disable iff (rst) flush |=> !ex1.valid && !ex2.valid)
+  else $error("EX1 or EX2 valid after a flush");
+
+  a_hold_freezes_ex2 :
+  assert property (@(posedge clk) disable iff (rst)
+      ex2.valid && (ls_hold || ls_stall) && !flush |=> $stable(
+      ex2
+  ))
+  else $error("EX2 changed while held");
+
+  a_hold_freezes_ex1 :
+  assert property (@(posedge clk) disable iff (rst) ex1.valid && !ex1_adv && !flush |=> $stable(
+      ex1
+  ))
+  else $error("EX1 changed while held");
+
+endmodule
