@@ -3,3 +3,18 @@
 // The package holds the constants of every unit and both builds, so a
 // build that leaves some of them unread is normal.
 lint_off -rule UNUSEDPARAM -file "*rtl/common/cas_pkg.sv"
+
+// The interrupt controller is not part of this release, so the interrupt
+// lines are not read yet.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/top/cas_top_*.sv" -match "*'irq'*"
+
+// The DMA engine is not part of this release: its master outputs are held
+// idle and its responses are not read.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/top/cas_top_*.sv" -match "*'m_a*"
+
+// The commit trace, the arbiter's urgency and wait counts and the host domain
+// are read by the testbench and the bound checkers only.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/top/cas_dsp.sv" -match "*'trace'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/top/cas_dsp.sv" -match "*'arb_urgent'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/top/cas_dsp.sv" -match "*'arb_wait'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/top/cas_dsp.sv" -match "*'host_domain'*"

@@ -1,0 +1,59 @@
+rtl/common/cas_pkg.sv
+rtl/common/cas_dtcm_if.sv
+rtl/common/cas_itcm_host_if.sv
+rtl/common/cas_mpu_if.sv
+rtl/common/cas_regbus_if.sv
+rtl/common/cas_ram_sp.sv
+rtl/common/cas_ram_1r1w.sv
+rtl/common/cas_sync.sv
+rtl/fetch/cas_fetch_pkg.sv
+rtl/fetch/cas_loop.sv
+rtl/fetch/cas_itcm.sv
+rtl/fetch/cas_fetch_line.sv
+rtl/fetch/cas_fetch_queue.sv
+rtl/fetch/cas_align.sv
+rtl/fetch/cas_lbuf.sv
+rtl/fetch/cas_fetch.sv
+rtl/decode/cas_decode_pkg.sv
+rtl/decode/cas_steer.sv
+rtl/decode/cas_dec_s.sv
+rtl/decode/cas_dec_ls.sv
+rtl/decode/cas_dec_v.sv
+rtl/decode/cas_scoreboard.sv
+rtl/decode/cas_bypass.sv
+rtl/decode/cas_commit.sv
+rtl/decode/cas_srf.sv
+rtl/decode/cas_vrf.sv
+rtl/decode/cas_prf.sv
+rtl/decode/cas_decode.sv
+rtl/scalar/cas_scalar.sv
+rtl/vector/cas_vector_pkg.sv
+rtl/vector/cas_valu.sv
+rtl/vector/cas_vmac.sv
+rtl/vector/cas_vperm.sv
+rtl/vector/cas_vpack.sv
+rtl/vector/cas_turbo_acs.sv
+rtl/vector/cas_turbo_ext.sv
+rtl/vector/cas_v0.sv
+rtl/vector/cas_v1.sv
+rtl/lsu/cas_lsu_pkg.sv
+rtl/lsu/cas_lsu_agu.sv
+rtl/lsu/cas_lsu_req.sv
+rtl/lsu/cas_lsu_align.sv
+rtl/lsu/cas_lsu.sv
+rtl/mpu/cas_mpu_lookup.sv
+rtl/mpu/cas_mpu.sv
+rtl/dtcm/cas_dtcm_arb.sv
+rtl/dtcm/cas_dtcm_bank.sv
+rtl/dtcm/cas_dtcm.sv
+rtl/sys/cas_sys_pkg.sv
+rtl/sys/cas_sys_fifo.sv
+rtl/sys/cas_axi_slave.sv
+rtl/sys/cas_regbus_arb.sv
+rtl/sys/cas_host_access.sv
+rtl/sys/cas_sys_regs.sv
+rtl/sys/cas_dbg_regs.sv
+rtl/sys/cas_sys.sv
+rtl/top/cas_core.sv
+rtl/top/cas_dsp.sv
+rtl/top/cas_top_m.sv
