@@ -25,6 +25,8 @@ CASE_ITEM = re.compile(r"^\s*[\w']+(\s*,\s*[\w']+)*\s*:\s*(begin\b.*)?$")
 IF_CONDITION = re.compile(r"\b(if)\s*\((.*)\)\s*(begin)?\s*$")
 DECLARATION = re.compile(
     r"(localparam|parameter|typedef|logic|wire|bit|int|input|output|module|for)\b")
+# A right-hand side that is already a constant gets no stuck-at fault.
+LITERAL = re.compile(r"^(\d+)?'[sS]?[bBdDhH]?[0-9a-fA-F_xXzZ]+;?$|^\d+;?$")
 CONSTANT = re.compile(r"(?<![\w'$])(\d+'[dh])?([0-9][0-9_]*)\b")
 
 
@@ -81,7 +83,7 @@ def change_constant(line):
             if not match:
                 continue
             prefix, digits = match.group(1) or "", match.group(2)
-            if prefix.endswith("h"):
+            if prefix.endswith("h") or code[match.end(2):match.end(2) + 1] == "'":
                 continue
             value = int(digits.replace("_", ""))
             new_value = value + 1 if value == 0 else value - 1
@@ -102,7 +104,7 @@ def drop_term(line):
 
 def stuck_at(line, value):
     match = ASSIGNMENT.match(code_part(line))
-    if not match or match.group(4).strip() in ("'0", "'1"):
+    if not match or LITERAL.match(match.group(4).strip()):
         return None
     return line[:match.start(4)] + value + line[match.end(4):]
 
