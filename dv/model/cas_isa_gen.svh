@@ -1,0 +1,765 @@
+// ============================================================================
+// cas_isa_gen.svh : constrained-random bundle generator
+// ============================================================================
+
+// Register roles in generated programs. Pointers are only moved by bounded
+// post-increments and reloaded before their drift budget runs out, so every
+// generated access stays inside the initialized data area without a model.
+class cas_gen;
+  // Data area, written by the bench before the program starts
+  localparam int DATA_WORDS = 8192;
+  localparam int POINTER_BUDGET = 40;
+  localparam int HISTORY = 8;
+
+  localparam int R_CIRC = 2;
+  localparam int R_DESC = 3;
+  localparam int R_VPTR = 6;
+  localparam int R_STEP = 7;
+  localparam int R_BREV = 8;
+  localparam int R_BREV_STEP = 9;
+  localparam int R_SKIP = 27;
+  localparam int R_COUNT = 28;
+  localparam int R_SCRATCH = 29;
+  localparam int R_ADDR = 30;
+
+  bit                 build_m;
+  int unsigned        state;
+  cas_prog            prog;
+  logic        [31:0] dtcm_words    [DATA_WORDS];
+
+  // Shares in percent
+  int                 illegal_share               = 3;
+  int                 fault_share                 = 4;
+  int                 branch_share                = 8;
+  int                 loop_share                  = 6;
+
+  int                 pointer_uses  [        32];
+  int                 planned_traps;
+  int                 multiplier;
+  int                 labels;
+  int                 s_history     [         $];
+  int                 v_history     [         $];
+  int                 pending_label [         $];
+  int                 pending_count [         $];
+
+  function new(int seed, bit build_m = 1);
+    this.build_m = build_m;
+    state = 32'(seed) * 32'd2654435761 ^ 32'h9E37_79B9;
+    if (state == 0) state = 1;
+    foreach (dtcm_words[index]) dtcm_words[index] = next();
+    multiplier = 1;
+    labels     = 0;
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Random source
+  // --------------------------------------------------------------------------
+  function int unsigned next();
+    state ^= state << 13;
+    state ^= state >> 17;
+    state ^= state << 5;
+    return state;
+  endfunction
+
+  function int range(int low, int high);
+    return low + int'(next() % 32'(high - low + 1));
+  endfunction
+
+  function bit chance(int percent);
+    return range(0, 99) < percent;
+  endfunction
+
+  function void init_dtcm(cas_isa_model model);
+    foreach (dtcm_words[index]) model.set_dtcm_word(32'(4 * index), dtcm_words[index]);
+  endfunction
+
+  function string new_label(string stem);
+    labels++;
+    return $sformatf("%s_%0d", stem, labels);
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Register choice
+  // --------------------------------------------------------------------------
+  function int s_source();
+    if (s_history.size() > 0 && chance(50)) return s_history[range(0, s_history.size()-1)];
+    return range(0, 31);
+  endfunction
+
+  function int v_source();
+    if (v_history.size() > 0 && chance(50)) return v_history[range(0, v_history.size()-1)];
+    return range(0, 31);
+  endfunction
+
+  function int s_dest(ref logic [31:0] writes);
+    for (int tries = 0; tries < 50; tries++) begin
+      int candidate = range(10, 26);
+      if (!writes[candidate]) begin
+        writes[candidate] = 1;
+        s_history.push_front(candidate);
+        if (s_history.size() > HISTORY) void'(s_history.pop_back());
+        return candidate;
+      end
+    end
+    return -1;
+  endfunction
+
+  function int s_pair_dest(ref logic [31:0] writes);
+    for (int tries = 0; tries < 50; tries++) begin
+      int candidate = 2 * range(5, 12);
+      if (!writes[candidate] && !writes[candidate+1]) begin
+        writes[candidate]   = 1;
+        writes[candidate+1] = 1;
+        return candidate;
+      end
+    end
+    return -1;
+  endfunction
+
+  function int v_dest(ref logic [31:0] writes, input bit pair = 0);
+    for (int tries = 0; tries < 50; tries++) begin
+      int candidate = pair ? 2 * range(0, 15) : range(0, 31);
+      if (!writes[candidate] && !(pair && writes[candidate+1])) begin
+        writes[candidate] = 1;
+        if (pair) writes[candidate+1] = 1;
+        v_history.push_front(candidate);
+        if (v_history.size() > HISTORY) void'(v_history.pop_back());
+        return candidate;
+      end
+    end
+    return -1;
+  endfunction
+
+  function int p_dest(ref logic [7:0] writes);
+    for (int tries = 0; tries < 20; tries++) begin
+      int candidate = range(0, 7);
+      if (!writes[candidate]) begin
+        writes[candidate] = 1;
+        return candidate;
+      end
+    end
+    return -1;
+  endfunction
+
+  function int pred_field();
+    return chance(50) ? 0 : range(1, 7);
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Pointer values
+  // --------------------------------------------------------------------------
+  function logic [31:0] pointer_start(int index);
+    case (index)
+      R_VPTR:  return 32'h5000 + 32'(2 * (2 * range(-200, 200) + 1));
+      R_CIRC:  return 32'h6000 + 32'(8 * range(0, 31));
+      R_BREV:  return 32'h7000 + 32'(range(0, 127));
+      default: return 32'h4000 + 32'(8 * range(-128, 128));
+    endcase
+  endfunction
+
+  function void reload_pointer(int index);
+    prog.li(index, pointer_start(index));
+    pointer_uses[index] = 0;
+  endfunction
+
+  function void reload_worn_pointers();
+    int pointers[4] = '{1, 4, 5, R_VPTR};
+    foreach (pointers[index]) begin
+      if (pointer_uses[pointers[index]] > POINTER_BUDGET) reload_pointer(pointers[index]);
+    end
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Scalar slot
+  // --------------------------------------------------------------------------
+  function logic [31:0] scalar_syllable(ref logic [31:0] swrites, ref logic [7:0] pwrites);
+    string alu_r[$] = '{
+        "ADD",
+        "SUB",
+        "AND",
+        "OR",
+        "XOR",
+        "SLL",
+        "SRL",
+        "SRA",
+        "SLT",
+        "SLTU",
+        "MIN",
+        "MAX",
+        "ADDS",
+        "SUBS",
+        "ADDH2S",
+        "ADDPK",
+        "MUL",
+        "MULH",
+        "MULHU",
+        "ADDM"
+    };
+    string alu_i[$] = '{"ADDI", "ANDI", "ORI", "XORI", "SLTI"};
+    string shifts[$] = '{"SLLI", "SRLI", "SRAI"};
+    string plogic[$] = '{"PAND", "POR", "PXOR", "PANDN"};
+    int choice = range(0, 99);
+    int rd;
+    if (choice < 40) begin
+      rd = s_dest(swrites);
+      return cas_enc::r(alu_r[range(0, alu_r.size()-1)], rd, s_source(), s_source());
+    end
+    if (choice < 55) begin
+      rd = s_dest(swrites);
+      return cas_enc::i(alu_i[range(0, alu_i.size()-1)], rd, s_source(), range(-2048, 2047));
+    end
+    if (choice < 62) begin
+      rd = s_dest(swrites);
+      return cas_enc::i(shifts[range(0, 2)], rd, s_source(), range(0, 31));
+    end
+    if (choice < 68) begin
+      rd = s_dest(swrites);
+      if (chance(50)) return cas_enc::u("MOVI", rd, range(-65536, 65535));
+      return cas_enc::u("MOVHI", rd, range(0, 65535));
+    end
+    if (choice < 78) begin
+      int pd = p_dest(pwrites);
+      if (pd < 0) return cas_enc::nop();
+      return cas_enc::p(plogic[range(0, 3)], pd, range(0, 7), range(0, 7));
+    end
+    if (choice < 84) begin
+      int pd = p_dest(pwrites);
+      if (pd < 0) return cas_enc::nop();
+      return cas_enc::pmov(pd, s_source());
+    end
+    if (choice < 88) begin
+      rd = s_dest(swrites);
+      return cas_enc::pget(rd, range(0, 7));
+    end
+    if (choice < 93) begin
+      rd = s_dest(swrites);
+      return cas_enc::csrr(rd, cas_pkg::CSR_STICKY);
+    end
+    if (choice < 96) return cas_enc::csrw(s_source(), cas_pkg::CSR_STICKY);
+    return cas_enc::nop();
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Load-store slots
+  // --------------------------------------------------------------------------
+  function logic [31:0] ls_syllable(ref logic [31:0] swrites, ref logic [31:0] vwrites);
+    int kind = range(0, 99);
+    int mode = range(0, 99);
+    string name;
+    int size;
+    int rt;
+    int rb;
+    bit store;
+    bit vector;
+    string scalar_loads[$] = '{"LB", "LBU", "LH", "LHU", "LW", "LD"};
+    string scalar_stores[$] = '{"SB", "SH", "SW", "SD"};
+    int load_sizes[$] = '{1, 1, 2, 2, 4, 8};
+    int store_sizes[$] = '{1, 2, 4, 8};
+
+    if (kind < 30) begin
+      int pick = range(0, 5);
+      name = scalar_loads[pick];
+      size = load_sizes[pick];
+    end else if (kind < 55) begin
+      int pick = range(0, 3);
+      name  = scalar_stores[pick];
+      size  = store_sizes[pick];
+      store = 1;
+    end else if (kind < 80) begin
+      name   = "VLD";
+      size   = 16;
+      vector = 1;
+    end else begin
+      name   = "VST";
+      size   = 16;
+      vector = 1;
+      store  = 1;
+    end
+
+    // Byte accesses walk a bit-reversed table
+    if (size == 1 && mode >= 85 && !swrites[R_BREV]) begin
+      swrites[R_BREV] = 1;
+      rt = store ? s_source() : s_dest(swrites);
+      if (rt < 0) return cas_enc::nop();
+      return cas_enc::m_brev(name, rt, R_BREV, R_BREV_STEP);
+    end
+
+    // Circular buffer, not for SD and not with a register step for scalar stores
+    if (mode >= 70 && mode < 85 && !swrites[R_CIRC] && name != "SD") begin
+      bit use_imm = store && !vector ? 1 : chance(60);
+      int imm = (size >= 8) ? (chance(50) ? 1 : -1) : (chance(50) ? 8 / size : -8 / size);
+      swrites[R_CIRC] = 1;
+      rt = pick_data(name, store, vector, swrites, vwrites);
+      if (rt < 0) return cas_enc::nop();
+      if (use_imm) return cas_enc::m_circ_imm(name, rt, R_CIRC, imm, vector ? pred_field() : 0);
+      return cas_enc::m_circ_reg(name, rt, R_CIRC, R_STEP, vector ? pred_field() : 0);
+    end
+
+    // Pointer with an immediate or register step
+    begin
+      int candidates[$];
+      if (vector && chance(40)) candidates.push_back(R_VPTR);
+      else begin
+        if (!swrites[1]) candidates.push_back(1);
+        if (!swrites[4]) candidates.push_back(4);
+        if (!swrites[5]) candidates.push_back(5);
+      end
+      if (candidates.size() == 0 || swrites[candidates[0]]) return cas_enc::nop();
+      rb = candidates[range(0, candidates.size()-1)];
+      swrites[rb] = 1;
+      pointer_uses[rb] += multiplier;
+      rt = pick_data(name, store, vector, swrites, vwrites);
+      if (rt < 0) return cas_enc::nop();
+      if (mode < 55 || name == "SD") begin
+        int imm = 0;
+        if (chance(70))
+          imm = (size >= 8) ? (chance(50) ? 1 : -1) : (chance(50) ? 8 / size : -8 / size);
+        return cas_enc::m_imm(name, rt, rb, imm, vector ? pred_field() : 0);
+      end
+      return cas_enc::m_reg(name, rt, rb, R_STEP, vector ? pred_field() : 0);
+    end
+  endfunction
+
+  function int pick_data(string name, bit store, bit vector, ref logic [31:0] swrites,
+                         ref logic [31:0] vwrites);
+    if (vector) return store ? v_source() : v_dest(vwrites);
+    if (name == "SD") return 2 * range(5, 12);
+    if (name == "LD") return s_pair_dest(swrites);
+    return store ? s_source() : s_dest(swrites);
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Vector slots
+  // --------------------------------------------------------------------------
+  function logic [31:0] vector_syllable(int slot, ref logic [31:0] swrites,
+                                        ref logic [31:0] vwrites, ref logic [7:0] pwrites);
+    string valu[$] = '{
+        "VADD",
+        "VSUB",
+        "VADDS",
+        "VSUBS",
+        "VMIN",
+        "VMAX",
+        "VAND",
+        "VOR",
+        "VXOR",
+        "VMOV",
+        "VABS",
+        "VNEG"
+    };
+    string shifts[$] = '{"VSHL", "VSRA", "VSRL", "VSHLS"};
+    string compares[$] = '{"VCMPEQ", "VCMPLT", "VCMPLE"};
+    string reduce[$] = '{"VRADD", "VRMAX", "VRMAXI"};
+    string macs[$] = '{"VMUL", "VMAC", "VMSU", "VCMUL", "VCMAC", "VCMULJ", "VCMACJ"};
+    string rounds[$] = '{"VMULR", "VCMULR"};
+    string perms[$] = '{"VILV", "VDILV", "VCILV", "VCDILV", "VROT", "VSPLAT", "VPERM", "VREV"};
+    string packs[$] = '{"VPACK8", "VPACK6", "VPACK4"};
+    string unpacks[$] = '{"VUNPK8", "VUNPK6", "VUNPK4"};
+    int choice = range(0, 99);
+    int pred = pred_field();
+    int vd;
+    string name;
+
+    if (choice < 22) begin
+      name = valu[range(0, valu.size()-1)];
+      vd   = v_dest(vwrites);
+      if (name inside {"VMOV", "VABS", "VNEG"})
+        return cas_enc::v(slot, name, vd, v_source(), 0, 0, pred);
+      return cas_enc::v(slot, name, vd, v_source(), v_source(), 0, pred);
+    end
+    if (choice < 28) begin
+      vd = v_dest(vwrites);
+      return cas_enc::v(slot, shifts[range(0, 3)], vd, v_source(), 0, range(0, 15), pred);
+    end
+    if (choice < 32) begin
+      vd = v_dest(vwrites);
+      return cas_enc::v(slot, "VSEL", vd, v_source(), v_source(), 0, pred);
+    end
+    if (choice < 37) begin
+      int pd = p_dest(pwrites);
+      if (pd < 0) return cas_enc::nop();
+      return cas_enc::v(slot, compares[range(0, 2)], pd, v_source(), v_source(), 0, pred);
+    end
+    if (choice < 41) begin
+      vd = v_dest(vwrites);
+      if (chance(50)) return cas_enc::v(slot, "VBCAST", vd, s_source(), 0, 0, pred);
+      return cas_enc::vmovi(slot, vd, range(-512, 511), pred);
+    end
+    if (choice < 45) begin
+      int rd = s_dest(swrites);
+      name = reduce[range(0, 2)];
+      return cas_enc::v(slot, name, rd, v_source(), 0, 0, pred);
+    end
+
+    // Slot-specific work
+    if (slot == 0) begin
+      if (choice < 75) begin
+        vd = v_dest(vwrites, 1);
+        return cas_enc::v0(macs[range(0, macs.size()-1)], vd, v_source(), v_source(), 0, pred);
+      end
+      if (choice < 82) begin
+        vd = v_dest(vwrites);
+        return cas_enc::v0("VRND", vd, 2 * range(0, 15), 0, range(0, 15), pred);
+      end
+      if (choice < 92 || !build_m) begin
+        vd = v_dest(vwrites);
+        return cas_enc::v0(rounds[range(0, 1)], vd, v_source(), v_source(), range(0, 15), pred);
+      end
+      vd = v_dest(vwrites);
+      return cas_enc::v0("VEXT", vd, v_source(), v_source(), range(0, 15), range(0, 7));
+    end
+    if (choice < 65) begin
+      name = perms[range(0, perms.size()-1)];
+      vd   = v_dest(vwrites);
+      if (name inside {"VILV", "VDILV", "VCILV", "VCDILV"})
+        return cas_enc::v1(name, vd, v_source(), v_source(), range(0, 1), pred);
+      if (name inside {"VROT", "VSPLAT"})
+        return cas_enc::v1(name, vd, v_source(), 0, range(0, 7), pred);
+      return cas_enc::v1(name, vd, v_source(), v_source(), 0, pred);
+    end
+    if (choice < 70) begin
+      int rd = s_dest(swrites);
+      return cas_enc::v1("VEXTR", rd, v_source(), 0, range(0, 7), pred);
+    end
+    if (choice < 74) begin
+      vd = v_dest(vwrites);
+      return cas_enc::v1("VINS", vd, s_source(), 0, range(0, 7), pred);
+    end
+    if (choice < 82) begin
+      vd = v_dest(vwrites);
+      return cas_enc::v1(packs[range(0, 2)], vd, v_source(), v_source(), range(0, 15), pred);
+    end
+    if (choice < 90 || !build_m) begin
+      vd = v_dest(vwrites);
+      return cas_enc::v1(unpacks[range(0, 2)], vd, v_source(), range(0, 1), range(0, 15), pred);
+    end
+    vd = v_dest(vwrites);
+    return cas_enc::v1(chance(50) ? "VACSF" : "VACSB", vd, v_source(), s_source(), 0, pred);
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Bundles
+  // --------------------------------------------------------------------------
+  // One bundle of one to five syllables in a random order. A scalar syllable
+  // given in forced_scalar takes the S slot.
+  function void random_bundle(bit use_forced = 0, logic [31:0] forced_scalar = '0,
+                              string ref_label = "", fix_e ref_kind = FIX_B);
+    logic [31:0] swrites = '0;
+    logic [31:0] vwrites = '0;
+    logic [7:0] pwrites = '0;
+    logic [31:0] syllables[$];
+    int forced_index = -1;
+    bit slots[5];
+    int count = 0;
+    reload_worn_pointers();
+    // Protected registers count as written so that no syllable picks them
+    swrites[R_DESC] = 1;
+    swrites[R_STEP] = 1;
+    swrites[R_BREV_STEP] = 1;
+    for (int index = 27; index < 32; index++) swrites[index] = 1;
+    swrites[R_CIRC] = 0;
+    foreach (slots[index]) slots[index] = chance(50);
+    if (use_forced) slots[0] = 1;
+    foreach (slots[index]) count += slots[index];
+    if (count == 0) slots[range(0, 4)] = 1;
+    if (use_forced) begin
+      syllables.push_back(forced_scalar);
+      forced_index = 0;
+    end else if (slots[0]) begin
+      syllables.push_back(scalar_syllable(swrites, pwrites));
+    end
+    if (slots[1]) syllables.push_back(ls_syllable(swrites, vwrites));
+    if (slots[2]) syllables.push_back(ls_syllable(swrites, vwrites));
+    if (slots[3]) syllables.push_back(vector_syllable(0, swrites, vwrites, pwrites));
+    if (slots[4]) syllables.push_back(vector_syllable(1, swrites, vwrites, pwrites));
+    // Several NOPs replace syllables that found no free register; keep one
+    for (int index = syllables.size() - 1; index >= 0; index--) begin
+      if (syllables[index] == cas_enc::nop() && index != forced_index && syllables.size() > 1) begin
+        bit other_nop = 0;
+        foreach (syllables[other])
+        if (other != index && syllables[other][30:28] == 3'd0) other_nop = 1;
+        if (other_nop) begin
+          syllables.delete(index);
+          if (forced_index > index) forced_index--;
+        end
+      end
+    end
+    // Shuffle
+    for (int index = syllables.size() - 1; index > 0; index--) begin
+      int other = range(0, index);
+      logic [31:0] swap = syllables[index];
+      syllables[index] = syllables[other];
+      syllables[other] = swap;
+      if (forced_index == index) forced_index = other;
+      else if (forced_index == other) forced_index = index;
+    end
+    foreach (syllables[index]) begin
+      if (index == forced_index && ref_label != "")
+        prog.add_ref(syllables[index], ref_label, ref_kind);
+      else prog.add(syllables[index]);
+    end
+    prog.stop();
+    bundle_done();
+  endfunction
+
+  // Forward branch labels are placed after a bundle count
+  function void bundle_done();
+    for (int index = pending_label.size() - 1; index >= 0; index--) begin
+      pending_count[index]--;
+    end
+    for (int index = pending_label.size() - 1; index >= 0; index--) begin
+      if (pending_count[index] <= 0) begin
+        prog.label($sformatf("fwd_%0d", pending_label[index]));
+        pending_label.delete(index);
+        pending_count.delete(index);
+      end
+    end
+  endfunction
+
+  function void flush_labels();
+    foreach (pending_label[index]) prog.label($sformatf("fwd_%0d", pending_label[index]));
+    pending_label.delete();
+    pending_count.delete();
+  endfunction
+
+  function void branch_bundle();
+    string conditions[$] = '{
+        "BEQ",
+        "BNE",
+        "BLT",
+        "BGE",
+        "BLTU",
+        "BGEU",
+        "BEQ.T",
+        "BNE.T",
+        "BLT.T",
+        "BGE.T",
+        "BLTU.T",
+        "BGEU.T"
+    };
+    int id;
+    labels++;
+    id = labels;
+    pending_label.push_back(id);
+    pending_count.push_back(range(1, 3) + 1);
+    if (chance(15)) begin
+      random_bundle(1, cas_enc::j("J", 0), $sformatf("fwd_%0d", id), FIX_J);
+    end else begin
+      random_bundle(1, cas_enc::b(
+                    conditions[range(0, conditions.size()-1)], s_source(), s_source(), 0),
+                    $sformatf("fwd_%0d", id), FIX_B);
+    end
+  endfunction
+
+  // Hardware loop with a body of random bundles
+  function void loop_bundle(int loop, int depth);
+    int plain_counts[$] = '{0, 1, 2, 3, 4};
+    int element_counts[$] = '{0, 1, 5, 8, 13, 3, 16};
+    bit element = chance(40);
+    int count = element ? element_counts[range(0, 6)] : plain_counts[range(0, 4)];
+    int trips = element ? (count + 7) / 8 : count;
+    string end_label = new_label("loop_end");
+    int body = range(1, 4);
+    bit shared_end = (loop == 0 && chance(30));
+    int saved_multiplier = multiplier;
+    if (chance(50)) begin
+      prog.li(R_COUNT, 32'(count));
+      random_bundle(1, cas_enc::loopr(loop, element, R_COUNT, 0), end_label, FIX_END);
+    end else begin
+      random_bundle(1, cas_enc::loopi(loop, element, count, 0), end_label, FIX_END);
+    end
+    multiplier = multiplier * ((trips < 1) ? 1 : trips);
+    for (int index = 0; index < body; index++) begin
+      if (loop == 0 && (shared_end ? index == body - 1 : chance(20))) begin
+        void'(loop_nested(shared_end ? end_label : ""));
+        if (shared_end) break;
+      end else begin
+        random_bundle();
+      end
+    end
+    prog.label(end_label);
+    multiplier = saved_multiplier;
+  endfunction
+
+  function string loop_nested(string end_label);
+    int count = range(0, 4);
+    bit element = chance(40);
+    int body = range(1, 3);
+    string label = (end_label == "") ? new_label("inner_end") : end_label;
+    int saved_multiplier = multiplier;
+    if (element) count = range(0, 20);
+    random_bundle(1, cas_enc::loopi(1, element, count, 0), label, FIX_END);
+    multiplier = multiplier * (element ? (count + 7) / 8 + 1 : count + 1);
+    for (int index = 0; index < body; index++) random_bundle();
+    if (end_label == "") prog.label(label);
+    multiplier = saved_multiplier;
+    return label;
+  endfunction
+
+  // A bundle that faults or traps, preceded by the skip distance for the handler
+  function void fault_bundle();
+    int kind = range(0, 5);
+    planned_traps++;
+    case (kind)
+      0: begin
+        prog.one(cas_enc::u("MOVI", R_SKIP, 0));
+        random_bundle(1, cas_enc::trap(range(0, 4095)));
+      end
+      1: begin
+        prog.li(R_ADDR, 32'h4002);
+        fault_access("LW");
+      end
+      2: begin
+        prog.li(R_ADDR, chance(50) ? 32'h000A_0000 : cas_pkg::ITCM_BASE);
+        fault_access("LW");
+      end
+      3: begin
+        prog.li(R_ADDR, cas_pkg::ITCM_BASE + 32'h10);
+        fault_access("SW");
+      end
+      4: begin
+        prog.li(R_ADDR, cas_pkg::CTRL_BASE + 32'h1000);
+        fault_access("LW");
+      end
+      default: begin
+        // MPU register write beside a DTCM access
+        prog.li(R_ADDR, cas_pkg::CTRL_BASE + 32'h41F0);
+        prog.one(cas_enc::u("MOVI", R_SKIP, 8));
+        prog.add(cas_enc::m_imm("SW", 0, R_ADDR, 0));
+        prog.add(cas_enc::m_imm("LW", 10, 1, 0));
+        prog.stop();
+        bundle_done();
+      end
+    endcase
+  endfunction
+
+  function void fault_access(string name);
+    logic [31:0] word = cas_enc::m_imm(name, (name == "LW") ? 10 : 11, R_ADDR, 0);
+    int extra = range(0, 2);
+    prog.one(cas_enc::u("MOVI", R_SKIP, 4 * (extra + 1)));
+    prog.add(word);
+    if (extra > 0) prog.add(cas_enc::v0("VADD", range(0, 31), v_source(), v_source()));
+    if (extra > 1) prog.add(cas_enc::i("ADDI", 12, s_source(), 1));
+    prog.stop();
+    bundle_done();
+  endfunction
+
+  function void illegal_bundle();
+    int kind = range(0, 11);
+    logic [31:0] words[$];
+    planned_traps++;
+    case (kind)
+      0:  words = '{cas_enc::r("ADD", 10, 11, 12), cas_enc::r("SUB", 13, 11, 12)};
+      1:  words = '{cas_enc::r("ADD", 10, 11, 12), cas_enc::v0("VRADD", 10, 1, 0)};
+      2:  words = '{{1'b0, 3'd1, 6'h07, 22'd0}};
+      3:  words = '{{1'b0, 3'd4, 6'h01, 22'd0}};
+      4:  words = '{cas_enc::m_imm("LD", 11, 1, 0)};
+      5:  words = '{cas_enc::v0("VMAC", 3, 1, 2)};
+      6:  words = '{cas_enc::nop() | 32'h0000_0100};
+      7:  words = '{cas_enc::loopi(0, 0, 3, 1)};
+      8:  words = '{cas_enc::csrw(10, cas_pkg::CSR_CYCLE)};
+      9:  words = '{cas_enc::m_imm("LW", 1, 1, 0)};
+      10: words = '{cas_enc::m_reg("SD", 10, 1, R_STEP)};
+      default: begin
+        if (!build_m) words = '{cas_enc::v1("VACSF", 3, 1, 10)};
+        else
+          words = '{
+              cas_enc::m_imm("LW", 10, 1, 0),
+              cas_enc::m_imm("LW", 11, 4, 0),
+              cas_enc::m_imm("LW", 12, 5, 0)
+          };
+      end
+    endcase
+    if (kind == 6 && chance(50)) begin
+      // Five syllables without a stop bit
+      prog.one(cas_enc::u("MOVI", R_SKIP, 20));
+      for (int index = 0; index < 5; index++) prog.raw(cas_enc::v1("VMOV", index, index, 0));
+      bundle_done();
+      return;
+    end
+    prog.one(cas_enc::u("MOVI", R_SKIP, 4 * words.size()));
+    foreach (words[index]) prog.add(words[index]);
+    prog.stop();
+    bundle_done();
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Whole program
+  // --------------------------------------------------------------------------
+  function void prologue();
+    logic [31:0] handler;
+    prog.add_ref(cas_enc::j("J", 0), "start", FIX_J);
+    prog.stop();
+
+    // Trap handler: step EPC over the faulting bundle by r27 bytes and return
+    prog.label("handler");
+    handler = prog.here();
+    prog.li(R_ADDR, cas_pkg::CTRL_BASE + 32'h5000);
+    prog.one(cas_enc::m_imm("LW", R_SCRATCH, R_ADDR, 0));
+    prog.one(cas_enc::r("ADD", R_SCRATCH, R_SCRATCH, R_SKIP));
+    prog.one(cas_enc::m_imm("SW", R_SCRATCH, R_ADDR, 0));
+    prog.one(cas_enc::rett());
+
+    prog.label("start");
+    prog.li(R_ADDR, cas_pkg::CTRL_BASE + 32'h5010);
+    prog.li(R_SCRATCH, handler);
+    prog.one(cas_enc::m_imm("SW", R_SCRATCH, R_ADDR, 0));
+    prog.li(R_ADDR, cas_pkg::CTRL_BASE + 32'h500C);
+    prog.one(cas_enc::u("MOVI", R_SCRATCH, 1));
+    prog.one(cas_enc::m_imm("SW", R_SCRATCH, R_ADDR, 0));
+
+    // Pointers and steps
+    foreach (pointer_uses[index]) pointer_uses[index] = 0;
+    reload_pointer(1);
+    reload_pointer(4);
+    reload_pointer(5);
+    reload_pointer(R_VPTR);
+    reload_pointer(R_CIRC);
+    reload_pointer(R_BREV);
+    prog.li(R_DESC, {16'h0100, 16'h6000});
+    prog.li(R_STEP, 32'(8 * (chance(50) ? range(1, 4) : -range(1, 4))));
+    prog.li(R_BREV_STEP, 32'd1 << range(0, 6));
+    prog.one(cas_enc::u("MOVI", R_SKIP, 0));
+
+    // Register contents from the data area
+    for (int index = 0; index < 32; index += 2) begin
+      prog.add(cas_enc::m_imm("VLD", index, 1, 1));
+      prog.add(cas_enc::m_imm("VLD", index + 1, 4, 1));
+      prog.stop();
+    end
+    for (int index = 10; index < 27; index++) prog.one(cas_enc::m_imm("LW", index, 5, 1));
+    for (int index = 1; index < 8; index++) prog.one(cas_enc::pmov(index, 10 + index));
+    reload_pointer(1);
+    reload_pointer(4);
+    reload_pointer(5);
+  endfunction
+
+  function cas_prog program_random(int bundles);
+    prog = new();
+    s_history.delete();
+    v_history.delete();
+    prologue();
+    for (int count = 0; count < bundles; count++) begin
+      int choice = range(0, 99);
+      if (choice < illegal_share) begin
+        flush_labels();
+        illegal_bundle();
+      end else if (choice < illegal_share + fault_share) begin
+        flush_labels();
+        fault_bundle();
+      end else if (choice < illegal_share + fault_share + branch_share) begin
+        branch_bundle();
+      end else if (choice < illegal_share + fault_share + branch_share + loop_share) begin
+        flush_labels();
+        loop_bundle(0, 0);
+      end else begin
+        random_bundle();
+      end
+    end
+    flush_labels();
+    prog.label("end");
+    prog.one(cas_enc::j("J", 0));
+    prog.finish();
+    return prog;
+  endfunction
+endclass

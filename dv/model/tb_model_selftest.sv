@@ -1,0 +1,483 @@
+// ============================================================================
+// tb_model_selftest.sv : known-answer checks of the ISA reference model
+// ============================================================================
+module tb_model_selftest;
+  import cas_isa_pkg::*;
+
+  localparam int STEP_LIMIT = 10000;
+  localparam int RANDOM_PROGRAMS = 40;
+
+  int errors = 0;
+  int checks = 0;
+  cas_isa_model model;
+
+  // --------------------------------------------------------------------------
+  // Helpers
+  // --------------------------------------------------------------------------
+  function automatic void expect_value(string what, logic [127:0] seen, logic [127:0] expected);
+    checks++;
+    if (seen !== expected) begin
+      errors++;
+      $display("[ERROR] %s: expected %0h, seen %0h", what, expected, seen);
+    end
+  endfunction
+
+  function automatic logic [127:0] lanes(int l0, int l1, int l2, int l3, int l4, int l5, int l6,
+                                         int l7);
+    return {16'(l7), 16'(l6), 16'(l5), 16'(l4), 16'(l3), 16'(l2), 16'(l1), 16'(l0)};
+  endfunction
+
+  // Run from the program base up to the label "end"
+  function automatic cas_commit run(cas_prog prog, bit build_m = 1);
+    cas_commit rec;
+    logic [31:0] stop_pc;
+    prog.finish();
+    model = new(build_m);
+    model.load_program(prog);
+    stop_pc = prog.addr_of("end");
+    for (int count = 0; count < STEP_LIMIT; count++) begin
+      if (model.pc == stop_pc || model.stopped) return rec;
+      rec = model.step();
+    end
+    errors++;
+    $display("[ERROR] program did not reach its end label");
+    return rec;
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Trellis against the tabulated code
+  // --------------------------------------------------------------------------
+  task automatic check_trellis();
+    int next_table[8][2] = '{
+        '{0, 4},
+        '{4, 0},
+        '{5, 1},
+        '{1, 5},
+        '{2, 6},
+        '{6, 2},
+        '{7, 3},
+        '{3, 7}
+    };
+    int parity_table[8][2] = '{
+        '{0, 1},
+        '{0, 1},
+        '{1, 0},
+        '{1, 0},
+        '{1, 0},
+        '{1, 0},
+        '{0, 1},
+        '{0, 1}
+    };
+    model = new(1);
+    for (int state = 0; state < 8; state++) begin
+      for (int u = 0; u < 2; u++) begin
+        expect_value($sformatf("trellis next S%0d u%0d", state, u), model.trellis_next[state][u],
+                     next_table[state][u]);
+        expect_value($sformatf("trellis parity S%0d u%0d", state, u), model.trellis_par[state][u],
+                     parity_table[state][u]);
+      end
+    end
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Scalar slot
+  // --------------------------------------------------------------------------
+  task automatic check_scalar();
+    cas_prog   prog = new();
+    cas_commit rec;
+    prog.li(1, 32'h7FFF_FFFF);
+    prog.li(2, 32'd1);
+    prog.li(3, 32'd100);
+    prog.li(4, {16'd105, 16'd10});
+    prog.li(5, 32'hFFFF_FFFE);
+    prog.li(6, 32'd3);
+    prog.li(7, 32'h7FF0_0010);
+    prog.li(8, 32'h0020_8005);
+    prog.add(cas_enc::r("ADDS", 10, 1, 2));
+    prog.stop();
+    prog.one(cas_enc::r("ADDM", 11, 3, 4));
+    prog.one(cas_enc::r("MULH", 12, 5, 6));
+    prog.one(cas_enc::r("MULHU", 13, 5, 5));
+    prog.one(cas_enc::r("ADDH2S", 14, 7, 8));
+    prog.one(cas_enc::r("ADDPK", 15, 8, 7));
+    prog.one(cas_enc::i("SRAI", 16, 5, 1));
+    prog.one(cas_enc::r("SLT", 17, 5, 6));
+    prog.one(cas_enc::r("SLTU", 18, 5, 6));
+    prog.one(cas_enc::csrr(19, 0));
+    // Read before write inside one bundle: r3 and r6 swap
+    prog.add(cas_enc::r("ADD", 6, 3, 0));
+    prog.add(cas_enc::v0("VRADD", 3, 0, 0));
+    prog.stop();
+    prog.label("end");
+    prog.one(cas_enc::j("J", 0));
+    rec = run(prog);
+    expect_value("ADDS clamps", model.r[10], 32'h7FFF_FFFF);
+    expect_value("ADDM wraps at the modulus", model.r[11], 32'd5);
+    expect_value("MULH", model.r[12], 32'hFFFF_FFFF);
+    expect_value("MULHU", model.r[13], 32'hFFFF_FFFC);
+    expect_value("ADDH2S", model.r[14], 32'h7FFF_8015);
+    expect_value("ADDPK", model.r[15], 32'h0020_8015);
+    expect_value("SRAI", model.r[16], 32'hFFFF_FFFF);
+    expect_value("SLT", model.r[17], 32'd1);
+    expect_value("SLTU", model.r[18], 32'd0);
+    expect_value("STICKY.SCALAR", model.r[19], 32'd1);
+    expect_value("read before write", model.r[6], 32'd100);
+    expect_value("VRADD of zero lanes", model.r[3], 32'd0);
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Addressing modes
+  // --------------------------------------------------------------------------
+  task automatic check_addressing();
+    cas_prog   prog = new();
+    cas_commit rec;
+    prog.li(2, 32'h0000_0100);
+    prog.li(3, {16'h0020, 16'h0100});
+    prog.li(4, 32'h0000_0000);
+    prog.li(5, 32'h0000_0008);
+    prog.li(6, 32'h0000_0200);
+    // CIRC with an immediate step of 16 bytes on a 32-byte buffer
+    prog.one(cas_enc::m_circ_imm("LW", 10, 2, 4));
+    prog.one(cas_enc::m_circ_imm("LW", 11, 2, 4));
+    prog.one(cas_enc::m_circ_imm("LW", 12, 2, 4));
+    // BREV through 16 entries of 8 bytes
+    prog.one(cas_enc::m_brev("LW", 13, 4, 5));
+    prog.one(cas_enc::m_brev("LW", 14, 4, 5));
+    prog.one(cas_enc::m_brev("LW", 15, 4, 5));
+    // Overlapping stores in one bundle: LS1 bytes win
+    prog.li(16, 32'h1111_1111);
+    prog.li(17, 32'h2222_2222);
+    prog.add(cas_enc::m_imm("SW", 16, 6, 0));
+    prog.add(cas_enc::m_imm("SH", 17, 7, 0));
+    prog.stop();
+    prog.label("end");
+    prog.one(cas_enc::j("J", 0));
+    prog.finish();
+    model = new(1);
+    for (int addr = 0; addr < 32'h400; addr += 4) model.set_dtcm_word(addr, addr);
+    model.load_program(prog);
+    model.r[7] = 32'h0000_0202;
+    for (int count = 0; count < 100 && model.pc != prog.addr_of("end"); count++) begin
+      rec = model.step();
+      if (rec.trap) begin
+        errors++;
+        $display("[ERROR] unexpected trap: %s", rec.describe());
+        break;
+      end
+    end
+    expect_value("CIRC first", model.r[10], 32'h100);
+    expect_value("CIRC second", model.r[11], 32'h110);
+    expect_value("CIRC wraps", model.r[12], 32'h100);
+    expect_value("CIRC pointer", model.r[2], 32'h110);
+    expect_value("BREV first", model.r[13], 32'h0);
+    expect_value("BREV second", model.r[14], 32'h8);
+    expect_value("BREV third", model.r[15], 32'h4);
+    expect_value("BREV pointer", model.r[4], 32'hC);
+    expect_value("LS1 bytes win", model.get_dtcm_word(32'h200), 32'h2222_1111);
+    expect_value("post-increment of zero", model.r[6], 32'h200);
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Vector MAC and rounding
+  // --------------------------------------------------------------------------
+  task automatic check_mac();
+    model = new(1);
+    begin
+      cas_prog   prog = new();
+      cas_commit rec;
+      prog.one(cas_enc::v0("VCMUL", 4, 1, 2));
+      prog.add(cas_enc::v0("VRND", 6, 8, 0, 15));
+      prog.add(cas_enc::v1("VMOV", 10, 1, 0));
+      prog.stop();
+      prog.one(cas_enc::v0("VMULR", 7, 3, 3, 15));
+      prog.label("end");
+      prog.one(cas_enc::j("J", 0));
+      prog.finish();
+      model.load_program(prog);
+      model.v[1] = lanes(3, 4, -32768, -32768, 0, 0, 1, 1);
+      model.v[2] = lanes(5, -2, -32768, -32768, 0, 0, 1, 1);
+      model.v[3] = lanes(-32768, 0, 0, 0, 0, 0, 0, 0);
+      model.v[8] = {32'h0001_4000, 32'h0000_3FFF, 32'hFFFF_C000, 32'h0000_4000};
+      model.v[9] = {32'd0, 32'd0, 32'h8000_0000, 32'h7FFF_FFFF};
+      while (model.pc != prog.addr_of("end")) rec = model.step();
+      expect_value("VCMUL real", model.v[4][31:0], 32'd23);
+      expect_value("VCMUL imaginary", model.v[4][63:32], 32'd14);
+      expect_value("VCMUL real saturates at zero", model.v[4][95:64], 32'd0);
+      expect_value("VCMUL imaginary saturates", model.v[4][127:96], 32'h7FFF_FFFF);
+      expect_value("VRND lanes 0 to 3", model.v[6][63:0], {16'd3, 16'd0, 16'd0, 16'd1});
+      expect_value("VRND lanes 4 to 7", model.v[6][127:64], {16'd0, 16'd0, 16'h8000, 16'h7FFF});
+      expect_value("VMULR of the most negative square", model.v[7][15:0], 16'h7FFF);
+      expect_value("STICKY.MAC", model.sticky, 5'b00010);
+    end
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Pack and unpack
+  // --------------------------------------------------------------------------
+  task automatic check_pack();
+    cas_prog   prog = new();
+    cas_commit rec;
+    prog.one(cas_enc::v1("VPACK8", 3, 1, 2, 2));
+    prog.one(cas_enc::v1("VPACK4", 4, 1, 2, 0));
+    prog.one(cas_enc::v1("VUNPK4", 5, 6, 1, 3));
+    prog.one(cas_enc::v1("VUNPK4", 7, 6, 1, 13));
+    prog.one(cas_enc::v1("VPACK6", 8, 1, 2, 0, 1));
+    prog.one(cas_enc::m_imm("VST", 8, 9, 0, 2));
+    prog.label("end");
+    prog.one(cas_enc::j("J", 0));
+    prog.finish();
+    model = new(1);
+    model.load_program(prog);
+    for (int addr = 0; addr < 32'h100; addr += 4) model.set_dtcm_word(addr, 32'hA5A5_A5A5);
+    model.v[1] = lanes(6, -6, 5, -5, 2, -2, 1000, -8);
+    model.v[2] = lanes(1, 0, 0, 0, 0, 0, 0, 7);
+    model.v[6] = {64'd0, 32'h7000_000F, 32'd0};
+    model.p[1] = 8'h3F;
+    model.p[2] = 8'h3F;
+    while (model.pc != prog.addr_of("end")) rec = model.step();
+    // Shift 2, ties away from zero, symmetric clamp at 127
+    expect_value("VPACK8 values 0 to 7", model.v[3][63:0], 64'hFE7F_FF01_FF01_FE02);
+    expect_value("VPACK8 values 8 to 15", model.v[3][127:64], 64'h0200_0000_0000_0000);
+    expect_value("VPACK4 values 0 to 7", model.v[4][31:0], 32'h97E2_B5A6);
+    expect_value("VPACK4 upper bits", model.v[4][127:64], 64'd0);
+    expect_value("VUNPK4 group 1 shift 3", model.v[5], lanes(-8, 0, 0, 0, 0, 0, 0, 56));
+    expect_value("VUNPK4 saturating", model.v[7][127:112], 16'h7FFF);
+    expect_value("STICKY.PACK", model.sticky[cas_pkg::STK_PACK], 1'b1);
+    expect_value("VST of six lanes, word 0", model.get_dtcm_word(32'h0), 32'h82EC_5E86);
+    expect_value("VST of six lanes, word 1", model.get_dtcm_word(32'h4), 32'h0001_000F);
+    expect_value("VST of six lanes, word 2", model.get_dtcm_word(32'h8), 32'h0000_0000);
+    expect_value("VST keeps bytes 12 to 15", model.get_dtcm_word(32'hC), 32'hA5A5_A5A5);
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Turbo butterfly
+  // --------------------------------------------------------------------------
+  task automatic check_turbo();
+    cas_prog   prog = new();
+    cas_commit rec;
+    prog.one(cas_enc::v1("VACSF", 3, 1, 10));
+    prog.one(cas_enc::v1("VACSB", 4, 2, 11));
+    prog.one(cas_enc::v0("VEXT", 5, 1, 2, 2, 6));
+    prog.one(cas_enc::v1("VACSF", 6, 7, 11));
+    prog.label("end");
+    prog.one(cas_enc::j("J", 0));
+    model = new(1);
+    prog.finish();
+    model.load_program(prog);
+    model.v[1]  = '0;
+    model.v[2]  = lanes(0, 10, 20, 30, 40, 50, 60, 70);
+    model.v[7]  = lanes(-32768, -32768, 32767, 32767, 32767, 32767, 32767, 32767);
+    model.r[10] = {16'd4, 16'd10};
+    model.r[11] = '0;
+    model.r[18] = {16'd100, 16'd0};
+    while (model.pc != prog.addr_of("end")) rec = model.step();
+    expect_value("VACSF", model.v[3], lanes(0, -4, -4, 0, 0, -4, -4, 0));
+    expect_value("VACSB", model.v[4], lanes(0, 0, 10, 10, 20, 20, 30, 30));
+    expect_value("VEXT lane 6", model.v[5], lanes(0, 0, 0, 0, 0, 0, 10, 0));
+    expect_value("VACSF pinned", model.v[6], lanes(0, 32767, 32767, 32767, 0, 32767, 32767, 32767));
+    expect_value("STICKY.TURBO", model.sticky[cas_pkg::STK_TURBO], 1'b1);
+
+    // Build N refuses the turbo opcodes
+    prog = new();
+    prog.one(cas_enc::v1("VACSF", 3, 1, 10));
+    prog.label("end");
+    prog.one(cas_enc::j("J", 0));
+    prog.finish();
+    model = new(0);
+    model.load_program(prog);
+    rec = model.step();
+    expect_value("VACSF illegal in build N", {rec.trap, 5'(rec.cause)}, {1'b1, 5'd1});
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Hardware loops and tail masks
+  // --------------------------------------------------------------------------
+  task automatic check_loops();
+    cas_prog   prog = new();
+    cas_commit rec;
+    // Plain loop of three, count zero, then an element loop of 13
+    prog.add_ref(cas_enc::loopi(0, 0, 3, 0), "loop0_end", FIX_END);
+    prog.stop();
+    prog.one(cas_enc::i("ADDI", 1, 1, 1));
+    prog.label("loop0_end");
+    prog.add_ref(cas_enc::loopi(0, 0, 0, 0), "skip_end", FIX_END);
+    prog.stop();
+    prog.one(cas_enc::i("ADDI", 2, 2, 1));
+    prog.label("skip_end");
+    prog.li(3, 32'd13);
+    prog.add_ref(cas_enc::loopr(1, 1, 3, 0), "elem_end", FIX_END);
+    prog.stop();
+    prog.one(cas_enc::v0("VADD", 4, 4, 5));
+    prog.label("elem_end");
+    // Nested loops ending on one bundle
+    prog.add_ref(cas_enc::loopi(0, 0, 2, 0), "nest_end", FIX_END);
+    prog.stop();
+    prog.add_ref(cas_enc::loopi(1, 0, 3, 0), "nest_end", FIX_END);
+    prog.stop();
+    prog.one(cas_enc::i("ADDI", 6, 6, 1));
+    prog.label("nest_end");
+    prog.label("end");
+    prog.one(cas_enc::j("J", 0));
+    prog.finish();
+    model = new(1);
+    model.load_program(prog);
+    model.v[5] = lanes(1, 1, 1, 1, 1, 1, 1, 1);
+    while (model.pc != prog.addr_of("end") && model.bundles < 200) rec = model.step();
+    expect_value("trip count 3", model.r[1], 32'd3);
+    expect_value("trip count 0 skips", model.r[2], 32'd0);
+    expect_value("element tail of 5", model.v[4], lanes(2, 2, 2, 2, 2, 1, 1, 1));
+    expect_value("nested on one bundle", model.r[6], 32'd6);
+    expect_value("loops inactive", {model.loop_active[0], model.loop_active[1]}, 2'b00);
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Traps, illegal bundles and the MPU
+  // --------------------------------------------------------------------------
+  task automatic check_traps();
+    cas_prog prog = new();
+    cas_commit rec;
+    logic [31:0] bad_pc;
+    prog.li(22, 32'h0004_0400);
+    prog.li(20, cas_pkg::CTRL_BASE + 32'h5010);
+    prog.one(cas_enc::m_imm("SW", 22, 20, 0));
+    prog.li(21, 32'd1);
+    prog.li(20, cas_pkg::CTRL_BASE + 32'h500C);
+    prog.one(cas_enc::m_imm("SW", 21, 20, 0));
+    prog.one(cas_enc::i("ADDI", 1, 0, 7));
+    bad_pc = prog.here();
+    prog.add(cas_enc::i("ADDI", 2, 0, 1));
+    prog.add(cas_enc::i("ADDI", 3, 0, 1));
+    prog.stop();
+    prog.label("end");
+    prog.one(cas_enc::j("J", 0));
+    prog.finish();
+    model = new(1);
+    model.load_program(prog);
+    for (int count = 0; count < 50; count++) begin
+      rec = model.step();
+      if (rec.trap) break;
+    end
+    expect_value("two scalar syllables are illegal", {rec.trap, 5'(rec.cause)}, {1'b1, 5'd1});
+    expect_value("nothing of the bundle commits", model.r[2], 32'd0);
+    expect_value("EPC", model.epc, bad_pc);
+    expect_value("vector", model.pc, 32'h0004_0400);
+    expect_value("IE cleared, PIE set", model.status_value() & 32'h7, 32'h6);
+
+    // A second fault with IE clear stops the core
+    rec = model.step();
+    expect_value("double fault", {rec.double_fault, model.stopped}, 2'b11);
+    expect_value("syndrome", model.fault_synd, {1'b1, 18'd0, 5'd1, 3'd0, 5'd1});
+
+    // Unaligned vector load crossing into a denied granule
+    prog = new();
+    prog.li(1, 32'h0000_0038);
+    prog.li(20, cas_pkg::CTRL_BASE + 32'h4100);
+    prog.li(21, 32'h0000_0001);
+    prog.one(cas_enc::m_imm("SW", 21, 20, 1));
+    prog.li(21, 32'h0000_0000);
+    prog.one(cas_enc::m_imm("SW", 21, 20, 1));
+    prog.li(21, 32'h0000_0003);
+    prog.one(cas_enc::m_imm("SW", 21, 20, 2));
+    prog.li(21, 32'h0004_0001);
+    prog.one(cas_enc::m_imm("SW", 21, 20, 1));
+    prog.li(21, 32'h0004_FFC0);
+    prog.one(cas_enc::m_imm("SW", 21, 20, 1));
+    prog.li(21, 32'h0000_0007);
+    prog.one(cas_enc::m_imm("SW", 21, 20, 0));
+    prog.li(20, cas_pkg::CTRL_BASE + 32'h4000);
+    prog.li(21, 32'h0000_0001);
+    prog.one(cas_enc::m_imm("SW", 21, 20, 0));
+    prog.li(21, 32'h0000_0001);
+    prog.one(cas_enc::m_imm("VLD", 2, 1, 0, 1));
+    prog.one(cas_enc::m_imm("VLD", 3, 1, 0));
+    prog.label("end");
+    prog.one(cas_enc::j("J", 0));
+    prog.finish();
+    model = new(1);
+    model.load_program(prog);
+    for (int addr = 0; addr < 32'h100; addr += 4) model.set_dtcm_word(addr, addr);
+    model.p[1] = 8'h0F;
+    for (int count = 0; count < 50; count++) begin
+      rec = model.step();
+      if (rec.trap) break;
+    end
+    expect_value("masked VLD inside the granule", model.v[2][63:0], {32'h3C, 32'h38});
+    expect_value("crossing VLD faults", {rec.trap, 5'(rec.cause)}, {1'b1, 5'd5});
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Random programs through the model alone
+  // --------------------------------------------------------------------------
+  task automatic check_random();
+    cas_gen gen;
+    int causes[int];
+    int total = 0;
+    int loop_backs = 0;
+    int planned = 0;
+    int seen = 0;
+    int wanted[$] = '{1, 4, 5, 6, 7, 8, 9};
+    for (int seed = 1; seed <= RANDOM_PROGRAMS; seed++) begin
+      cas_prog prog;
+      cas_commit rec;
+      int traps = 0;
+      gen   = new(seed, 1);
+      prog  = gen.program_random(60);
+      model = new(1);
+      model.load_program(prog);
+      gen.init_dtcm(model);
+      while (model.pc != prog.addr_of(
+          "end"
+      ) && !model.stopped && model.bundles < 5000) begin
+        rec = model.step();
+        if (rec.trap) begin
+          traps++;
+          causes[int'(rec.cause)] = causes.exists(int'(rec.cause)) ? causes[int'(rec.cause)] + 1 :
+              1;
+        end
+        if (rec.loop_back) loop_backs++;
+      end
+      total += model.bundles;
+      planned += gen.planned_traps;
+      checks++;
+      if (model.pc != prog.addr_of("end") || model.warnings.size() != 0) begin
+        errors++;
+        $display("[ERROR] random program %0d: pc %08h after %0d bundles, %0d warnings", seed,
+                 model.pc, model.bundles, model.warnings.size());
+        if (model.warnings.size() != 0) $display("  %s", model.warnings[0]);
+      end
+    end
+    foreach (causes[cause]) seen += causes[cause];
+    $display("random programs: %0d bundles, %0d loop-backs, %0d traps of %0d planned", total,
+             loop_backs, seen, planned);
+    checks++;
+    if (seen != planned) begin
+      errors++;
+      $display("[ERROR] the generator planned %0d traps and the model took %0d", planned, seen);
+    end
+    foreach (wanted[index]) begin
+      checks++;
+      if (!causes.exists(wanted[index])) begin
+        errors++;
+        $display("[ERROR] random programs raised no trap of cause %0d", wanted[index]);
+      end else begin
+        $display("  cause %0d: %0d traps", wanted[index], causes[wanted[index]]);
+      end
+    end
+  endtask
+
+  initial begin
+    check_trellis();
+    check_scalar();
+    check_addressing();
+    check_mac();
+    check_pack();
+    check_turbo();
+    check_loops();
+    check_traps();
+    check_random();
+    $display("model self-test: %0d checks, %0d errors", checks, errors);
+    if (errors == 0) $display("TEST PASSED");
+    else $fatal(1, "TEST FAILED: %0d of %0d checks", errors, checks);
+    $finish;
+  end
+endmodule

@@ -1,0 +1,10 @@
+// top: tb_cas_top
++incdir+dv/model
++incdir+dv/tb
+dv/tb/bench.vlt
+-f rtl/cas_m.f
+dv/model/cas_isa_pkg.sv
+dv/tb/cas_tb_ctl_if.sv
+dv/tb/cas_tb_axi_if.sv
+dv/tb/cas_tb_pkg.sv
+dv/tb/tb_cas_top.sv

@@ -1,0 +1,131 @@
+// ============================================================================
+// cas_tb_coverage.svh : functional cover points of committed bundles
+// ============================================================================
+class cas_coverage;
+  int syllables;
+  int slot_mix;
+  int cause;
+  int tail_ones;
+  bit loop_back;
+  bit setup_elem;
+  int setup_count;
+  int align;
+  int bank;
+  int size;
+  bit store;
+  int distance;
+  bit vector_source;
+  int bundle_index;
+  int scalar_written[32];
+  int vector_written[32];
+  int samples;
+
+  covergroup bundle_cg;
+    cp_syllables: coverpoint syllables {bins count[] = {[1 : 5]};}
+    cp_slots: coverpoint slot_mix {bins mix[] = {[1 : 31]};}
+    cp_tail: coverpoint tail_ones {bins lanes[] = {[0 : 8]};}
+    cp_loop_back: coverpoint loop_back;
+    x_syllables_loop: cross cp_syllables, cp_loop_back;
+  endgroup
+
+  covergroup trap_cg;
+    cp_cause: coverpoint cause {bins code[] = {1, 2, 3, 4, 5, 6, 7, 8, 9};}
+  endgroup
+
+  covergroup loop_cg;
+    cp_element: coverpoint setup_elem;
+    cp_count: coverpoint setup_count {
+      bins zero = {0};
+      bins one = {1};
+      bins five = {5};
+      bins eight = {8};
+      bins thirteen = {13};
+      bins other = default;
+    }
+    x_mode_count: cross cp_element, cp_count;
+  endgroup
+
+  covergroup access_cg;
+    cp_align: coverpoint align {bins offset[] = {[0 : 15]};}
+    cp_bank: coverpoint bank {bins number[] = {[0 : 7]};}
+    cp_size: coverpoint size {bins bytes[] = {1, 2, 4, 8, 16};}
+    cp_store: coverpoint store;
+    x_size_align: cross cp_size, cp_align;
+    x_store_bank: cross cp_store, cp_bank;
+  endgroup
+
+  covergroup hazard_cg;
+    cp_distance: coverpoint distance {bins near[] = {[1 : 8]}; bins far = {[9 : 1000000]};}
+    cp_kind: coverpoint vector_source;
+    x_distance_kind: cross cp_distance, cp_kind;
+  endgroup
+
+  function new();
+    bundle_cg = new();
+    trap_cg   = new();
+    loop_cg   = new();
+    access_cg = new();
+    hazard_cg = new();
+    foreach (scalar_written[index]) begin
+      scalar_written[index] = -1000;
+      vector_written[index] = -1000;
+    end
+  endfunction
+
+  function void source(int index, bit vector);
+    int written = vector ? vector_written[index] : scalar_written[index];
+    distance      = bundle_index - written;
+    vector_source = vector;
+    if (distance > 0 && distance < 1000) hazard_cg.sample();
+  endfunction
+
+  function void sample (cas_commit rec);
+    samples++;
+    bundle_index++;
+    syllables = rec.syllables;
+    slot_mix  = 0;
+    foreach (rec.slot_used[slot]) if (rec.slot_used[slot]) slot_mix |= 1 << slot;
+    tail_ones = $countones(rec.tail_mask);
+    loop_back = rec.loop_back;
+    bundle_cg.sample();
+    if (rec.trap) begin
+      cause = int'(rec.cause);
+      trap_cg.sample();
+    end
+    if (rec.setup) begin
+      setup_elem  = rec.setup_elem;
+      setup_count = int'(rec.setup_count);
+      loop_cg.sample();
+    end
+    foreach (rec.access[slot]) begin
+      if (rec.access[slot].valid && !rec.access[slot].control) begin
+        align = int'(rec.access[slot].addr[3:0]);
+        bank  = int'(rec.access[slot].addr[5:3]);
+        size  = rec.access[slot].size;
+        store = rec.access[slot].store;
+        access_cg.sample();
+      end
+    end
+
+    // Sources of scalar and vector syllables against earlier writes
+    foreach (rec.words[index]) begin
+      logic [31:0] word = rec.words[index];
+      case (word[30:28])
+        3'd0: begin
+          source(int'(word[16:12]), 0);
+          if (word[27:22] < 6'h18) source(int'(word[11:7]), 0);
+        end
+        3'd1: source(int'(word[16:12]), 0);
+        3'd2, 3'd3: begin
+          source(int'(word[16:12]), 1);
+          source(int'(word[11:7]), 1);
+        end
+        default: ;
+      endcase
+    end
+    if (rec.commit) begin
+      foreach (rec.sw[index]) scalar_written[rec.sw[index].addr] = bundle_index;
+      foreach (rec.vw[index]) vector_written[rec.vw[index].addr] = bundle_index;
+    end
+  endfunction
+endclass

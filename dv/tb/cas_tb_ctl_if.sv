@@ -1,0 +1,16 @@
+// ============================================================================
+// cas_tb_ctl_if.sv : clock, reset and status pins seen by the bench
+// ============================================================================
+`timescale 1ns / 1ps
+
+interface cas_tb_ctl_if;
+  logic          clk;
+  logic          rst_n;
+  logic   [15:0] irq;
+  logic          host_irq;
+  logic          halted;
+  logic          fault;
+  logic   [31:0] fault_addr;
+  logic   [31:0] fault_synd;
+  longint        cycle;
+endinterface

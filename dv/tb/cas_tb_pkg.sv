@@ -1,0 +1,15 @@
+// ============================================================================
+// cas_tb_pkg.sv : top-level bench classes
+// ============================================================================
+`timescale 1ns / 1ps
+
+package cas_tb_pkg;
+  import cas_isa_pkg::*;
+
+  `include "cas_tb_host.svh"
+  `include "cas_tb_coverage.svh"
+  `include "cas_tb_scoreboard.svh"
+  `include "cas_tb_env.svh"
+  `include "cas_tb_tests.svh"
+
+endpackage

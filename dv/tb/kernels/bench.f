@@ -1,0 +1,9 @@
+// top: tb_turbo_kernel
++incdir+dv/model
++incdir+dv/tb
+-f rtl/cas_m.f
+dv/model/cas_isa_pkg.sv
+dv/tb/cas_tb_ctl_if.sv
+dv/tb/cas_tb_axi_if.sv
+dv/tb/cas_tb_pkg.sv
+dv/tb/kernels/tb_turbo_kernel.sv
