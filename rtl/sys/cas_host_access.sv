@@ -223,7 +223,7 @@ module cas_host_access
       dtcm_host.bank_sel[b] = bank_onehot[b];
       dtcm_host.row[b]      = row;
       dtcm_host.rd[b]       = bank_onehot[b] && !issue_we;
-      dtcm_host.be[b]       = bank_onehot[b] ? word_be : 8'h00;
+      dtcm_host.be[b]       = (bank_onehot[b] && issue_we) ? word_be : 8'h00;
       dtcm_host.wdata[b]    = {issue_wdata, issue_wdata};
     end
   end

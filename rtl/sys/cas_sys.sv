@@ -106,9 +106,11 @@ module cas_sys
     end
   end
 
-  assign halted       = run_sts.halted || core_rst;
+  // The fault state reads as halted for debug, with cause DEBUG
+  assign halted       = run_sts.halted || run_sts.fault || core_rst;
   assign fault        = run_sts.fault && !core_rst;
-  assign status_cause = core_rst ? HALT_RESET : run_sts.halt_cause;
+  assign status_cause = core_rst ? HALT_RESET :
+                        (run_sts.fault && !run_sts.halted) ? HALT_DEBUG : run_sts.halt_cause;
 
   // --------------------------------------------------------------------------
   // Host AXI4 slave
