@@ -296,7 +296,8 @@ module cas_commit
   assign stopped       = (state_q == RUN_STOPPED);
   assign halted        = (state_q == RUN_HALTED);
   assign halt_cause    = halt_cause_q;
-  assign halt_pc       = halt_pc_q;
+  // Until the first resume or a debug write, the next bundle is the start address
+  assign halt_pc       = first_resume_q ? run_ctl.start_pc : halt_pc_q;
 
   // --------------------------------------------------------------------------
   // Trace of the bundle leaving EX2

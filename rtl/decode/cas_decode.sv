@@ -161,6 +161,7 @@ module cas_decode
   // Read ports by slot
   // --------------------------------------------------------------------------
   logic                                      halted_int;
+  logic                                      stopped;
   logic [SLOTS-1:0][SR_PORTS-1:0][ XLEN-1:0] de_s_data;
   logic [SLOTS-1:0][VR_PORTS-1:0][ VLEN-1:0] de_v_data;
   logic [SLOTS-1:0][PR_PORTS-1:0][LANES-1:0] de_p_data;
@@ -178,7 +179,7 @@ module cas_decode
     vrf_raddr[6:4]          = de.slot[SLOT_V1].vr_addr[2:0];
     vrf_raddr[8]            = de.slot[SLOT_LS1].vr_addr[0];
     // The debug port borrows the LS0 read while the core is halted
-    vrf_raddr[VRF_DBG]      = halted_int ? dbg_reg.idx : de.slot[SLOT_LS0].vr_addr[0];
+    vrf_raddr[VRF_DBG]      = (halted_int || stopped) ? dbg_reg.idx : de.slot[SLOT_LS0].vr_addr[0];
 
     prf_raddr[0]            = de.slot[SLOT_S].pr_addr[0];
     prf_raddr[1]            = de.slot[SLOT_S].pr_addr[1];
@@ -427,7 +428,6 @@ module cas_decode
   logic          trace_trap;
   cause_e        trace_cause;
   logic   [31:0] trace_next_pc;
-  logic          stopped;
 
   cas_commit u_commit (
       .clk          (clk),
