@@ -312,8 +312,9 @@ the state (HALT while halted, RESUME or STEP while running) has no effect.
 RESUME and STEP after a breakpoint halt execute the bundle at the breakpoint
 address without stopping on it again.
 
-``DBG_PC`` reads the address of the next bundle to execute. A write while the
-core is halted sets the address at which the core continues. A write while
+``DBG_PC`` reads the address of the next bundle to execute. Until the first
+resume after a reset, and unless it has been written, that is
+``SYS_START_PC``. A write while the core is halted sets the address at which the core continues. A write while
 the core runs or is in reset gets SLVERR and changes nothing.
 
 The four breakpoints compare bundle addresses. The core halts with cause
@@ -332,8 +333,9 @@ CLASS  Name        INDEX        Contents of DBG_REG_DATA
 3      CSR         CSR number   Control and status register of the ISA
 =====  ==========  ===========  ==================================================
 
-``DBG_REG_DATA`` is accessible only while the core is halted. An access while
-the core runs or is in reset gets SLVERR, and a refused write changes nothing.
+``DBG_REG_DATA`` is accessible only while the core is halted, which includes
+the fault state. An access while the core runs or is in reset gets SLVERR, and
+a refused write changes nothing.
 
 4.3 LOOP page
 -------------
@@ -432,8 +434,183 @@ access to it is refused as an unmapped offset.
 4.7 DMA page
 ------------
 
-The DMA page is reserved for the DMA channel registers. In this release every
-access to it is refused as an unmapped offset.
+The DMA engine has four channels. Each channel walks a chain of descriptors
+in the DTCM and moves two-dimensional blocks between the DTCM and system
+memory, which is every address at or above ``0x0010_0000``. Channel n has its
+registers at 0x40 times n. Core accesses need supervisor mode.
+
+The registers of one channel are listed below.
+
+===========  ===================  ======  =====  ==========================================
+Offset       Name                 Access  Reset  Fields
+===========  ===================  ======  =====  ==========================================
+0x000+0x40n  ``DMAn_CTRL``        W1S     0      0 START, 1 ABORT
+0x004+0x40n  ``DMAn_STATUS``      RO      0      0 BUSY, 1 DONE, 2 ERROR, 11:8 CAUSE
+0x008+0x40n  ``DMAn_DESC_PTR``    RW      0      31:0 address of the first descriptor
+0x00C+0x40n  ``DMAn_CUR_DESC``    RO      0      31:0 address of the current descriptor
+0x010+0x40n  ``DMAn_ERR_ADDR``    RO      0      31:0 address of the error
+0x014+0x40n  ``DMAn_DOMAIN``      RW      0      2:0 MPU domain of the channel
+0x018+0x40n  ``DMAn_WEIGHT``      RW      1      3:0 weight of the channel
+===========  ===================  ======  =====  ==========================================
+
+START begins the chain at ``DMAn_DESC_PTR`` and clears DONE, ERROR and CAUSE.
+A START while BUSY is 1 is ignored. ABORT stops a busy channel and is ignored
+by an idle one. BUSY is 1 from the START until the channel has stopped. DONE
+is set when the descriptor marked LAST completes, and ERROR when the channel
+stops with an error or an abort.
+
+A host write to ``DMAn_DOMAIN`` while ``MPU_CTRL.LOCK`` is 1 gets SLVERR and
+changes nothing. Core writes are not affected. A weight written as 0 is stored
+as 1. A new domain applies from the next MPU lookup and a new weight from the
+next pick.
+
+Descriptors
+~~~~~~~~~~~
+
+A descriptor is four 64-bit words (32 bytes) at an 8-byte aligned DTCM
+address. Its fields are listed below. Word w is at byte offset 8w, and bit 0
+of a word is bit 0 of its lowest byte.
+
+======  ======  ===============  ==============================================
+Word    Bits    Name             Meaning
+======  ======  ===============  ==============================================
+0       31:0    ``SRC``          Source address of the first row
+0       63:32   ``DST``          Destination address of the first row
+1       31:0    ``ROW_LEN``      Bytes in a row, not 0
+1       47:32   ``ROW_COUNT``    Rows, not 0
+1       63:48   (reserved)       Ignored
+2       31:0    ``SRC_STRIDE``   Added to the source address from row to row
+2       63:32   ``DST_STRIDE``   Added to the destination address from row to row
+3       0       ``DIR``          0 moves DTCM to system memory, 1 moves system
+                                 memory to the DTCM
+3       1       ``IRQ``          Pulse ``done`` when the descriptor completes
+3       2       ``LAST``         End of the chain
+3       63:32   ``NEXT``         Address of the next descriptor
+======  ======  ===============  ==============================================
+
+Row r moves ``ROW_LEN`` bytes from ``SRC + r * SRC_STRIDE`` to
+``DST + r * DST_STRIDE``, with addresses taken modulo 2^32. The side of
+``DIR`` that names the DTCM is a DTCM address. Addresses, lengths and
+strides are multiples of 8 bytes. Rows may overlap on the source side. Where
+they overlap on the destination side, or where a descriptor reads what it
+writes, the outcome is undefined.
+
+A descriptor completes when every DTCM write it made has been granted and
+every system write response has been received. Only then does the channel
+fetch ``NEXT`` or stop with DONE, so a descriptor may read what the one
+before it wrote.
+
+Errors
+~~~~~~
+
+A channel that meets an error stops issuing, waits for every transfer it has
+outstanding, discards their data and stops with ERROR set. The first error is
+kept. The other channels are not affected. The causes are listed below.
+
+=====  ===================  ==========================================  ==========================
+Cause  Name                 Condition                                   ``DMAn_ERR_ADDR``
+=====  ===================  ==========================================  ==========================
+1      ABORT                ABORT written                               Current descriptor
+2      DESC_PTR             Descriptor address not 8-byte aligned, or   Descriptor address
+                            descriptor not wholly in the DTCM
+3      FORMAT               ``SRC``, ``DST``, a stride or ``ROW_LEN``   Descriptor address
+                            not a multiple of 8, or ``ROW_LEN`` or
+                            ``ROW_COUNT`` zero
+4      RANGE                A DTCM row not wholly in the DTCM, or a     First address of the row
+                            system row that starts in the block window
+                            or passes 0xFFFF_FFFF
+5      MPU_DTCM             A DTCM access denied by the MPU             Address of the 64-bit word
+6      MPU_SYSTEM           A system burst denied by the MPU            First address of the burst
+7      BUS_READ             Error response to a read burst              First address of the burst
+8      BUS_WRITE            Error response to a write burst             First address of the burst
+=====  ===================  ==========================================  ==========================
+
+The range is checked row by row as the channel reaches each row, so rows
+before the first bad one are moved. A denied access is not performed.
+``DMAn_CUR_DESC`` holds the descriptor that was running.
+
+Transfers
+~~~~~~~~~
+
+System bursts never cross a 64-byte boundary. A row is cut into bursts at
+every 64-byte boundary of its system address, so a burst has 1 to 8 words of
+64 bits. Every burst is checked by the MPU with the channel domain and user
+permissions before it is issued, from its first to its last byte. Every
+64-bit DTCM access, descriptor reads included, is checked the same way before
+it is requested.
+
+The DTCM side is one requester of the DTCM arbiter (requester 2), which the
+channels share by weighted round-robin on ``DMAn_WEIGHT``. Each request is
+one 64-bit word of one bank, with all byte enables set for a write. When
+every channel has DTCM work, channel n gets ``DMAn_WEIGHT`` divided by the sum
+of the weights of the DMA bank cycles. Read bursts and write bursts are
+picked among the channels by the same weights.
+
+The engine buffers data in two arrays of 64 words of 64 bits:
+
+- A read pool of eight blocks of eight words. A read burst is issued only
+  when a block is held for all its beats, so read data is never stalled, and
+  eight blocks allow eight reads in flight. Blocks are taken by any channel in
+  the order of the weighted picks, with no limit per channel.
+- A staging array of two blocks per channel. A write burst is issued only
+  when all its words are in a block, and the block is freed as its last word
+  leaves on the bus, so eight writes can wait for their responses while the
+  blocks fill again.
+
+With 60 to 80 cycles of memory latency, 8 reads and 8 writes are outstanding
+at once (``make test``, test ``dma_outstanding``). With every channel busy and
+the load-store slots loading the DTCM, the measured shares of DMA bank cycles
+over 10,000 cycles are within 1 percent of the weights (``make test``, test
+``dma_share``).
+
+The MPU holds a register write while ``pending`` is high. The engine raises it
+while a DTCM request or a system burst has been checked and not yet
+performed. After 64 cycles of ``pending`` the engine starts no new access
+until ``pending`` falls, so an MPU write is held at most 64 cycles plus the
+time to finish the accesses already checked.
+
+The events to the system unit are one-cycle pulses. ``done[n]`` is a pulse
+when a descriptor of channel n with IRQ set completes, and ``err[n]`` when
+channel n stops with an error or an abort.
+
+System buses
+~~~~~~~~~~~~
+
+In build M every burst on the AXI4 master is INCR with 8-byte beats, all
+write strobes set, and the channel number as ID. Up to 8 reads and 8 writes
+are outstanding. Read data of different channels may be interleaved, and
+``m_axi_rready`` and ``m_axi_bready`` are always 1 outside reset. SLVERR and
+DECERR are both errors.
+
+In build N each burst is one INCR burst of 32-bit transfers on the AHB5
+master, two for each 64-bit word, with ``m_ahb_hprot`` set to a data access
+in user mode. One burst is on the bus at a time, and reads and writes take
+turns when both wait. A write burst starts once its first word is ready. An
+ERROR response makes the burst an error, and the burst runs to its end.
+
+Meetings and resets
+~~~~~~~~~~~~~~~~~~~
+
+The outcome where the DMA meets other requests is listed below.
+
+=====================================  ===========================================
+Meeting                                Outcome
+=====================================  ===========================================
+Two channels on one DTCM word          The order of the grants decides
+DMA and core or host on one DTCM word  The order of the DTCM grants decides
+Write to a descriptor being fetched    Free, the channel may read either value
+MPU write and DMA accesses in flight   The write takes effect only after every
+                                       access checked under the old settings
+                                       has been performed
+ABORT and an error of the same         The error is reported
+channel in one cycle
+=====================================  ===========================================
+
+A block reset stops every channel at once. Transfers in flight are dropped
+without a response, so the system slave must be reset with the block. While
+reset is high, no DMA burst, beat or DTCM request is offered and
+``m_axi_rready`` and ``m_axi_bready`` are 0. A register access in the first
+cycle after reset is served normally. The core reset does not affect the DMA.
 
 5. Host port
 ============
