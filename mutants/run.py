@@ -75,7 +75,11 @@ def mutate(row, build, jobs, timeout):
     lines = target.read_text().split("\n")
     index = int(row["line"]) - 1
     if index >= len(lines) or lines[index] != row["old"]:
-        return {"status": "stale", "reason": f"line {row['line']} no longer holds the old text"}
+        # Edits above the line move it: accept the old text once elsewhere in the file
+        places = [number for number, text in enumerate(lines) if text == row["old"]]
+        if len(places) != 1:
+            return {"status": "stale", "reason": f"line {row['line']} no longer holds the old text"}
+        index = places[0]
     lines[index] = row["new"]
     target.write_text("\n".join(lines))
     return run_test(tree, row["test"], jobs, timeout)
