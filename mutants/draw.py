@@ -27,6 +27,8 @@ DECLARATION = re.compile(
     r"(localparam|parameter|typedef|logic|wire|bit|int|input|output|module|for)\b")
 # A right-hand side that is already a constant gets no stuck-at fault.
 LITERAL = re.compile(r"^(\d+)?'[sS]?[bBdDhH]?[0-9a-fA-F_xXzZ]+;?$|^\d+;?$")
+# An enumerated name on the right-hand side takes no plain constant
+ENUM_NAME = re.compile(r"^[A-Z][A-Z0-9_]*$")
 CONSTANT = re.compile(r"(?<![\w'$])(\d+'[dh])?([0-9][0-9_]*)\b")
 
 
@@ -104,7 +106,8 @@ def drop_term(line):
 
 def stuck_at(line, value):
     match = ASSIGNMENT.match(code_part(line))
-    if not match or LITERAL.match(match.group(4).strip()):
+    right = match.group(4).strip().rstrip(";").strip() if match else ""
+    if not match or LITERAL.match(right) or ENUM_NAME.match(right):
         return None
     return line[:match.start(4)] + value + line[match.end(4):]
 
