@@ -12,6 +12,7 @@ module tb_dtcm
   localparam int HALF_PERIOD = 5;
   localparam int SHARE_CYCLES = 10000;
   localparam real SHARE_TOLERANCE = 0.10;
+  localparam int WRR_CYCLES = 600;
 
   // --------------------------------------------------------------------------
   // Clock, ports and unit
@@ -153,6 +154,83 @@ module tb_dtcm
   endtask
 
   // --------------------------------------------------------------------------
+  // Weighted round-robin order
+  // --------------------------------------------------------------------------
+  // Every requester asks for the same bank in every cycle, so exactly one is
+  // granted a cycle. While a requester waits, counted from its own last grant,
+  // no other requester may be granted more times than its weight.
+  task automatic test_wrr(int phases);
+    int unsigned weight        [NUM_REQ];
+    int unsigned weight_eff    [NUM_REQ];
+    int unsigned bound         [NUM_REQ] = '{63, 63, 63, 63};
+    longint      grants_before [NUM_REQ];
+    int          most          [NUM_REQ];
+    longint      checks = 0;
+    longint      urgent_before;
+    int          served        [NUM_REQ]                     [NUM_REQ];
+    dtcm_profile profile;
+
+    for (int phase = 0; phase < phases; phase++) begin
+      bit partial = phase % 2 == 0;
+
+      // Weights up to 7 with read-modify-writes and up to 15 without keep
+      // every wait below the urgency threshold of bound 63
+      foreach (weight[r]) begin
+        weight[r]     = env.rng.below(partial ? 8 : 16);
+        weight_eff[r] = (weight[r] == 0) ? 1 : weight[r];
+        most[r]       = 0;
+      end
+      set_cfg(weight, bound);
+      profile                 = new();
+      profile.idle_percent    = 0;
+      profile.bank_base       = env.rng.below(DTCM_BANKS);
+      profile.bank_span       = 1;
+      profile.max_banks       = 1;
+      profile.far_row_percent = 0;
+      profile.kind_weight     = partial ? '{2, 1, 1, 1} : '{1, 1, 0, 0};
+      env.set_profile(profile);
+      env.reset(2);
+
+      foreach (served[i, r]) served[i][r] = 0;
+      urgent_before = env.urgent_cycles;
+      repeat (WRR_CYCLES) begin
+        foreach (grants_before[r]) grants_before[r] = env.grants[r];
+        env.run(1);
+        for (int i = 0; i < NUM_REQ; i++) begin
+          if (env.grants[i] != grants_before[i]) begin
+            foreach (served[i][r]) served[i][r] = 0;
+            continue;
+          end
+          if (env.driver[i].pending == null) continue;
+          for (int r = 0; r < NUM_REQ; r++) begin
+            if (r == i || env.grants[r] == grants_before[r]) continue;
+            served[i][r]++;
+            checks++;
+            if (served[i][r] > most[r]) most[r] = served[i][r];
+            if (served[i][r] > int'(weight_eff[r])) begin
+              env.fail($sformatf(
+                       "requester %0d granted %0d times while requester %0d waited, weight %0d",
+                       r,
+                       served[i][r],
+                       i,
+                       weight_eff[r]
+                       ));
+            end
+          end
+        end
+      end
+      if (env.urgent_cycles != urgent_before) begin
+        env.fail($sformatf("wrr phase %0d reached urgency", phase));
+      end
+      env.drain();
+      $display("wrr phase %0d: weights %0d %0d %0d %0d, most grants in one wait %0d %0d %0d %0d",
+               phase, weight_eff[0], weight_eff[1], weight_eff[2], weight_eff[3], most[0], most[1],
+               most[2], most[3]);
+    end
+    if (checks == 0) env.fail("the round-robin order was never checked");
+  endtask
+
+  // --------------------------------------------------------------------------
   // Run
   // --------------------------------------------------------------------------
   initial begin
@@ -175,12 +253,14 @@ module tb_dtcm
       "bounds": test_bounds();
       "reset":  test_reset();
       "share":  test_share();
+      "wrr":    test_wrr(8);
       "all": begin
         test_random(4);
         test_stress();
         test_bounds();
         test_reset();
         test_share();
+        test_wrr(8);
       end
       default:  env.fail($sformatf("unknown test %s", test));
     endcase

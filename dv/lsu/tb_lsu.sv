@@ -119,6 +119,7 @@ module tb_lsu
   int unsigned count_lookup;
   int unsigned count_mpu_write;
   int unsigned count_directed;
+  int unsigned count_status;
 
   function automatic void fail(string text);
     if (errors == 0) first_error = text;
@@ -828,6 +829,81 @@ module tb_lsu
   endtask
 
   // --------------------------------------------------------------------------
+  // STATUS.PDOMAIN after traps from every domain
+  // --------------------------------------------------------------------------
+  // PDOMAIN is set to another domain before each trap, so a match on read-back
+  // can only come from trap entry. The expected words are stated here and the
+  // model must agree with them.
+  function automatic bit [31:0] status_word(int unsigned pdomain, bit ppriv, bit priv, bit pie,
+                                            bit ie);
+    return {21'b0, 3'(pdomain), 4'b0, ppriv, priv, pie, ie};
+  endfunction
+
+  function automatic bundle_t status_load();
+    bundle_t bundle;
+    bundle                = ctrl_bundle(16'h500C, 32'h0);
+    bundle.slot[0].opcode = LS_LW;
+    bundle.slot[0].rt     = 5'd7;
+    return bundle;
+  endfunction
+
+  task automatic check_status(string where, bit [31:0] want);
+    bit        err;
+    bit [31:0] value;
+    host_access(1'b0, 16'h500C, 32'h0, err, value);
+    count_status++;
+    if (err || value != want) begin
+      fail($sformatf("%s: TRAP_STATUS reads %h (err %0d), expected %h", where, value, err, want));
+    end
+    if (model.ctrl_read(16'h500C) != want) begin
+      fail($sformatf("%s: model STATUS %h, expected %h", where, model.ctrl_read(16'h500C), want));
+    end
+  endtask
+
+  task automatic trap_domain_sweep();
+    int unsigned order[$];
+    for (int unsigned d = 1; d < DOMAINS; d++) order.push_back(d);
+    order.shuffle();
+    foreach (order[k]) begin
+      int unsigned        domain;
+      int unsigned        other;
+      bundle_t            bad;
+      bit                 err;
+      bit          [31:0] value;
+      bit          [31:0] want;
+      domain = order[k];
+      do other = $urandom_range(DOMAINS - 1); while (other == domain);
+
+      // Supervisor fault in this domain, then RETT
+      stream.push_back(ctrl_bundle(16'h5014, 32'(domain)));
+      stream.push_back(ctrl_bundle(16'h500C, status_word(other, 1'b1, 1'b1, 1'b1, 1'b1)));
+      bad                = ctrl_bundle(16'h0000, 32'h0);
+      bad.slot[0].opcode = LS_LW;
+      bad.slot[0].base   = 32'h1002;
+      stream.push_back(bad);
+      stream.push_back(status_load());
+      run_stream();
+      want = status_word(domain, 1'b1, 1'b1, 1'b1, 1'b1);
+      check_status($sformatf("supervisor fault in domain %0d", domain), want);
+
+      // User TRAP in this domain, PDOMAIN overwritten by the host in between
+      stream.push_back(ctrl_bundle(16'h500C, status_word(domain, 1'b0, 1'b1, 1'b1, 1'b1)));
+      stream.push_back(mode_bundle(BUNDLE_RETT));
+      run_stream();
+      check_trap_state($sformatf("user mode in domain %0d", domain));
+      host_access(1'b1, 16'h500C, status_word(other, 1'b0, 1'b0, 1'b1, 1'b1), err, value);
+      if (err) fail("host TRAP_STATUS write refused");
+      model.ctrl_write(16'h500C, status_word(other, 1'b0, 1'b0, 1'b1, 1'b1));
+      stream.push_back(mode_bundle(BUNDLE_TRAP));
+      run_stream();
+      stream.push_back(status_load());
+      run_stream();
+      want = status_word(domain, 1'b0, 1'b1, 1'b1, 1'b0);
+      check_status($sformatf("user TRAP in domain %0d", domain), want);
+    end
+  endtask
+
+  // --------------------------------------------------------------------------
   // Main
   // --------------------------------------------------------------------------
   initial begin
@@ -885,6 +961,10 @@ module tb_lsu
     stream.push_back(mode_bundle(BUNDLE_TRAP));
     run_stream();
     check_trap_state("user phase");
+    if ($test$plusargs("trap_domains")) begin
+      trap_domain_sweep();
+      if (count_status != 2 * (DOMAINS - 1)) fail("the domain sweep did not finish");
+    end
 
     // Whole memory
     for (int i = 0; i < DTCM_BYTES; i++) begin
