@@ -164,33 +164,25 @@ def run_test(root, test, binary, log_dir, timeout, coverage_dir):
 # -----------------------------------------------------------------------------
 # Coverage report
 # -----------------------------------------------------------------------------
-def coverage_report(out_dir, tests, results):
+def coverage_report(root, out_dir, tests, started):
+    import coverage_report as coverage_figures
+
     dat_files = [out_dir / "dat" / f"{t['name']}.dat" for t in tests]
+    missing = [f.stem for f in dat_files if not f.exists()]
     dat_files = [f for f in dat_files if f.exists()]
     if not dat_files:
         print("coverage: no coverage data was written")
         return False
-    merged = out_dir / "merged.dat"
-    steps = [
-        ["verilator_coverage", "--write", str(merged), *map(str, dat_files)],
-        ["verilator_coverage", "--write-info", str(out_dir / "merged.info"), str(merged)],
-        ["verilator_coverage", "--annotate", str(out_dir / "annotated"), str(merged)],
-        ["verilator_coverage", "--report", "summary,hier", str(merged)],
-    ]
-    for command in steps:
-        result = subprocess.run(command, capture_output=True, text=True)
-        if result.returncode != 0:
-            print(f"coverage: {' '.join(command[:2])} failed (exit {result.returncode})")
-            print(result.stdout + result.stderr)
-            return False
-    report = result.stdout
-    (out_dir / "report.txt").write_text(report)
-    print(report.rstrip())
-    missing = len(tests) - len(dat_files)
-    if missing:
-        print(f"coverage: {missing} test(s) wrote no coverage data")
+    try:
+        ok = coverage_figures.report(root, dat_files, out_dir,
+                                     root / "dv" / "coverage_waivers.txt", started)
+    except (OSError, ValueError, KeyError, coverage_figures.ReportError) as error:
+        print(f"coverage: {error}")
         return False
-    return True
+    if missing:
+        print(f"coverage: {len(missing)} test(s) wrote no coverage data: {' '.join(missing)}")
+        return False
+    return ok
 
 
 # -----------------------------------------------------------------------------
@@ -243,6 +235,7 @@ def main():
         print("no test ran")
         return 1
 
+    started = time.time()
     kind = "coverage" if args.coverage else "test"
     out_dir = args.build.resolve() / kind
     if out_dir.exists():
@@ -315,7 +308,7 @@ def main():
 
     coverage_ok = True
     if args.coverage:
-        coverage_ok = coverage_report(out_dir, tests, results)
+        coverage_ok = coverage_report(root, out_dir, tests, started)
 
     if args.json:
         args.json.write_text(json.dumps(results, indent=2) + "\n")
