@@ -38,6 +38,7 @@ $(LINT_TARGETS): lint-%:
 # Simulation
 # ----------------------------------------------------------------------------
 test:
+	$(PYTHON) dv/turbo/model/check_model.py
 	$(PYTHON) dv/run_tests.py --build $(BUILD) --jobs $(JOBS)
 
 coverage:

@@ -238,17 +238,18 @@ random, random_long     Generated programs of 400 and 3,000 bundles
 dtcm_load               Both slots stream VLD and VST through four overlapping circular
                         buffers with random even steps, on two or three banks each, for
                         12,068 bundles under the host load of section 1.4 (INCR). The
-                        longest wait of every requester must be at most 8 cycles over at least
-                        10,000 cycles, LS0, LS1 and the host must each have waited, and no
-                        trap may be taken
+                        longest wait of every requester must be at most 8 cycles over at
+                        least 10,000 cycles, LS0, LS1 and the host must each have waited,
+                        and no trap may be taken
 dtcm_refusal            Loads and stores of every width on bank 0 in both slots of every
                         bundle, with values that feed later stores, for 2,000 bundles while
-                        the host loads bank 0 with FIXED bursts. The same wait checks
-ls_overlap              LS0 and LS1 on one word in every bundle of a 400-turn loop: load
-                        beside store, store beside a later load, two stores of one word,
-                        partial overlaps of SW, SH, SB and SD, overlapping VSTs, a VST with
-                        no lane enabled, all under the host load (INCR). Wait checks as
-                        above except that LS1 need not wait
+                        the host loads bank 0 with FIXED bursts, with the same wait checks
+ls_overlap              LS0 and LS1 on one word in 9 of the 11 bundles of a 400-turn loop,
+                        under the host load (INCR). The pairs are a load beside a store, a
+                        store beside a later load, two stores of one word, partial overlaps
+                        of SW, SH, SB and SD, overlapping VSTs and a VST with no lane
+                        enabled. The wait checks are those above, except that LS1 need not
+                        wait
 regbus_starve           A user-mode loop whose one-bundle body reads ``LOOP0_COUNT`` while
                         the host writes ``DBG_CTRL.HALT`` three times. The write response
                         must come at most 4 cycles later than the same write with the core

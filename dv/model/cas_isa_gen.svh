@@ -33,6 +33,9 @@ class cas_gen;
   int                 branch_share                = 8;
   int                 loop_share                  = 6;
 
+  // MPU enabled by the prologue with regions that grant every access made
+  bit                 mpu_random;
+
   int                 pointer_uses  [        32];
   int                 planned_traps;
   int                 multiplier;
@@ -707,6 +710,7 @@ class cas_gen;
     prog.li(R_ADDR, cas_pkg::CTRL_BASE + 32'h500C);
     prog.one(cas_enc::u("MOVI", R_SCRATCH, 1));
     prog.one(cas_enc::m_imm("SW", R_SCRATCH, R_ADDR, 0));
+    if (mpu_random) mpu_prologue();
 
     // Pointers and steps
     foreach (pointer_uses[index]) pointer_uses[index] = 0;
@@ -732,6 +736,40 @@ class cas_gen;
     reload_pointer(1);
     reload_pointer(4);
     reload_pointer(5);
+  endfunction
+
+  // One MPU region written by the core
+  function void mpu_region(int region, logic [31:0] base, logic [31:0] limit, bit enable,
+                           logic [2:0] sup, logic [23:0] user);
+    prog.li(R_ADDR, cas_pkg::CTRL_BASE + 32'h4100 + 32'(16 * region));
+    prog.li(R_SCRATCH, {base[31:6], 5'd0, enable});
+    prog.one(cas_enc::m_imm("SW", R_SCRATCH, R_ADDR, 1));
+    prog.li(R_SCRATCH, {limit[31:6], 6'd0});
+    prog.one(cas_enc::m_imm("SW", R_SCRATCH, R_ADDR, 1));
+    prog.li(R_SCRATCH, {29'd0, sup});
+    prog.one(cas_enc::m_imm("SW", R_SCRATCH, R_ADDR, 1));
+    prog.li(R_SCRATCH, {8'd0, user});
+    prog.one(cas_enc::m_imm("SW", R_SCRATCH, R_ADDR, 0));
+  endfunction
+
+  // The DTCM is split at two random granules into three regions, a fourth
+  // read-only region overlaps them and a fifth is left disabled. Every user
+  // domain may read and write the data, so the host can read it back.
+  function void mpu_prologue();
+    logic [31:0] top = build_m ? cas_pkg::DTCM_SIZE_M : cas_pkg::DTCM_SIZE_N;
+    logic [31:0] first = 32'(64 * range(1, 255));
+    logic [31:0] second = first + 32'(64 * range(1, 511));
+    logic [31:0] overlap = 32'(64 * range(0, 511));
+    mpu_region(0, cas_pkg::ITCM_BASE, cas_pkg::ITCM_BASE + cas_pkg::ITCM_SIZE - 32'd64, 1, 3'b101,
+               24'o00000000);
+    mpu_region(1, 32'h0, first - 32'd64, 1, 3'b011, 24'o33333333);
+    mpu_region(2, first, second - 32'd64, 1, chance(50) ? 3'b111 : 3'b011, 24'o77777777);
+    mpu_region(3, second, top - 32'd64, 1, 3'b011, 24'o33333333);
+    mpu_region(4, overlap, overlap + 32'h1000, 1, 3'b001, 24'o11111111);
+    mpu_region(5, 32'h0, top - 32'd64, 0, 3'b000, 24'o00000000);
+    prog.li(R_ADDR, cas_pkg::CTRL_BASE + 32'h4000);
+    prog.one(cas_enc::u("MOVI", R_SCRATCH, 1));
+    prog.one(cas_enc::m_imm("SW", R_SCRATCH, R_ADDR, 0));
   endfunction
 
   function cas_prog program_random(int bundles);

@@ -4,13 +4,19 @@
 `timescale 1ns / 1ps
 
 interface cas_tb_ctl_if;
-  logic          clk;
-  logic          rst_n;
-  logic   [15:0] irq;
-  logic          host_irq;
-  logic          halted;
-  logic          fault;
-  logic   [31:0] fault_addr;
-  logic   [31:0] fault_synd;
-  longint        cycle;
+  localparam int REQUESTERS = cas_pkg::NUM_REQ;
+
+  logic                         clk;
+  logic                         rst_n;
+  logic   [          15:0]      irq;
+  logic                         host_irq;
+  logic                         halted;
+  logic                         fault;
+  logic   [          31:0]      fault_addr;
+  logic   [          31:0]      fault_synd;
+  longint                       cycle;
+
+  // DTCM arbiter probes
+  logic   [REQUESTERS-1:0][7:0] arb_wait;
+  logic   [REQUESTERS-1:0]      arb_urgent;
 endinterface

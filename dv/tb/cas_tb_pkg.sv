@@ -11,5 +11,6 @@ package cas_tb_pkg;
   `include "cas_tb_scoreboard.svh"
   `include "cas_tb_env.svh"
   `include "cas_tb_tests.svh"
+  `include "cas_tb_tests_mem.svh"
 
 endpackage

@@ -4,9 +4,9 @@
 
 // Register writes are matched per register in program order, because loads
 // write back after their bundle has committed. A queued write equal to the
-// register's current value may be absent from the trace, and a traced write
-// that leaves the value unchanged is accepted, so merges with an empty mask
-// are not held against either side.
+// register's current value may be absent from the trace, so merges with an
+// empty mask are not held against the design. Every traced write must still
+// find a queued write of the same register, whatever its value.
 class cas_scoreboard;
   cas_isa_model         model;
   cas_coverage          coverage;
@@ -172,8 +172,7 @@ class cas_scoreboard;
       s_seen[addr] = data;
       return;
     end
-    if (data !== s_seen[addr])
-      error($sformatf("r%0d written %08h with no write pending", addr, data));
+    error($sformatf("r%0d written %08h with no write pending", addr, data));
   endfunction
 
   function void match_vector(int addr, logic [127:0] data);
@@ -188,12 +187,16 @@ class cas_scoreboard;
       v_seen[addr] = data;
       return;
     end
-    if (data !== v_seen[addr])
-      error($sformatf("v%0d written %032h with no write pending", addr, data));
+    error($sformatf("v%0d written %032h with no write pending", addr, data));
   endfunction
 
+  // Writes to p0 are discarded, so only the register number is matched
   function void match_pred(int addr, logic [7:0] data);
-    if (addr == 0) return;
+    if (addr == 0) begin
+      if (p_queue[0].size() > 0) void'(p_queue[0].pop_front());
+      else error($sformatf("p0 written %02h with no write pending", data));
+      return;
+    end
     while (p_queue[addr].size() > 0) begin
       reg_write_t head = p_queue[addr].pop_front();
       if (head.data[7:0] === data) begin
@@ -205,8 +208,7 @@ class cas_scoreboard;
       p_seen[addr] = data;
       return;
     end
-    if (data !== p_seen[addr])
-      error($sformatf("p%0d written %02h with no write pending", addr, data));
+    error($sformatf("p%0d written %02h with no write pending", addr, data));
   endfunction
 
   // Left-over writes must all be silent ones

@@ -1397,7 +1397,7 @@ class cas_tests;
   // --------------------------------------------------------------------------
   // Dispatch
   // --------------------------------------------------------------------------
-  task automatic run_test(string name, output bit known);
+  virtual task automatic run_test(string name, output bit known);
     known = 1;
     case (name)
       "smoke": smoke();

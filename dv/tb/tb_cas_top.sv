@@ -172,7 +172,9 @@ module tb_cas_top;
 `endif
 
   cas_pkg::trace_t trace;
-  assign trace = dut.u_dsp.u_core.trace;
+  assign trace          = dut.u_dsp.u_core.trace;
+  assign ctl.arb_wait   = dut.u_dsp.u_dtcm.wait_cycles;
+  assign ctl.arb_urgent = dut.u_dsp.u_dtcm.urgent;
 
   // --------------------------------------------------------------------------
   // Clock, cycle count and monitors
@@ -222,7 +224,7 @@ module tb_cas_top;
     string name;
     int seed;
     bit known;
-    cas_tests tests;
+    cas_mem_tests tests;
     if (!$value$plusargs("test=%s", name)) name = "smoke";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     ctl.irq   = '0;

@@ -1,6 +1,7 @@
 // top: tb_turbo_kernel
 +incdir+dv/model
 +incdir+dv/tb
+dv/tb/bench.vlt
 -f rtl/cas_m.f
 dv/model/cas_isa_pkg.sv
 dv/tb/cas_tb_ctl_if.sv
