@@ -33,14 +33,14 @@ The findings and their dispositions are listed below.
      - The refused bundle holds in EX3 on a local enable, a one-bundle skid
        register sits between EX2 and EX3, the global stall is registered, and
        EX4 load data is held.
-     - TBD
+     - ``top_dtcm_refusal`` (host load on one bank); the DMA part waits for the DMA
    * - 2
      - An element-mode loop whose count comes from a register, or from a
        control-register write, gives its first body bundle no tail mask.
      - High
      - Each bundle carries its tail mask, and commit recomputes it from the
        architectural loop state and refetches the bundle on a mismatch.
-     - TBD
+     - ``top_loops``, ``top_loops_host``, ``fetch_regcount``, ``fetch_mmio``
    * - 3
      - A core write to the MPU, a loop register or the trap vector lands after
        the refetch it triggers, and a loop-register read in a loop-end bundle
@@ -49,35 +49,35 @@ The findings and their dispositions are listed below.
      - Core control-register accesses are made in EX2, writes at commit, with
        core priority on the register bus, and the synchronizing refetch
        follows the write.
-     - TBD
+     - ``top_mpu``, ``top_mpu_sync``, ``top_loops``; a trap-vector write followed by an interrupt waits for the interrupt controller
    * - 4
      - An interrupt service routine captures its own loop into the loop
        buffer, and the interrupted loop then replays it.
      - High
      - The buffer is tagged with start, end, privilege, domain and a complete
        bit, replays only on a tag match, and drops a capture cut by a flush.
-     - TBD
+     - ``fetch_lbuf_irq``; a tag mismatch on privilege or domain is not exercised
    * - 5
      - Invalidating the loop buffer on every trap defeats the zero-overhead
        target whenever interrupts occur.
      - Medium
      - Capture resumes at the next loop start, and only ITCM writes inside the
        captured range and MPU writes invalidate.
-     - TBD
+     - ``fetch_lbuf_irq`` in the fetch bench; no top-level interrupt yet
    * - 6
      - An MPU write takes effect while DMA bursts checked under the old
        settings still land in the region.
      - High
      - The DMA's TCM side is checked on every 64-bit request, and an MPU write
        waits until every access checked under the old settings is performed.
-     - TBD
+     - ``sys_mpu_order``, ``lsu_random_m``; the DMA part is not built
    * - 7
      - A masked tail store ending exactly at a region limit faults, because
        the whole 16 bytes are checked.
      - Medium
      - Masked lanes are not accessed, and the MPU checks the first and last
        enabled byte.
-     - TBD
+     - ``top_mpu``, ``top_mpu_sync``, ``lsu_random_m``
    * - 8
      - The turbo half-iteration needs about 5 load-store operations a bit,
        which exceeds 2.5 cycles a bit.
@@ -86,7 +86,7 @@ The findings and their dispositions are listed below.
        into vector lanes, circular post-increment by a register and a
        saturating halfword add and pack bring it to 2.375 cycles a bit before
        stalls (Cascais-DSP Instruction Set, section 10.2).
-     - TBD
+     - ``turbo_kernel_nominal``, ``turbo_kernel_saturated``
    * - 9
      - Per-channel DMA buffers cap the AXI4 bridge at two reads a channel, so
        8 reads and 8 writes never coexist and weighted shares are missed.
@@ -100,13 +100,13 @@ The findings and their dispositions are listed below.
      - High
      - The LSU merges same-bundle requests that share a bank word, and an LS
        wait counts from the bundle's arrival in EX3.
-     - TBD
+     - ``top_ls_overlap``, ``top_ls_modes``, ``lsu_random_m``, wait-bound proof in ``formal/dtcm`` (without the merge)
    * - 11
      - A 64-bundle inner loop fills the buffer, so the outer back edge runs
        from ITCM with two bubbles.
      - High
      - The line fetcher follows loop-backs from the fetch-side loop state.
-     - TBD
+     - ``fetch_nest64``, ``top_loop_overhead``
    * - 12
      - Build N's 1024-row DTCM banks have no matching ASAP7 macro.
      - Medium
@@ -118,7 +118,7 @@ The findings and their dispositions are listed below.
      - High
      - A control-register write holds in EX2 until every older core DTCM store
        has been granted. A store in the same bundle is not ordered before it.
-     - TBD
+     - assertion in ``cas_lsu_chk`` run by ``lsu_random_m``; not observable at the ports until the DMA is built
    * - 14
      - No rule says when a DMA descriptor completes, so a chained descriptor
        can read a buffer before the previous one has filled it.
@@ -133,13 +133,13 @@ The findings and their dispositions are listed below.
      - High
      - After four consecutive core cycles with the host waiting, the host gets
        the next bus cycle.
-     - TBD
+     - ``sys_starve``, ``top_regbus_starve``
    * - 16
      - A bundle that writes an MPU register and stores to the affected region
        either deadlocks or performs the store after the region was denied.
      - High
      - Such a bundle raises the precise fault MPU_CONFLICT.
-     - TBD
+     - ``top_traps``, ``top_mpu_sync``, ``lsu_random_m``
    * - 17
      - After a host ITCM write, lines already in the fetch queue are captured
        into the loop buffer and replayed as old code.
@@ -147,4 +147,4 @@ The findings and their dispositions are listed below.
      - An ITCM write or MPU write that invalidates the buffer also flushes the
        fetch queue and lines in flight, and capture starts only from lines
        read after the write.
-     - TBD
+     - ``fetch_lbuf_host``

@@ -293,20 +293,23 @@ OP      Name    Size   Alignment  Operation
 A misaligned access raises MISALIGNED. LD and SD with an odd ``rt`` are
 illegal. VLD merges: a disabled lane keeps the old value of ``vt``. A VLD or
 VST whose lanes are all disabled accesses no memory, cannot fault on its
-address, and still post-increments.
+address, writes nothing to ``vt``, and still post-increments. The DTCM range
+check of section 5.3 applies to the enabled bytes only.
 
 5.2 Addressing modes
 --------------------
 
-Every load and store post-increments ``rb``. The new base is formed as listed
-below, where ``size`` is the access size in bytes.
+Every load and store post-increments ``rb``, and counts as a write of ``rb``
+even when the increment is zero, so the two load-store syllables of a bundle
+need different base registers. The new base is formed as listed below, where
+``size`` is the access size in bytes.
 
 =======  =============================================================================
 amode    New value of ``rb``
 =======  =============================================================================
 IMM      ``rb + imm7 * size``. An ``imm7`` of zero gives plain register-indirect access.
 REG      ``rb + ri``
-CIRC     ``rb`` must be even and ``rb+1`` holds the buffer descriptor: length ``L`` in
+CIRC     The register number ``rb`` must be even, and ``rb+1`` holds the buffer descriptor: length ``L`` in
          bits 31:16 and start offset in bits 15:0. The buffer base is
          ``B = {rb[31:16], desc[15:0]}``. With ``inc = cimm ? imm5 * size : ri`` and
          ``n = rb + inc``: ``rb = n - L`` if ``n >= B + L``, ``n + L`` if ``n < B``,
@@ -339,7 +342,8 @@ Each access is checked in order. The first failing check decides the fault.
    read-only register or a refused write raises MMIO_FAULT. Two control
    accesses in one bundle raise MMIO_FAULT.
 5. A bundle that writes an MPU control register and also makes a DTCM access
-   in either load-store slot raises MPU_CONFLICT.
+   in either load-store slot raises MPU_CONFLICT, with the address of the MPU
+   register write in TVAL.
 
 TVAL receives the access address of the faulting syllable (LS0 before LS1).
 
@@ -530,6 +534,7 @@ VEXT (OP 0x30, V0) computes the extrinsic LLR. Its operands are ``vd`` (destinat
 ``va`` (alpha_k), ``vb`` (beta_k+1) and the scalar register whose number is
 ``{1, f4}`` (``r16`` to ``r31``), and the lane written is ``pred`` (bits 2:0),
 which for VEXT is a lane index, not a predicate register. With
+``Lp`` taken from bits 31:16 of that register (its bits 15:0 are not used) and
 ``M(u) = max over S of alpha_k(S) + p(S, u) * Lp + beta_k+1(next(S, u))``,
 ``vd[lane] = sat16(M(1) - M(0))``; the other lanes keep their value. The tail
 mask applies: if its bit for ``lane`` is 0, nothing is written.
@@ -555,7 +560,8 @@ A setup bundle at address ``PC`` with ``n`` syllables sets ``START = PC + 4n``,
 ``END = PC + 4 * end10``, ``COUNT`` to ``count10`` (LOOPI) or ``rs1`` (LOOPR),
 and MODE.ELEMENT to ``elem``. If COUNT is not zero, MODE.ACTIVE is set and the
 next bundle is START. If COUNT is zero, MODE.ACTIVE is cleared, COUNT stays
-zero and the next bundle is END, so the body is skipped. An ``end10`` that
+zero and the next bundle is END, so the body is skipped. The setup syllable
+may share its bundle with syllables of the other slots. An ``end10`` that
 makes END not greater than START is illegal. A setup bundle never ends a
 loop body itself.
 
