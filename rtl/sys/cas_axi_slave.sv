@@ -255,21 +255,26 @@ module cas_axi_slave
   // --------------------------------------------------------------------------
   // Write response
   // --------------------------------------------------------------------------
+  logic bvalid_q;
+
+  // No response is offered while the port is in reset
+  assign s_axi_bvalid = bvalid_q && !rst;
+
   always_ff @(posedge clk) begin
     if (rst) begin
       write_resp_acc <= RESP_OKAY;
-      s_axi_bvalid   <= 1'b0;
+      bvalid_q       <= 1'b0;
       s_axi_bresp    <= RESP_OKAY;
       s_axi_bid      <= '0;
     end else begin
       if (s_axi_bvalid && s_axi_bready) begin
-        s_axi_bvalid <= 1'b0;
+        bvalid_q <= 1'b0;
       end
 
       if (done_valid && done.we) begin
         if (done.last) begin
           write_resp_acc <= RESP_OKAY;
-          s_axi_bvalid   <= 1'b1;
+          bvalid_q       <= 1'b1;
           s_axi_bresp    <= resp_merge(write_resp_acc, done.resp);
           s_axi_bid      <= done.id;
         end else begin
@@ -350,7 +355,8 @@ module cas_axi_slave
       .full     (r_full)
   );
 
-  assign s_axi_rvalid = !r_empty;
+  // No response is offered while the port is in reset
+  assign s_axi_rvalid = !r_empty && !rst;
   assign s_axi_rid    = r_head.id;
   assign s_axi_rdata  = r_head.data;
   assign s_axi_rresp  = r_head.resp;

@@ -121,7 +121,7 @@ module cas_sys_regs
     hirq_set                = '0;
     hirq_set[HIRQ_FAULT]    = fault_event;
     hirq_set[HIRQ_DOORBELL] = write && offset == SYS_DOORBELL_H && rb.wdata[0];
-    hirq_set[HIRQ_HALTED]   = status_halted && !halted_seen;
+    hirq_set[HIRQ_HALTED]   = status_halted && !halted_seen && !core_in_reset;
     hirq_set[7:4]           = dma_done;
     hirq_set[11:8]          = dma_err;
   end
