@@ -184,8 +184,8 @@ module cas_lsu
   assign ctrl_go = (ctrl[0] ^ ctrl[1]) && !(|priv_fault);
   assign ctrl_we = kind[ctrl_slot].store;
 
-  assign core_rb.req    = ctrl_go && (ctrl_done_q ? ctrl_we && !ctrl_err_q :
-                                                    !ctrl_we || !stores_pending);
+  assign core_rb.req    = !rst && ctrl_go && (ctrl_done_q ? ctrl_we && !ctrl_err_q :
+                                                            !ctrl_we || !stores_pending);
   assign core_rb.we = ctrl_we;
   assign core_rb.addr = ex2_addr[ctrl_slot][RB_ADDR_W-1:0];
   assign core_rb.wdata = ex2_sdata[ctrl_slot][31:0];
