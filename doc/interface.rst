@@ -307,7 +307,7 @@ Code   Name        Meaning
 A write to ``DBG_CTRL`` with HALT set stops the core at the next bundle
 boundary. RESUME restarts a halted core at ``DBG_PC``. STEP runs exactly one
 bundle from ``DBG_PC`` and halts again. If several bits are written at once,
-HALT is taken first, then STEP, and RESUME last. A request that does not fit
+only the first of HALT, STEP and RESUME in that order is taken. A request that does not fit
 the state (HALT while halted, RESUME or STEP while running) has no effect.
 RESUME and STEP after a breakpoint halt execute the bundle at the breakpoint
 address without stopping on it again.
@@ -504,8 +504,11 @@ Errors
 ~~~~~~
 
 A channel that meets an error stops issuing, waits for every transfer it has
-outstanding, discards their data and stops with ERROR set. The first error is
-kept. The other channels are not affected. The causes are listed below.
+outstanding, discards their data and stops with ERROR set. Read data still
+arriving is dropped and reaches no DTCM word. A write burst already issued
+on the bus runs to its end, because its address has been taken, and its
+response is awaited. The first error is kept. The other channels are not
+affected. The causes are listed below.
 
 =====  ===================  ==========================================  ==========================
 Cause  Name                 Condition                                   ``DMAn_ERR_ADDR``
@@ -543,8 +546,12 @@ The DTCM side is one requester of the DTCM arbiter (requester 2), which the
 channels share by weighted round-robin on ``DMAn_WEIGHT``. Each request is
 one 64-bit word of one bank, with all byte enables set for a write. When
 every channel has DTCM work, channel n gets ``DMAn_WEIGHT`` divided by the sum
-of the weights of the DMA bank cycles. Read bursts and write bursts are
-picked among the channels by the same weights.
+of the weights of the DMA bank cycles. Bursts on the system bus are ordered
+by the same weights. In build M, read bursts and write bursts each have a
+weighted round-robin pick of their own. In build N, where the bus carries one
+burst at a time, one pick orders both. It serves the ready channel that is
+furthest behind its share, so a channel that briefly has no burst ready keeps
+its turns for when it has one.
 
 The engine buffers data in two arrays of 64 words of 64 bits:
 
@@ -558,10 +565,23 @@ The engine buffers data in two arrays of 64 words of 64 bits:
   blocks fill again.
 
 With 60 to 80 cycles of memory latency, 8 reads and 8 writes are outstanding
-at once (``make test``, test ``dma_outstanding``). With every channel busy and
-the load-store slots loading the DTCM, the measured shares of DMA bank cycles
-over 10,000 cycles are within 1 percent of the weights (``make test``, test
-``dma_share``).
+at once in build M (``make test``, test ``dma_outstanding``). The shares of DMA
+bank cycles over 10,000 cycles, with every channel busy and LS0 loading the
+DTCM, are listed below (``make test``, tests ``dma_share`` and
+``dma_n_share``). The limit is 10 percent of each share. The deviation in the
+table is the largest of the four channels, as a part of the channel's share.
+
+================  ===========  ==============  ================  ==========  ==========
+Case              Weights      Directions      Memory latency    Dev. (M)    Dev. (N)
+================  ===========  ==============  ================  ==========  ==========
+``to_dtcm``       1, 2, 3, 4   All to DTCM     2 to 6 cycles     0.7 %       1.4 %
+``to_system``     3, 1, 4, 2   All to system   2 to 6 cycles     0.1 %       1.5 %
+``long_latency``  1, 2, 3, 4   All to DTCM     40 to 44 cycles   0.0 %       2.4 %
+``mixed``         4, 1, 2, 8   Two each way    2 to 6 cycles     0.2 %       1.7 %
+================  ===========  ==============  ================  ==========  ==========
+
+The DMA took 7,760 to 8,272 of the 10,000 bank cycles in build M and 2,112
+to 2,288 in build N, where the 32-bit bus is the limit.
 
 The MPU holds a register write while ``pending`` is high. The engine raises it
 while a DTCM request or a system burst has been checked and not yet
@@ -584,9 +604,11 @@ DECERR are both errors.
 
 In build N each burst is one INCR burst of 32-bit transfers on the AHB5
 master, two for each 64-bit word, with ``m_ahb_hprot`` set to a data access
-in user mode. One burst is on the bus at a time, and reads and writes take
-turns when both wait. A write burst starts once its first word is ready. An
-ERROR response makes the burst an error, and the burst runs to its end.
+in user mode. One burst is on the bus at a time, in the order of the joint
+pick. A write burst starts once its first word is ready. An ERROR response
+makes the burst an error, and the burst runs to its end. A burst counts as
+checked and not yet performed until its last transfer, so ``pending`` stays
+high while it is on the bus.
 
 Meetings and resets
 ~~~~~~~~~~~~~~~~~~~
