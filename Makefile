@@ -14,6 +14,7 @@ FLOW_LIST  ?= rtl/cas_$(FLOW_BUILD).f
 FLOW_RESET ?= rst_n
 
 include tools/tools.mk
+include formal/formal.mk
 
 .PHONY: all lint test elab coverage mutants mutants-ci synth equiv pnr clean
 

@@ -1,0 +1,244 @@
+=============================
+Cascais-DSP Formal Properties
+=============================
+
+1 Proofs
+========
+
+Each proof harness in ``formal/<unit>/`` instantiates one unit with every
+input free, computes the expected behavior from the Cascais-DSP Instruction
+Set and the Cascais-DSP Interface Specification, and asserts that the unit
+agrees. SymbiYosys runs the harnesses with the yices engine. Every property of
+a harness is a clocked ``assert property`` of one expression or an immediate
+assertion, and every property is written again as concurrent SVA in a bound
+checker that runs on a unit bench in the simulator (section 3).
+
+A clocked assertion checks, at each step, the values of the step before, so a
+bounded check of depth N checks N - 1 cycles from reset. A k-induction proof
+of depth N holds for every cycle after reset.
+
+The proof tasks are listed below.
+
+====================================  ====================  ===========================================
+Task                                  Mode and depth        Property
+====================================  ====================  ===========================================
+``dtcm/cas_dtcm_arb:bmc``             bounded, 24           Arbiter wait bounds, from reset
+``dtcm/cas_dtcm_arb:prove``           k-induction, 16       Arbiter wait bounds
+``mpu/cas_mpu_lookup:lookup``         bounded, 2            Lookup allows exactly when the MPU is
+                                                            disabled, the port is idle, or the range
+                                                            does not wrap and its first and last byte
+                                                            are covered
+``mpu/cas_mpu_lookup:granule``        bounded, 2            Every byte of a range under 16 bytes lies
+                                                            in the granule of its first or last byte
+``mpu/cas_mpu:prove``                 k-induction, 2        MPU register writes, lock and fault state
+``mpu/cas_mpu:bmc``                   bounded, 8            The same properties, from reset
+``loop/cas_loop:prove``               k-induction, 4        Loop counter sequencing and pass count
+``loop/cas_loop:bmc``                 bounded, 12           The same properties, from reset
+====================================  ====================  ===========================================
+
+The lookup harness holds no state, so its bounded check of depth 2 covers every
+input value and every region setting. The two lookup tasks together give the
+containment statement, because coverage of a byte depends only on its granule.
+An allowed range has its first and last byte covered, and every byte between
+them shares a granule with one of the two. A denied range, with the MPU
+enabled, either wraps past the top of the address space or has its first or
+last byte uncovered. Asked as one byte-wise check over all 16 bytes, the
+solvers did not finish: yices ran for 10 minutes, and bitwuzla and boolector
+for 5 minutes each, before they were stopped.
+
+1.1 MPU lookup
+--------------
+
+The lookup properties follow the Interface Specification, section 4.4 (MPU
+page). A byte is covered if an enabled region holds its 64-byte granule and
+grants the access type: the SUP bits in supervisor mode, and the USER bits of
+the requester's domain in user mode. All 16 regions are proved, because the
+region count is a package constant and not a parameter of the lookup.
+
+=========================  ====================================================================
+Property                   Statement
+=========================  ====================================================================
+``a_allow_contained``      Valid, enabled and allowed implies no wrap, first byte covered and
+                           last byte covered
+``a_deny_exact``           Valid, enabled and denied implies a wrap, or an uncovered first or
+                           last byte
+``a_disabled_allows``      An idle port or a disabled MPU allows
+``a_two_granules``         A byte between the first and the last byte shares the granule of
+                           one of them
+=========================  ====================================================================
+
+1.2 MPU registers
+-----------------
+
+The harness reads the MPU settings (ENABLE, LOCK and the five fields of each
+region) inside ``cas_mpu``. A write takes effect in the cycle after it is
+accepted, so each property compares the settings with those of the cycle
+before.
+
+=================================  ==============================================================
+Property                           Statement
+=================================  ==============================================================
+``a_no_write_while_pending``       The settings never change after a cycle with ``ls_pending``,
+                                   ``host_pending`` or ``dma_pending`` high
+``a_locked_host_write``            A host write request in a cycle with LOCK set leaves the
+                                   settings unchanged
+``a_lock_held``                    LOCK stays set until a block reset
+``a_fault_held``                   The fault state stays set until a block reset or a core reset
+=================================  ==============================================================
+
+1.3 Loop counters
+-----------------
+
+The loop properties follow the Instruction Set, sections 7.1 to 7.3. The
+harness keeps its own copy of both loops, updated from setups, loop-backs and
+register writes as those sections describe, and evaluates loop 1 before loop 0.
+
+=========================  ====================================================================
+Property                   Statement
+=========================  ====================================================================
+``a_state_model``          The loop registers equal the harness copy, with every field of the
+                           register type that the rules do not name at zero
+``a_count_source``         COUNT changes only at a setup, a register write or a committed
+                           bundle ending the loop, where it drops by the step (1 or 8) or
+                           becomes 0 when the loop falls through
+``a_active_clears``        Outside setups and MODE writes, ACTIVE clears exactly when the loop
+                           falls through
+``a_active_sets``          ACTIVE is set only by a setup or a MODE write
+``a_back_above_step``      The next bundle differs from the fall-through only when a loop ends
+                           there with COUNT above its step
+``a_next_pc``              The next bundle after a commit is the START of the loop that goes
+                           back, loop 1 first, and the fall-through otherwise
+``a_tail_mask``            The tail mask equals the AND of ``(1 << COUNT) - 1`` over the loops
+                           that are active, in element mode, with COUNT below 8 and the bundle
+                           in ``[START, END)``, and all ones otherwise
+``a_loop1_first``          When loop 1 goes back on a bundle that also ends loop 0, loop 0
+                           does not change
+``a_passes_exact``         A loop set up with COUNT = n and no later write to its registers
+                           goes back on each of its first ceil(n / step) - 1 passes and falls
+                           through on pass ceil(n / step)
+``a_passes_count``         Induction invariant of the pass count: COUNT equals n minus the
+                           passes times the step
+=========================  ====================================================================
+
+The pass count is followed for setups with n from 1 to 64 in either mode. The
+k-induction proof makes the pass property hold at any distance from the setup,
+not only within the bounded depth.
+
+2 Assumptions
+=============
+
+The assumptions of the harnesses are listed below. Nothing else constrains
+the inputs.
+
+=================  ===============================================================================
+Harness            Assumption
+=================  ===============================================================================
+DTCM arbiter       Starts in reset, and reset stays low after it. The settings are stable, a
+                   request holds until granted, and a bank is busy only in the cycle after its
+                   own grant. A request selects at least one bank.
+MPU lookup         ``addr_last - addr_first`` is below 16, modulo 2^32.
+MPU registers      Starts in reset. Register bus, trap requests, pending flags and both resets
+                   are otherwise free in every cycle.
+Loop counters      Starts in reset. Commits and register bus requests are free in every cycle,
+                   including sequences the pipeline never makes. A register write is a request
+                   that the slave accepts (ready high, err low).
+=================  ===============================================================================
+
+The Instruction Set does not order a loop register write and a commit that
+change the same loop field in one cycle. The harness copy lets the write decide
+the field it names, as the RTL does, so this choice is checked for consistency
+and not against the specification.
+
+3 Simulation Copies
+===================
+
+The concurrent SVA copies are bound checkers in ``formal/<unit>/*_sva.sv``,
+bound by ``*_sva_bind.sv``. Each checker also counts how often the antecedent
+of each property was reached and prints the counts when the run ends. A count
+that stays at zero over every run of its checker fails the check. The lookup
+copy checks every byte of the range directly, which the simulator can afford.
+The runs are listed below.
+
+=====================  ============  =====================  ======  =====================
+Run                    Bench         Top and test           Seed    Checkers
+=====================  ============  =====================  ======  =====================
+``sva/loop_loops``     ``dv/fetch``  ``tb_fetch``, loops    1       ``cas_loop_sva``
+``sva/loop_random``    ``dv/fetch``  ``tb_fetch``, random   2       ``cas_loop_sva``
+``sva/mpu_random``     ``dv/lsu``    ``tb_lsu``             1       ``cas_mpu_sva``,
+                                                                    ``cas_mpu_lookup_sva``
+                                                                    (five ports)
+=====================  ============  =====================  ======  =====================
+
+The induction helpers ``a_passes_count`` and ``a_state_model`` have no copy.
+
+4 Results
+=========
+
+``make formal`` runs every task of every ``formal/*/*.sby`` file and the
+simulation copies, two at a time. It prints one line for each, with its mode
+and depth, and a final count of passes and failures. A task fails on any
+status other than a pass, including a timeout after 300 seconds. The command
+lines of the simulator are in ``tools/``.
+
+The results of one run of ``make formal`` on two cores are listed below. The
+whole run took 169 seconds.
+
+====================================  ======  ===========
+Check                                 Result  Time (s)
+====================================  ======  ===========
+``dtcm/cas_dtcm_arb:bmc``             pass    17
+``dtcm/cas_dtcm_arb:prove``           pass    4
+``loop/cas_loop:prove``               pass    26
+``loop/cas_loop:bmc``                 pass    153
+``mpu/cas_mpu:prove``                 pass    4
+``mpu/cas_mpu:bmc``                   pass    7
+``mpu/cas_mpu_lookup:granule``        pass    1
+``mpu/cas_mpu_lookup:lookup``         pass    1
+``sva/loop_loops``                    pass    1
+``sva/loop_random``                   pass    0.1
+``sva/mpu_random``                    pass    2
+Exercise counts of the 7 checkers     pass    none
+====================================  ======  ===========
+
+The ``sva/loop_random`` run reaches no loop-back on a shared end, and the
+``sva/loop_loops`` run reaches it many times.
+
+``formal/planted.py`` applies each fault below to a copy of the RTL and runs
+the proof task that should find it. These are deliberate test bugs, never part
+of the design. In the run listed here, each was reported by the property named
+beside it.
+
+==================  ===========================================  ============================
+Unit                Deliberate test bug                          Failed property
+==================  ===========================================  ============================
+MPU lookup          Last granule not checked                     ``a_allow_contained``
+MPU lookup          Wrapping ranges not refused                  ``a_allow_contained``
+MPU lookup          Read permission taken from the W bit         ``a_deny_exact``
+MPU lookup          Region limit compared with ``<``             ``a_deny_exact``
+MPU registers       ``dma_pending`` left out of the write wait   ``a_no_write_while_pending``
+MPU registers       Lock refuses host writes to MPU_CTRL only    ``a_locked_host_write``
+MPU registers       Fault state not held                         ``a_fault_held``
+Loop counters       Loop 0 evaluated when loop 1 goes back       ``a_state_model``
+Loop counters       Loop-back with COUNT equal to the step       ``a_back_above_step``
+Loop counters       Loop 0 goes back to its END                  ``a_next_pc``
+Loop counters       Tail mask one lane too wide                  ``a_tail_mask``
+==================  ===========================================  ============================
+
+A tail mask one lane too wide in the loop checker was also reported by the
+simulator on the fetch bench.
+
+5 Limits
+========
+
+The following are not proved.
+
+- DTCM requests lost or duplicated per requester, and LSU request stability.
+- The pending flags themselves. The MPU proof takes ``ls_pending``,
+  ``host_pending`` and ``dma_pending`` as given, so it does not show that they
+  cover every access checked under the old settings.
+- ``SYS_HOST_DOMAIN`` and the DMA channel domains under LOCK, which are held
+  outside ``cas_mpu``.
+- The pass count for setups with a count above 64, and the loop-buffer and
+  line-fetch copies of the loop state in the fetch unit.
+- The fetch bench runs above make no loop register writes, and the LSU bench
+  run makes two host writes while LOCK is set. Those cases rest on the proofs.

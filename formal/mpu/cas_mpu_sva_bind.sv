@@ -1,0 +1,124 @@
+// ============================================================================
+// cas_mpu_sva_bind.sv : binds the MPU and lookup properties
+// ============================================================================
+bind cas_mpu cas_mpu_sva #(
+    .SETTINGS_W(2 + MPU_REGIONS * (1 + 2 * GRAN_W + 3 + USER_W))
+) u_cas_mpu_sva (
+    .clk         (clk),
+    .rst         (rst),
+    .core_rst    (core_rst),
+    .settings    ({enable_q, lock_q, rgn_en_q, rgn_first_q, rgn_last_q, rgn_sup_q, rgn_user_q}),
+    .rb_req      (mpu_rb.req),
+    .rb_we       (mpu_rb.we),
+    .rb_host     (mpu_rb.host),
+    .ls_pending  (ls_pending),
+    .host_pending(host_pending),
+    .dma_pending (dma_pending),
+    .lock        (lock_q),
+    .fault       (stopped_q)
+);
+
+bind cas_mpu cas_mpu_lookup_sva #(
+    .GRAN_W(GRAN_W),
+    .PORT_NAME("fetch")
+) u_cas_mpu_lookup_sva_fetch (
+    .clk       (clk),
+    .rst       (rst),
+    .enable    (enable_q),
+    .rgn_en    (rgn_en_q),
+    .rgn_first (rgn_first_q),
+    .rgn_last  (rgn_last_q),
+    .rgn_sup   (rgn_sup_q),
+    .rgn_user  (rgn_user_q),
+    .valid     (fetch.valid),
+    .addr_first(fetch.addr_first),
+    .addr_last (fetch.addr_last),
+    .access    (fetch.access),
+    .priv      (fetch.priv),
+    .domain    (fetch.domain),
+    .allow     (fetch.allow)
+);
+
+bind cas_mpu cas_mpu_lookup_sva #(
+    .GRAN_W(GRAN_W),
+    .PORT_NAME("ls0")
+) u_cas_mpu_lookup_sva_ls0 (
+    .clk       (clk),
+    .rst       (rst),
+    .enable    (enable_q),
+    .rgn_en    (rgn_en_q),
+    .rgn_first (rgn_first_q),
+    .rgn_last  (rgn_last_q),
+    .rgn_sup   (rgn_sup_q),
+    .rgn_user  (rgn_user_q),
+    .valid     (ls0.valid),
+    .addr_first(ls0.addr_first),
+    .addr_last (ls0.addr_last),
+    .access    (ls0.access),
+    .priv      (ls0.priv),
+    .domain    (ls0.domain),
+    .allow     (ls0.allow)
+);
+
+bind cas_mpu cas_mpu_lookup_sva #(
+    .GRAN_W(GRAN_W),
+    .PORT_NAME("ls1")
+) u_cas_mpu_lookup_sva_ls1 (
+    .clk       (clk),
+    .rst       (rst),
+    .enable    (enable_q),
+    .rgn_en    (rgn_en_q),
+    .rgn_first (rgn_first_q),
+    .rgn_last  (rgn_last_q),
+    .rgn_sup   (rgn_sup_q),
+    .rgn_user  (rgn_user_q),
+    .valid     (ls1.valid),
+    .addr_first(ls1.addr_first),
+    .addr_last (ls1.addr_last),
+    .access    (ls1.access),
+    .priv      (ls1.priv),
+    .domain    (ls1.domain),
+    .allow     (ls1.allow)
+);
+
+bind cas_mpu cas_mpu_lookup_sva #(
+    .GRAN_W(GRAN_W),
+    .PORT_NAME("dma")
+) u_cas_mpu_lookup_sva_dma (
+    .clk       (clk),
+    .rst       (rst),
+    .enable    (enable_q),
+    .rgn_en    (rgn_en_q),
+    .rgn_first (rgn_first_q),
+    .rgn_last  (rgn_last_q),
+    .rgn_sup   (rgn_sup_q),
+    .rgn_user  (rgn_user_q),
+    .valid     (dma.valid),
+    .addr_first(dma.addr_first),
+    .addr_last (dma.addr_last),
+    .access    (dma.access),
+    .priv      (dma.priv),
+    .domain    (dma.domain),
+    .allow     (dma.allow)
+);
+
+bind cas_mpu cas_mpu_lookup_sva #(
+    .GRAN_W(GRAN_W),
+    .PORT_NAME("host")
+) u_cas_mpu_lookup_sva_host (
+    .clk       (clk),
+    .rst       (rst),
+    .enable    (enable_q),
+    .rgn_en    (rgn_en_q),
+    .rgn_first (rgn_first_q),
+    .rgn_last  (rgn_last_q),
+    .rgn_sup   (rgn_sup_q),
+    .rgn_user  (rgn_user_q),
+    .valid     (host.valid),
+    .addr_first(host.addr_first),
+    .addr_last (host.addr_last),
+    .access    (host.access),
+    .priv      (host.priv),
+    .domain    (host.domain),
+    .allow     (host.allow)
+);

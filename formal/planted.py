@@ -1,0 +1,95 @@
+#!/usr/bin/env python3
+# =============================================================================
+# planted.py : run the proofs against deliberate test bugs
+# =============================================================================
+"""Applies each deliberate test bug to a copy of rtl/ and checks that its proof fails."""
+
+import argparse
+import shutil
+import subprocess
+import sys
+from pathlib import Path
+
+REPO = Path(__file__).resolve().parent.parent
+TIMEOUT = 400
+
+# Deliberate test bugs, never part of the design: file, old text, new text, proof, task, property
+BUGS = [
+    ("rtl/mpu/cas_mpu_lookup.sv", "|first_ok && |last_ok", "|first_ok",
+     "mpu/cas_mpu_lookup.sby", "lookup", "a_allow_contained"),
+    ("rtl/mpu/cas_mpu_lookup.sv", "port.addr_last >= port.addr_first && ", "",
+     "mpu/cas_mpu_lookup.sby", "lookup", "a_allow_contained"),
+    ("rtl/mpu/cas_mpu_lookup.sv", "MPU_READ:  grants[region] = rgn_en[region] && rights[0]",
+     "MPU_READ:  grants[region] = rgn_en[region] && rights[1]",
+     "mpu/cas_mpu_lookup.sby", "lookup", "a_deny_exact"),
+    ("rtl/mpu/cas_mpu_lookup.sv", "first_gran <= rgn_last[region];",
+     "first_gran < rgn_last[region];", "mpu/cas_mpu_lookup.sby", "lookup", "a_deny_exact"),
+    ("rtl/mpu/cas_mpu.sv", "(ls_pending || host_pending || dma_pending));",
+     "(ls_pending || host_pending));", "mpu/cas_mpu.sby", "bmc", "a_no_write_while_pending"),
+    ("rtl/mpu/cas_mpu.sv", "(on_mpu && mpu_rb.we && mpu_rb.host && lock_q));",
+     "(on_mpu && mpu_rb.we && mpu_rb.host && lock_q && ctrl_hit));",
+     "mpu/cas_mpu.sby", "bmc", "a_locked_host_write"),
+    ("rtl/mpu/cas_mpu.sv", "stopped_q   <= stopped_q || double_fault;",
+     "stopped_q   <= double_fault;", "mpu/cas_mpu.sby", "bmc", "a_fault_held"),
+    ("rtl/fetch/cas_fetch_pkg.sv", "if (hit0 && !back1) begin", "if (hit0) begin",
+     "loop/cas_loop.sby", "prove", "a_state_model"),
+    ("rtl/fetch/cas_fetch_pkg.sv", "loop.count > loop_step(loop.elem);",
+     "loop.count >= loop_step(loop.elem);", "loop/cas_loop.sby", "prove", "a_back_above_step"),
+    ("rtl/fetch/cas_fetch_pkg.sv",
+     "end else if (back0) begin\n      result.back    = 1'b1;\n"
+     "      result.next_pc = loops[0].start_pc;",
+     "end else if (back0) begin\n      result.back    = 1'b1;\n"
+     "      result.next_pc = loops[0].end_pc;",
+     "loop/cas_loop.sby", "prove", "a_next_pc"),
+    ("rtl/fetch/cas_fetch_pkg.sv", "mask &= LANES'((9'd1 << loops[n].count[3:0]) - 9'd1);",
+     "mask &= LANES'((9'd2 << loops[n].count[3:0]) - 9'd1);",
+     "loop/cas_loop.sby", "prove", "a_tail_mask"),
+]
+
+
+def run_bug(number, bug, build):
+    path, old, new, proof, task, prop = bug
+    work = build / f"bug{number}"
+    if work.exists():
+        shutil.rmtree(work)
+    shutil.copytree(REPO / "rtl", work / "rtl")
+    shutil.copytree(REPO / "formal", work / "formal",
+                    ignore=shutil.ignore_patterns("*.py", "__pycache__"))
+    target = work / path
+    text = target.read_text()
+    if text.count(old) != 1:
+        return False, f"text to replace found {text.count(old)} times in {path}"
+    target.write_text(text.replace(old, new))
+    sby = work / "formal" / proof
+    try:
+        result = subprocess.run(["sby", "-f", "-d", str(work / "out"), sby.name, task],
+                                cwd=sby.parent, capture_output=True, text=True,
+                                timeout=TIMEOUT)
+    except subprocess.TimeoutExpired:
+        return False, f"timed out after {TIMEOUT} s"
+    failed = [line for line in result.stdout.splitlines() if "failed assertion" in line]
+    if result.returncode == 0:
+        return False, "proof passed with the bug in place"
+    if not any(prop in line for line in failed):
+        return False, f"proof ended with exit {result.returncode} but {prop} did not fail"
+    return True, f"{prop} failed"
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--build", default="build/formal/planted", help="work folder")
+    args = parser.parse_args()
+    build = (REPO / args.build).resolve()
+    build.mkdir(parents=True, exist_ok=True)
+    caught = 0
+    for number, bug in enumerate(BUGS, 1):
+        passed, detail = run_bug(number, bug, build)
+        caught += passed
+        mark = "CAUGHT" if passed else "MISSED"
+        print(f"{mark}  bug {number:2d}  {bug[0]}: {detail}", flush=True)
+    print(f"{caught} caught, {len(BUGS) - caught} missed")
+    return 0 if caught == len(BUGS) else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
