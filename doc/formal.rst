@@ -33,7 +33,7 @@ Task                                  Mode and depth        Property
 ``mpu/cas_mpu:prove``                 k-induction, 2        MPU register writes, lock and fault state
 ``mpu/cas_mpu:bmc``                   bounded, 8            The same properties, from reset
 ``loop/cas_loop:prove``               k-induction, 4        Loop counter sequencing and pass count
-``loop/cas_loop:bmc``                 bounded, 12           The same properties, from reset
+``loop/cas_loop:bmc``                 bounded, 9            The same properties, from reset
 ====================================  ====================  ===========================================
 
 The lookup harness holds no state, so its bounded check of depth 2 covers every

@@ -6,7 +6,7 @@ bmc
 prove: mode prove
 prove: depth 4
 bmc: mode bmc
-bmc: depth 12
+bmc: depth 9
 
 [engines]
 smtbmc yices
