@@ -881,6 +881,19 @@ class cas_isa_model;
       end
     end
     if (best != cas_pkg::CAUSE_NONE) begin
+      // Misaligned accesses are recorded although the bundle commits nothing,
+      // because no committed access can hit the misaligned offsets.
+      if (best == cas_pkg::CAUSE_MISALIGNED) begin
+        for (int slot = 0; slot < 2; slot++) begin
+          if (ls[slot].active && ls[slot].fault == cas_pkg::CAUSE_MISALIGNED) begin
+            rec.access[slot].valid   = 1;
+            rec.access[slot].store   = ls[slot].store;
+            rec.access[slot].addr    = ls[slot].addr;
+            rec.access[slot].size    = ls[slot].size;
+            rec.access[slot].control = 0;
+          end
+        end
+      end
       take_trap(rec, best, best_tval, pc);
       return rec;
     end

@@ -73,6 +73,12 @@ class cas_env;
     host.peek(DBG + 32'(cas_pkg::DBG_REG_DATA), value);
   endtask
 
+  task automatic reg_write(int class_code, int index, int word, logic [31:0] value);
+    host.poke(DBG + 32'(cas_pkg::DBG_REG_SEL), {
+              18'd0, 2'(word), 3'd0, 5'(index), 2'd0, 2'(class_code)});
+    host.poke(DBG + 32'(cas_pkg::DBG_REG_DATA), value);
+  endtask
+
   // Writes to the DTCM through the host, mirrored in the model
   task automatic load_data(logic [31:0] addr, logic [31:0] words[$]);
     host.write_words(addr, words);

@@ -567,6 +567,32 @@ class cas_tests;
     end
   endtask
 
+  // MISALIGNED at every misaligned offset of sizes 2 to 16. Every second
+  // access sits in LS1 behind an aligned load in LS0.
+  function void misaligned_sweep(cas_prog prog);
+    string loads[4] = '{"LH", "LW", "LD", "VLD"};
+    string stores[4] = '{"SH", "SW", "SD", "VST"};
+    int alignments[4] = '{2, 4, 8, 2};
+    int count = 0;
+    for (int kind = 0; kind < 4; kind++) begin
+      for (int offset = 0; offset < 16; offset++) begin
+        string name = (count % 4 < 2) ? loads[kind] : stores[kind];
+        if (offset % alignments[kind] == 0) continue;
+        prog.li(R_ADDR, 32'h2000 + 32'(offset));
+        if (count % 2 == 0) begin
+          prog.one(cas_enc::u("MOVI", R_SKIP, 4));
+          prog.one(cas_enc::m_imm(name, 20, R_ADDR, 0));
+        end else begin
+          prog.one(cas_enc::u("MOVI", R_SKIP, 8));
+          prog.add(cas_enc::m_imm("LW", 23, 1, 0));
+          prog.add(cas_enc::m_imm(name, 20, R_ADDR, 0));
+          prog.stop();
+        end
+        count++;
+      end
+    end
+  endfunction
+
   // Each cause with a precise commit, then a double fault
   task automatic traps();
     cas_prog prog = frame();
@@ -583,6 +609,7 @@ class cas_tests;
     prog.add(cas_enc::m_imm("LW", 21, R_ADDR, 0));
     prog.add(cas_enc::v0("VADD", 7, 1, 2));
     prog.stop();
+    misaligned_sweep(prog);
     prog.li(R_ADDR, 32'h000A_0000);
     prog.one(cas_enc::u("MOVI", R_SKIP, 8));
     prog.add(cas_enc::m_imm("SW", 12, 1, 1));
@@ -640,7 +667,7 @@ class cas_tests;
     prog.li(20, 32'h0000_1000);
     prog.one(cas_enc::r("JR", 0, 20, 0));
     if (prog.here() != resume_at)
-      $fatal(1, "traps: return address off by %0d", prog.here() - resume_at);
+      env.error($sformatf("traps: return address off by %0d", prog.here() - resume_at));
     prog.one(cas_enc::u("MOVI", R_RETURN, 0));
 
     // PRIVILEGED from user mode, domain 3, then back to supervisor by a trap
@@ -1121,6 +1148,7 @@ class cas_tests;
     cas_prog prog = frame();
     logic [31:0] body;
     logic [31:0] value;
+    logic [31:0] cycle_halted;
     bit left_halt;
     int committed;
     edge_values(prog);
@@ -1148,6 +1176,18 @@ class cas_tests;
     env.expect_equal("DBG_STATUS after HALT", value, 32'h3);
     env.compare_state(32'h0, 32'h0, 0);
 
+    // STICKY written and CYCLE read through the debug port. The scoreboard
+    // takes the new STICKY before the write, in case the trace shows it.
+    env.model.sticky   = 5'h15;
+    env.sb.sticky_seen = 5'h15;
+    env.reg_write(3, int'(cas_pkg::CSR_STICKY), 0, 32'hFFFF_FFF5);
+    env.reg_read(3, int'(cas_pkg::CSR_STICKY), 0, value);
+    env.expect_equal("STICKY after a debug write", value, {27'd0, env.model.sticky});
+    env.reg_read(3, int'(cas_pkg::CSR_CYCLE), 0, cycle_halted);
+    repeat (40) @(negedge env.ctl.clk);
+    env.reg_read(3, int'(cas_pkg::CSR_CYCLE), 0, value);
+    env.expect_equal("CYCLE while halted", value, cycle_halted);
+
     // Each STEP runs exactly one bundle
     for (int step = 0; step < 6; step++) begin
       committed = env.sb.commits;
@@ -1158,6 +1198,11 @@ class cas_tests;
       env.expect_equal($sformatf("DBG_STATUS after STEP %0d", step), value, 32'h5);
     end
     env.compare_state(32'h0, 32'h0, 0);
+    env.reg_read(3, int'(cas_pkg::CSR_CYCLE), 0, value);
+    env.checks++;
+    if (value - cycle_halted < 32'd6) begin
+      env.error($sformatf("CYCLE advanced by %0d over six STEPs", value - cycle_halted));
+    end
 
     // A breakpoint on the first body bundle stops once an iteration
     env.host.poke(env.DBG + 32'(cas_pkg::DBG_BP_ADDR) + 32'h8, body);

@@ -220,6 +220,13 @@ module tb_cas_top;
   // --------------------------------------------------------------------------
   // Test
   // --------------------------------------------------------------------------
+  // A failure ends the run with $finish, not $fatal, so that the simulator
+  // still writes the coverage file of the failing test.
+  function automatic void fail(string reason);
+    $display("TEST FAILED: %s", reason);
+    $finish;
+  endfunction
+
   initial begin
     string name;
     int seed;
@@ -236,20 +243,23 @@ module tb_cas_top;
     env.block_reset();
     $display("test %s, seed %0d", name, seed);
     tests.run_test(name, known);
-    if (!known) $fatal(1, "TEST FAILED: no test named %s", name);
-    if (env.coverage.samples == 0) env.error("no bundle was traced");
-    if (env.total_errors() + port_errors == 0 && env.checks > 0) begin
-      $display("TEST PASSED: %s, %0d checks, %0d bundles traced", name, env.checks,
-               env.coverage.samples);
-      $finish;
+    if (!known) begin
+      fail($sformatf("no test named %s", name));
     end else begin
-      $fatal(1, "TEST FAILED: %s, %0d errors in %0d checks", name,
-             env.total_errors() + port_errors, env.checks);
+      if (env.coverage.samples == 0) env.error("no bundle was traced");
+      if (env.total_errors() + port_errors == 0 && env.checks > 0) begin
+        $display("TEST PASSED: %s, %0d checks, %0d bundles traced", name, env.checks,
+                 env.coverage.samples);
+        $finish;
+      end else begin
+        fail($sformatf(
+             "%s, %0d errors in %0d checks", name, env.total_errors() + port_errors, env.checks));
+      end
     end
   end
 
   initial begin
     repeat (int'(WATCHDOG_CYCLES)) @(posedge ctl.clk);
-    $fatal(1, "TEST FAILED: cycle watchdog after %0d cycles", WATCHDOG_CYCLES);
+    fail($sformatf("cycle watchdog after %0d cycles", WATCHDOG_CYCLES));
   end
 endmodule

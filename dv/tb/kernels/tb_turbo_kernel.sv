@@ -218,6 +218,16 @@ module tb_turbo_kernel;
   end
 
   // --------------------------------------------------------------------------
+  // Failure
+  // --------------------------------------------------------------------------
+  // A failure ends the run with $finish, not $fatal, so that the simulator
+  // still writes the coverage file of the failing test.
+  function automatic void fail(string reason);
+    $display("TEST FAILED: %s", reason);
+    $finish;
+  endfunction
+
+  // --------------------------------------------------------------------------
   // Case files
   // --------------------------------------------------------------------------
   // Reads the hex values of a file, skipping comment lines
@@ -228,7 +238,10 @@ module tb_turbo_kernel;
     logic  [31:0] second;
     values.delete();
     handle = $fopen(path, "r");
-    if (handle == 0) $fatal(1, "TEST FAILED: cannot open %s", path);
+    if (handle == 0) begin
+      fail($sformatf("cannot open %s", path));
+      return;
+    end
     while (!$feof(
         handle
     )) begin
@@ -241,7 +254,8 @@ module tb_turbo_kernel;
         values.push_back(first);
         values.push_back(second);
       end else begin
-        $fatal(1, "TEST FAILED: unparsed line in %s: %s", path, line);
+        fail($sformatf("unparsed line in %s: %s", path, line));
+        break;
       end
     end
     $fclose(handle);
@@ -253,7 +267,7 @@ module tb_turbo_kernel;
     logic    [31:0] words        [$];
     insn_t          entry;
     read_values({CASES, "kernel_k1024.hex"}, 1, words);
-    if (words.size() == 0) $fatal(1, "TEST FAILED: empty kernel");
+    if (words.size() == 0) fail("empty kernel");
     foreach (words[index]) begin
       if (!cas_isa_table::lookup(words[index][30:28], words[index][27:22], entry)) begin
         env.error($sformatf(
@@ -329,9 +343,6 @@ module tb_turbo_kernel;
 
     prog = kernel_program();
     load_image({CASES, "k1024_", name, "_dtcm.hex"});
-    // The scoreboard checks every committed bundle against the ISA model.
-    // The end state is read once, because a host read of a DTCM word has
-    // been seen to clear it, so the full state compare is not run here.
     env.load_program(prog);
     env.run(prog, RUN_CYCLES, reached);
     env.sb.drain();
@@ -352,19 +363,26 @@ module tb_turbo_kernel;
                 "%0.3f cycles a bit misses the target of %0.2f", per_bit, TARGET_CYCLES_PER_BIT));
     end
 
+    // Registers and the whole DTCM against the ISA model
+    if (reached) env.compare_state(32'h0, env.model.dtcm_size);
+
     if (env.coverage.samples == 0) env.error("no bundle was traced");
     if (env.total_errors() + port_errors == 0 && env.checks > 0) begin
       $display("TEST PASSED: turbo kernel %s, %0d checks, %0d bundles traced", name, env.checks,
                env.coverage.samples);
       $finish;
     end else begin
-      $fatal(1, "TEST FAILED: turbo kernel %s, %0d errors in %0d checks", name,
-             env.total_errors() + port_errors, env.checks);
+      fail($sformatf(
+           "turbo kernel %s, %0d errors in %0d checks",
+           name,
+           env.total_errors() + port_errors,
+           env.checks
+           ));
     end
   end
 
   initial begin
     repeat (WATCHDOG_CYCLES) @(posedge ctl.clk);
-    $fatal(1, "TEST FAILED: cycle watchdog after %0d cycles", WATCHDOG_CYCLES);
+    fail($sformatf("cycle watchdog after %0d cycles", WATCHDOG_CYCLES));
   end
 endmodule
