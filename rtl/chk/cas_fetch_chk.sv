@@ -108,6 +108,22 @@ module cas_fetch_chk
   ));
 
   // --------------------------------------------------------------------------
+  // Pending register counts
+  // --------------------------------------------------------------------------
+  a_arch_count_known :
+  assert property (@(posedge clk) disable iff (core_rst)
+      !arch_loops[0].pending && !arch_loops[1].pending);
+
+  a_redirect_count_known :
+  assert property (@(posedge clk) disable iff (core_rst)
+      redirect |=> !loops_eff[0].pending && !loops_eff[1].pending);
+
+  a_pending_active :
+  assert property (@(posedge clk) disable iff (core_rst)
+      (!loops_eff[0].pending || loops_eff[0].active) &&
+      (!loops_eff[1].pending || loops_eff[1].active));
+
+  // --------------------------------------------------------------------------
   // ITCM host port
   // --------------------------------------------------------------------------
   a_host_hold :

@@ -389,6 +389,12 @@ package cas_pkg;
   } loop_eval_t;
 
   typedef struct packed {
+    logic                          valid;
+    logic                          loop;
+    logic [31:0]                   count;
+  } loop_count_t;
+
+  typedef struct packed {
     logic                          trap;
     logic                          fault;
     cause_e                        cause;

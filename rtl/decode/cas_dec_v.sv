@@ -34,6 +34,7 @@ module cas_dec_v
   logic read_a;
   logic read_b;
   logic read_d;
+  logic merge_d;
   logic acc_pair;
   logic write_v;
   logic write_r;
@@ -50,6 +51,7 @@ module cas_dec_v
     read_a    = 1'b1;
     read_b    = 1'b0;
     read_d    = 1'b1;
+    merge_d   = 1'b0;
     acc_pair  = 1'b0;
     write_v   = 1'b1;
     write_r   = 1'b0;
@@ -63,16 +65,24 @@ module cas_dec_v
 
     case (opcode)
       // Vector ALU, both slots
-      V_ADD, V_SUB, V_MIN, V_MAX, V_AND, V_OR, V_XOR: read_b = 1'b1;
+      V_ADD, V_SUB, V_MIN, V_MAX, V_AND, V_OR, V_XOR: begin
+        read_b  = 1'b1;
+        merge_d = 1'b1;
+      end
       V_ADDS, V_SUBS: begin
-        read_b = 1'b1;
-        sat    = 1'b1;
+        read_b  = 1'b1;
+        sat     = 1'b1;
+        merge_d = 1'b1;
       end
       V_ABS, V_NEG, V_SHLS: begin
-        mbz_ok = (f_vb == '0);
-        sat    = 1'b1;
+        mbz_ok  = (f_vb == '0);
+        sat     = 1'b1;
+        merge_d = 1'b1;
       end
-      V_SHL, V_SRA, V_SRL, V_MOV: mbz_ok = (f_vb == '0);
+      V_SHL, V_SRA, V_SRL, V_MOV: begin
+        mbz_ok  = (f_vb == '0);
+        merge_d = 1'b1;
+      end
       V_SEL: begin
         read_b = 1'b1;
         mbz_ok = (f_f4 == '0);
@@ -183,6 +193,7 @@ module cas_dec_v
     dec.vr_en[1]   = read_b;
     dec.vr_addr[1] = vb_addr;
     dec.vr_en[2]   = read_d;
+    dec.vd_merge   = merge_d;
     dec.vr_addr[2] = f_vd;
     dec.vr_en[3]   = acc_pair;
     dec.vr_addr[3] = f_vd | 5'd1;

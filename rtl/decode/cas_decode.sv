@@ -18,6 +18,7 @@ module cas_decode
     output loop_commit_t                     loop_commit,
     input  loop_eval_t                       loop_eval,
     input  logic                             loop_sync,
+    output loop_count_t                      loop_count,
     output s_issue_t                         s_issue,
     input  s_result_t                        s_result,
     output v_issue_t                         v0_issue,
@@ -64,9 +65,15 @@ module cas_decode
       .bundle (de_decoded)
   );
 
+  // An element-wise vector op reads vd only to keep the lanes its mask leaves off. Commit takes
+  // those lanes from the write made as the op entered EX2, so vd waits only for loads and a
+  // masked tail right after a writer of the same vector register does not stall.
   always_comb begin
     de       = de_decoded;
     de.valid = fb_valid;
+    for (int s = 0; s < SLOTS; s++) begin
+      if (de_decoded.slot[s].vd_merge) de.slot[s].vr_en[2] = 1'b0;
+    end
   end
 
   // --------------------------------------------------------------------------
@@ -402,10 +409,78 @@ module cas_decode
     end
   end
 
+  // --------------------------------------------------------------------------
+  // Register count of a loop setup, final after the bypass
+  // --------------------------------------------------------------------------
+  // Fetch takes the count at the edge that moves the LOOPR to EX2. The count leaves the bypass
+  // unregistered, which keeps the path as deep as the scalar ALU's, so that fetch needs to guess
+  // only two body bundles.
+  always_comb begin
+    loop_count.valid = ex1_adv && ex1_q.slot[SLOT_S].present &&
+        (ex1_q.slot[SLOT_S].op[27:22] == S_LOOPR);
+    loop_count.loop = ex1_q.slot[SLOT_S].op[21];
+    loop_count.count = s_opnd[SLOT_S][0];
+  end
+
   // ==========================================================================
   // EX2
   // ==========================================================================
   logic ex2_v1_lane_q;
+
+  // --------------------------------------------------------------------------
+  // Lanes kept by element-wise vector ops
+  // --------------------------------------------------------------------------
+  localparam int VSLOTS = 2;
+  localparam int LANE_W = VLEN / LANES;
+
+  logic [VSLOTS-1:0]            keep_hit;
+  logic [VSLOTS-1:0][ VLEN-1:0] keep_data;
+  logic [VSLOTS-1:0][LANES-1:0] ex1_mask;
+  logic [VSLOTS-1:0]            keep_valid_q;
+  logic [VSLOTS-1:0][ VLEN-1:0] keep_data_q;
+  logic [VSLOTS-1:0][LANES-1:0] keep_mask_q;
+
+  assign ex1_mask[0] = v0_issue.mask;
+  assign ex1_mask[1] = v1_mask;
+
+  // The register file write of this edge that the op in EX1 has not seen
+  always_comb begin
+    for (int k = 0; k < VSLOTS; k++) begin
+      keep_hit[k]  = 1'b0;
+      keep_data[k] = '0;
+      for (int w = 0; w < VW_PORTS; w++) begin
+        if (v_write[w].we && v_write[w].addr == ex1_q.slot[SLOT_V0+k].vr_addr[2]) begin
+          keep_hit[k]  = 1'b1;
+          keep_data[k] = v_write[w].data;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst || flush) begin
+      keep_valid_q <= '0;
+    end else if (ex1_adv) begin
+      for (int k = 0; k < VSLOTS; k++) begin
+        keep_valid_q[k] <= keep_hit[k] && ex1_q.slot[SLOT_V0+k].vd_merge;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ex1_adv) begin
+      keep_data_q <= keep_data;
+      keep_mask_q <= ex1_mask;
+    end
+  end
+
+  function automatic logic [VLEN-1:0] keep_lanes(logic [VLEN-1:0] result, logic [VLEN-1:0] kept,
+                                                 logic [LANES-1:0] mask);
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (!mask[lane]) result[lane*LANE_W+:LANE_W] = kept[lane*LANE_W+:LANE_W];
+    end
+    return result;
+  endfunction
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -502,21 +577,23 @@ module cas_decode
       s_write[SW_LD0_HI+l].data = ls_wb[l].data[63:32];
     end
 
-    v_write             = '0;
-    v_write[VW_V0].we   = ex2_commit && ex2_q.slot[SLOT_V0].vw_en;
+    v_write = '0;
+    v_write[VW_V0].we = ex2_commit && ex2_q.slot[SLOT_V0].vw_en;
     v_write[VW_V0].addr = ex2_q.slot[SLOT_V0].vw_addr;
-    v_write[VW_V0].data = v0_result.vd;
+    v_write[VW_V0].data = keep_valid_q[0] ?
+        keep_lanes(v0_result.vd, keep_data_q[0], keep_mask_q[0]) : v0_result.vd;
     if (dbg_write && dbg_reg.cls == DBG_REG_VECTOR) begin
       v_write[VW_V0].we   = 1'b1;
       v_write[VW_V0].addr = dbg_reg.idx;
       v_write[VW_V0].data = dbg_vector;
     end
-    v_write[VW_V0_HI].we   = ex2_commit && ex2_q.slot[SLOT_V0].vw_en && ex2_q.slot[SLOT_V0].vw_pair;
+    v_write[VW_V0_HI].we = ex2_commit && ex2_q.slot[SLOT_V0].vw_en && ex2_q.slot[SLOT_V0].vw_pair;
     v_write[VW_V0_HI].addr = ex2_q.slot[SLOT_V0].vw_addr | 5'd1;
     v_write[VW_V0_HI].data = v0_result.vd1;
-    v_write[VW_V1].we      = ex2_commit && ex2_q.slot[SLOT_V1].vw_en;
-    v_write[VW_V1].addr    = ex2_q.slot[SLOT_V1].vw_addr;
-    v_write[VW_V1].data    = v1_result.vd;
+    v_write[VW_V1].we = ex2_commit && ex2_q.slot[SLOT_V1].vw_en;
+    v_write[VW_V1].addr = ex2_q.slot[SLOT_V1].vw_addr;
+    v_write[VW_V1].data = keep_valid_q[1] ?
+        keep_lanes(v1_result.vd, keep_data_q[1], keep_mask_q[1]) : v1_result.vd;
     for (int l = 0; l < 2; l++) begin
       v_write[VW_LD0+l].we   = ls_wb[l].valid && ls_wb[l].vec;
       v_write[VW_LD0+l].addr = ls_wb[l].rd;

@@ -75,6 +75,7 @@ package cas_decode_pkg;
     logic [2:0]               pw_addr;
     logic                     sticky_w;
     logic                     sticky_r;
+    logic                     vd_merge;
   } slot_dec_t;
 
   // --------------------------------------------------------------------------

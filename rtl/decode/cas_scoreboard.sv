@@ -25,6 +25,7 @@ module cas_scoreboard
   logic [NUM_PREGS-1:0] de_p_read;
   logic [NUM_SREGS-1:0] de_s_write;
   logic [NUM_VREGS-1:0] de_v_write;
+  logic [NUM_VREGS-1:0] de_v_kept;
   logic                 de_sticky_read;
 
   always_comb begin
@@ -33,6 +34,7 @@ module cas_scoreboard
     de_p_read      = '0;
     de_s_write     = '0;
     de_v_write     = '0;
+    de_v_kept      = '0;
     de_sticky_read = 1'b0;
     for (int s = 0; s < SLOTS; s++) begin
       de_s_read |= s_reads(de.slot[s]);
@@ -49,6 +51,8 @@ module cas_scoreboard
           de.slot[s].ld_en && de.slot[s].ld_vec, de.slot[s].ld_addr
       );
       de_sticky_read |= de.slot[s].sticky_r;
+      // Lanes kept from vd come from the register file or a load, never from EX1 or EX2
+      de_v_kept |= reg_bit(de.slot[s].present && de.slot[s].vd_merge, de.slot[s].vr_addr[2]);
     end
   end
 
@@ -136,6 +140,7 @@ module cas_scoreboard
       |(de_p_read[NUM_PREGS-1:1] & p_slow1[NUM_PREGS-1:1]) ||
       |(de_s_write & s_pending) ||
       |(de_v_write & v_pending) ||
+      |(de_v_kept & v_pending) ||
       (de_sticky_read && sticky_busy));
 
   // A slow result still in EX2 when this bundle reaches EX1 must retire first

@@ -5,47 +5,51 @@ module cas_align
   import cas_pkg::*;
   import cas_fetch_pkg::*;
 (
-    input  logic                         clk,
-    input  logic                         rst,
-    input  logic                         redirect,
-    input  logic        [    ADDR_W-1:0] redirect_pc,
-    input  logic                         redirect_halt,
-    input  loop_set_t                    arch_loops,
-    input  logic                         resync,
-    input  logic        [           1:0] view_valid,
-    input  fq_entry_t   [           1:0] view,
-    output logic        [           1:0] pop,
-    output logic                         head_update,
-    output logic        [ SYL_IDX_W-1:0] head_first,
-    output logic                         park,
-    output logic                         restart,
-    output logic        [    ADDR_W-1:0] restart_pc,
-    output logic                         restart_suppress,
-    output loop_set_t                    restart_loops,
-    output logic                         setup_valid,
-    output logic                         setup_loop,
-    output loop_reg_t                    setup_reg,
-    output logic                         fb_valid,
-    output fbundle_t                     fb,
-    input  logic                         fb_ready,
-    output logic                         emit,
-    output logic                         replay,
-    output logic                         prefetched,
-    output logic        [    ADDR_W-1:0] src_pc,
-    output logic        [    ADDR_W-1:0] fallthrough,
-    output logic        [    ADDR_W-1:0] next_pc,
-    output logic                         plain,
-    output lbuf_entry_t                  emit_entry,
-    output loop_set_t                    loops_eff,
-    output loop_set_t                    loops_next,
-    input  logic                         lbuf_hit,
-    input  logic        [    ADDR_W-1:0] lbuf_start,
-    input  logic        [    ADDR_W-1:0] lbuf_end,
-    input  lbuf_entry_t                  lbuf_entry,
-    input  logic        [LBUF_IDX_W-1:0] lbuf_index,
-    input  logic        [LBUF_IDX_W-1:0] lbuf_last_index,
-    output logic                         lbuf_load_head,
-    output logic                         lbuf_load_next
+    input  logic                          clk,
+    input  logic                          rst,
+    input  logic                          redirect,
+    input  logic        [     ADDR_W-1:0] redirect_pc,
+    input  logic                          redirect_halt,
+    input  loop_set_t                     arch_loops,
+    input  loop_count_t                   loop_count,
+    input  logic                          resync,
+    input  logic        [            1:0] view_valid,
+    input  fq_entry_t   [            1:0] view,
+    output logic        [            1:0] pop,
+    output logic                          head_update,
+    output logic        [  SYL_IDX_W-1:0] head_first,
+    output logic                          park,
+    output logic                          restart,
+    output logic        [     ADDR_W-1:0] restart_pc,
+    output logic                          restart_suppress,
+    output loop_set_t                     restart_loops,
+    output logic                          trim,
+    output logic        [QUEUE_CNT_W-1:0] trim_keep,
+    output logic        [  SYL_CNT_W-1:0] trim_last,
+    output logic                          setup_valid,
+    output logic                          setup_loop,
+    output loop_reg_t                     setup_reg,
+    output logic                          fb_valid,
+    output fbundle_t                      fb,
+    input  logic                          fb_ready,
+    output logic                          emit,
+    output logic                          replay,
+    output logic                          prefetched,
+    output logic        [     ADDR_W-1:0] src_pc,
+    output logic        [     ADDR_W-1:0] fallthrough,
+    output logic        [     ADDR_W-1:0] next_pc,
+    output logic                          plain,
+    output lbuf_entry_t                   emit_entry,
+    output loop_set_t                     loops_eff,
+    output loop_set_t                     loops_next,
+    input  logic                          lbuf_hit,
+    input  logic        [     ADDR_W-1:0] lbuf_start,
+    input  logic        [     ADDR_W-1:0] lbuf_end,
+    input  lbuf_entry_t                   lbuf_entry,
+    input  logic        [ LBUF_IDX_W-1:0] lbuf_index,
+    input  logic        [ LBUF_IDX_W-1:0] lbuf_last_index,
+    output logic                          lbuf_load_head,
+    output logic                          lbuf_load_next
 );
 
   localparam int WIN_IDX_W = SYL_IDX_W + 1;
@@ -233,11 +237,13 @@ module cas_align
     setup_reg.end_pc   = setup_end;
     setup_reg.elem     = scalar[20];
     if (is_loopi) begin
-      setup_reg.count  = 32'(scalar[19:10]);
-      setup_reg.active = scalar[19:10] != '0;
+      setup_reg.count   = 32'(scalar[19:10]);
+      setup_reg.active  = scalar[19:10] != '0;
+      setup_reg.pending = 1'b0;
     end else begin
-      setup_reg.count  = COUNT_UNKNOWN;
-      setup_reg.active = 1'b1;
+      setup_reg.count   = '0;
+      setup_reg.active  = 1'b1;
+      setup_reg.pending = 1'b1;
     end
   end
 
@@ -301,9 +307,10 @@ module cas_align
   assign exit_eval = loop_back(loops_next, lbuf_end);
 
   // Fetch the exit path while the last bundle of the final iteration replays, so the exit costs
-  // no bubble; one-bundle loops have no earlier bundle to start it from
-  assign prefetch = proceed && !prefetched && lbuf_index + LBUF_IDX_W'(1) == lbuf_last_index &&
-      exit_eval.next_pc != lbuf_start;
+  // no bubble. A one-bundle loop starts it on its loop-back into the final iteration.
+  assign prefetch = !prefetched && exit_eval.next_pc != lbuf_start &&
+      ((proceed && lbuf_index + LBUF_IDX_W'(1) == lbuf_last_index) ||
+       (replay && enter && lbuf_last_index == '0));
 
   assign lbuf_load_head = enter;
   assign lbuf_load_next = proceed;
@@ -311,6 +318,49 @@ module cas_align
 
   logic unused_exit;
   assign unused_exit = ^{exit_eval.back, exit_eval.cut_pc};
+
+  // --------------------------------------------------------------------------
+  // First loop-back of a new loop
+  // --------------------------------------------------------------------------
+  // The line fetcher learns of a setup only when AL emits it, and may have fetched past END by
+  // then. When the line holding the last body syllable is in view, the queue is cut after it and
+  // the fetcher restarts where the first pass goes back to, with that loop-back already taken,
+  // so the first loop-back needs no refetch of the body.
+  loop_result_t                   first_back;
+  logic         [     ADDR_W-1:2] body_last;
+  logic         [LINE_ADDR_W-1:0] end_line;
+  logic         [  SYL_CNT_W-1:0] end_last;
+  logic                           end_in_head;
+  logic                           end_in_follow;
+
+  assign first_back    = loop_back(loops_next, setup_end);
+  assign body_last     = setup_end[ADDR_W-1:2] - (ADDR_W - 2)'(1);
+  assign end_line      = body_last[ADDR_W-1:5];
+  assign end_last      = SYL_CNT_W'(body_last[4:2]) + SYL_CNT_W'(1);
+  assign end_in_head   = head.line == end_line && head.last >= end_last;
+  assign end_in_follow = contiguous && follow.line == end_line && follow.last >= end_last;
+
+  always_comb begin
+    trim      = 1'b0;
+    trim_keep = '0;
+    if (setup_valid && !enter && first_back.back) begin
+      if (pop == 2'd0 && end_in_head) begin
+        trim      = 1'b1;
+        trim_keep = QUEUE_CNT_W'(1);
+      end else if (pop == 2'd0 && end_in_follow) begin
+        trim      = 1'b1;
+        trim_keep = QUEUE_CNT_W'(2);
+      end else if (pop == 2'd1 && end_in_follow) begin
+        trim      = 1'b1;
+        trim_keep = QUEUE_CNT_W'(1);
+      end
+    end
+  end
+
+  assign trim_last = end_last;
+
+  logic unused_first;
+  assign unused_first = ^first_back.cut_pc;
 
   // --------------------------------------------------------------------------
   // Restarts of the line fetcher
@@ -342,11 +392,28 @@ module cas_align
         restart       = 1'b1;
         restart_pc    = next_pc;
         restart_loops = loops_next;
+      end else if (trim) begin
+        restart       = 1'b1;
+        restart_pc    = first_back.next_pc;
+        restart_loops = first_back.loops;
       end
     end
   end
 
   assign setup_valid = emit && !replay && (is_loopi || is_loopr) && !jump_now;
+
+  // --------------------------------------------------------------------------
+  // Register count from decode
+  // --------------------------------------------------------------------------
+  // A setup of the same loop emitted in this cycle is younger than the forwarded count
+  loop_count_t count_fwd;
+
+  always_comb begin
+    count_fwd = loop_count;
+    if (emit && (is_loopi || is_loopr) && setup_loop == loop_count.loop) begin
+      count_fwd.valid = 1'b0;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -364,15 +431,17 @@ module cas_align
       prefetched <= 1'b0;
     end else begin
       reload  <= 1'b0;
-      loops_q <= loops_eff;
+      loops_q <= loop_resolve(loops_eff, loops_eff, count_fwd, 1'b0);
       if (emit) begin
         expect_pc <= next_pc;
-        loops_q   <= loops_next;
+        loops_q   <= loop_resolve(loops_eff, loops_next, count_fwd, 1'b0);
       end
-      if (resync || enter || leave) begin
+      if (resync || leave) begin
         prefetched <= 1'b0;
       end else if (prefetch) begin
         prefetched <= 1'b1;
+      end else if (enter) begin
+        prefetched <= 1'b0;
       end
       if (resync || leave) begin
         replay <= 1'b0;

@@ -19,6 +19,7 @@ module cas_fetch
     input  loop_commit_t                         loop_commit,
     output loop_eval_t                           loop_eval,
     output logic                                 loop_sync,
+    input  loop_count_t                          loop_count,
     input  logic                                 priv,
     input  logic                  [DOMAIN_W-1:0] domain,
     input  logic                                 mpu_changed,
@@ -53,6 +54,9 @@ module cas_fetch
   logic                                         restart;
   logic      [     ADDR_W-1:0]                  restart_pc;
   logic                                         restart_suppress;
+  logic                                         trim;
+  logic      [QUEUE_CNT_W-1:0]                  trim_keep;
+  logic      [  SYL_CNT_W-1:0]                  trim_last;
   loop_set_t                                    restart_loops;
   logic                                         setup_valid;
   logic                                         setup_loop;
@@ -61,7 +65,7 @@ module cas_fetch
   logic                                         queue_flush;
 
   assign resync      = host_write || mpu_changed;
-  assign queue_flush = redirect || restart || park;
+  assign queue_flush = redirect || (restart && !trim) || park;
 
   // --------------------------------------------------------------------------
   // Loop buffer connections
@@ -120,6 +124,7 @@ module cas_fetch
       .redirect_pc     (redirect_pc),
       .redirect_halt   (redirect_halt),
       .arch_loops      (arch_loops),
+      .loop_count      (loop_count),
       .park            (park),
       .restart         (restart),
       .restart_pc      (restart_pc),
@@ -150,6 +155,9 @@ module cas_fetch
       .pop        (pop),
       .head_update(head_update),
       .head_first (head_first),
+      .trim       (trim),
+      .trim_keep  (trim_keep),
+      .trim_last  (trim_last),
       .view_valid (view_valid),
       .view       (view),
       .count      (queue_count)
@@ -162,6 +170,7 @@ module cas_fetch
       .redirect_pc     (redirect_pc),
       .redirect_halt   (redirect_halt),
       .arch_loops      (arch_loops),
+      .loop_count      (loop_count),
       .resync          (resync),
       .view_valid      (view_valid),
       .view            (view),
@@ -173,6 +182,9 @@ module cas_fetch
       .restart_pc      (restart_pc),
       .restart_suppress(restart_suppress),
       .restart_loops   (restart_loops),
+      .trim            (trim),
+      .trim_keep       (trim_keep),
+      .trim_last       (trim_last),
       .setup_valid     (setup_valid),
       .setup_loop      (setup_loop),
       .setup_reg       (setup_reg),

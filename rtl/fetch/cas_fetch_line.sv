@@ -11,6 +11,7 @@ module cas_fetch_line
     input  logic                [     ADDR_W-1:0]                  redirect_pc,
     input  logic                                                   redirect_halt,
     input  loop_set_t                                              arch_loops,
+    input  loop_count_t                                            loop_count,
     input  logic                                                   park,
     input  logic                                                   restart,
     input  logic                [     ADDR_W-1:0]                  restart_pc,
@@ -77,6 +78,7 @@ module cas_fetch_line
   logic         [QUEUE_CNT_W:0] need;
   logic                         credit;
   logic                         fetch_go;
+  logic                         wait_count;
 
   assign loops_eff = reload ? arch_loops : loops_q;
   assign line_base = {pc[ADDR_W-1:5], 5'b0};
@@ -111,7 +113,21 @@ module cas_fetch_line
   assign need = window ? (QUEUE_CNT_W + 1)'(2) : (QUEUE_CNT_W + 1)'(1);
   assign credit = (QUEUE_CNT_W + 1)'(queue_count) + f2_entries + need <= (QUEUE_CNT_W + 1)'(QUEUE_DEPTH);
 
-  assign fetch_req = active && credit && !f2_retry && !restart && !redirect && !park;
+  // The fetcher stops at the END of a loop that has gone back PENDING_BACKS times on a pending
+  // count, so that it overruns a loop of few trips by few lines
+  always_comb begin
+    wait_count = 1'b0;
+    for (int n = 0; n < LOOPS; n++) begin
+      if (!suppress && loops_eff[n].active && loops_eff[n].pending &&
+          loops_eff[n].count >= 32'(PENDING_BACKS) * loop_step(
+              loops_eff[n].elem
+          ) && loops_eff[n].end_pc > pc && loops_eff[n].end_pc <= range_end) begin
+        wait_count = 1'b1;
+      end
+    end
+  end
+
+  assign fetch_req = active && credit && !f2_retry && !restart && !redirect && !park && !wait_count;
   assign fetch_line = pc[ITCM_ADDR_W-1:5];
   assign fetch_window = window;
   assign fetch_go = fetch_req && fetch_gnt;
@@ -153,21 +169,21 @@ module cas_fetch_line
       window   <= 1'b1;
       suppress <= restart_suppress;
       reload   <= 1'b0;
-      loops_q  <= restart_loops;
+      loops_q  <= loop_resolve(restart_loops, restart_loops, loop_count, 1'b1);
     end else if (f2_retry) begin
       pc       <= f2_pc;
       window   <= 1'b0;
       suppress <= f2_suppress;
       reload   <= 1'b0;
-      loops_q  <= f2_loops;
+      loops_q  <= loop_resolve(f2_loops, f2_loops, loop_count, 1'b1);
     end else begin
       reload  <= 1'b0;
-      loops_q <= loops_eff;
+      loops_q <= loop_resolve(loops_eff, loops_eff, loop_count, 1'b1);
       if (fetch_go) begin
         pc       <= back.back ? back.next_pc : range_end;
         window   <= back.back;
         suppress <= 1'b0;
-        loops_q  <= back.loops;
+        loops_q  <= loop_resolve(loops_eff, back.loops, loop_count, 1'b1);
       end
       if (setup_valid) begin
         loops_q[setup_loop] <= setup_reg;
@@ -208,7 +224,7 @@ module cas_fetch_line
       f2_outside1 <= outside1;
       f2_allow    <= mpu.allow;
       f2_suppress <= suppress;
-      f2_loops    <= loops_eff;
+      f2_loops    <= loop_resolve(loops_eff, loops_eff, loop_count, 1'b1);
     end
   end
 

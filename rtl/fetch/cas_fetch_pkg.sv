@@ -46,9 +46,9 @@ package cas_fetch_pkg;
   // Loop state
   // --------------------------------------------------------------------------
   localparam int LOOPS = 2;
-  localparam logic [31:0] COUNT_UNKNOWN = 32'hFFFF_FFFF;
   localparam logic [31:0] STEP_ELEMENT = 32'd8;
   localparam logic [31:0] STEP_TRIP = 32'd1;
+  localparam int PENDING_BACKS = 3;
 
   typedef struct packed {
     logic [ADDR_W-1:0] start_pc;
@@ -56,6 +56,7 @@ package cas_fetch_pkg;
     logic [31:0]       count;
     logic              active;
     logic              elem;
+    logic              pending;
   } loop_reg_t;
 
   typedef loop_reg_t [LOOPS-1:0] loop_set_t;
@@ -75,7 +76,7 @@ package cas_fetch_pkg;
     logic [LANES-1:0] mask;
     mask = '1;
     for (int n = 0; n < LOOPS; n++) begin
-      if (loops[n].active && loops[n].elem && loops[n].count < 32'd8 &&
+      if (loops[n].active && !loops[n].pending && loops[n].elem && loops[n].count < 32'd8 &&
           pc >= loops[n].start_pc && pc < loops[n].end_pc) begin
         mask &= LANES'((9'd1 << loops[n].count[3:0]) - 9'd1);
       end
@@ -87,14 +88,53 @@ package cas_fetch_pkg;
   function automatic loop_reg_t loop_advance(loop_reg_t loop, output logic back);
     loop_reg_t next;
     next = loop;
-    back = loop.count > loop_step(loop.elem);
-    if (back) begin
+    back = loop.pending || loop.count > loop_step(loop.elem);
+    if (loop.pending) begin
+      next.count = loop.count + loop_step(loop.elem);
+    end else if (back) begin
       next.count = loop.count - loop_step(loop.elem);
     end else begin
       next.count  = '0;
       next.active = 1'b0;
     end
     return next;
+  endfunction
+
+  // A pending count arrives. Loop-backs taken meanwhile are subtracted, so the copy ends as if the
+  // count had been known at the setup. Both differences come from registers, and the loop-back of
+  // this cycle only selects between them. A count already used up ends the loop when spent_ends is
+  // set and leaves it pending otherwise. AL keeps it pending, because the stream it emitted is
+  // wrong already and the commit check will redirect it. The line fetcher must end it, because it
+  // may be waiting at the END of that loop for this count.
+  function automatic loop_set_t loop_resolve(loop_set_t base, loop_set_t next, loop_count_t fwd,
+                                             logic spent_ends);
+    loop_set_t        result;
+    logic      [31:0] used;
+    logic      [31:0] step;
+    logic      [31:0] stay;
+    logic      [31:0] moved;
+    logic             ahead_stay;
+    logic             ahead_moved;
+    logic             advanced;
+    result      = next;
+    used        = base[fwd.loop].count;
+    step        = loop_step(base[fwd.loop].elem);
+    stay        = fwd.count - used;
+    moved       = fwd.count - used - step;
+    ahead_stay  = fwd.count > used;
+    ahead_moved = fwd.count > used + step;
+    advanced    = next[fwd.loop].count != used;
+    if (fwd.valid && base[fwd.loop].pending && next[fwd.loop].pending) begin
+      if (advanced ? ahead_moved : ahead_stay) begin
+        result[fwd.loop].pending = 1'b0;
+        result[fwd.loop].count   = advanced ? moved : stay;
+      end else if (spent_ends) begin
+        result[fwd.loop].pending = 1'b0;
+        result[fwd.loop].count   = '0;
+        result[fwd.loop].active  = 1'b0;
+      end
+    end
+    return result;
   endfunction
 
   // Loop-back of a bundle whose fall-through is known, loop 1 first

@@ -13,6 +13,9 @@ module cas_fetch_queue
     input  logic      [            1:0] pop,
     input  logic                        head_update,
     input  logic      [  SYL_IDX_W-1:0] head_first,
+    input  logic                        trim,
+    input  logic      [QUEUE_CNT_W-1:0] trim_keep,
+    input  logic      [  SYL_CNT_W-1:0] trim_last,
     output logic      [            1:0] view_valid,
     output fq_entry_t [            1:0] view,
     output logic      [QUEUE_CNT_W-1:0] count
@@ -24,11 +27,13 @@ module cas_fetch_queue
   logic      [QUEUE_PTR_W-1:0] tail;
   logic      [QUEUE_PTR_W-1:0] head_plus_one;
   logic      [            1:0] pushes;
+  logic      [QUEUE_PTR_W-1:0] trim_index;
 
   assign head_plus_one = head + QUEUE_PTR_W'(1);
   assign tail          = head + QUEUE_PTR_W'(count);
   assign pushes        = 2'(push_valid[0]) + 2'(push_valid[1]);
   assign head_next     = head + QUEUE_PTR_W'(pop);
+  assign trim_index    = head_next + QUEUE_PTR_W'(trim_keep) - QUEUE_PTR_W'(1);
 
   // --------------------------------------------------------------------------
   // Head view, queued entries first, then the lines arriving from F2
@@ -67,6 +72,10 @@ module cas_fetch_queue
       if (head_update) begin
         entries[head_next].first <= head_first;
       end
+      // Written after the pushes, so that it also cuts a line pushed in this cycle
+      if (trim) begin
+        entries[trim_index].last <= trim_last;
+      end
     end
   end
 
@@ -74,6 +83,9 @@ module cas_fetch_queue
     if (rst || flush) begin
       head  <= '0;
       count <= '0;
+    end else if (trim) begin
+      head  <= head_next;
+      count <= trim_keep;
     end else begin
       head  <= head_next;
       count <= count + QUEUE_CNT_W'(pushes) - QUEUE_CNT_W'(pop);

@@ -34,6 +34,7 @@ module cas_loop
     setup.count    = loop_commit.setup_count;
     setup.active   = loop_commit.setup_count != '0;
     setup.elem     = loop_commit.setup_elem;
+    setup.pending  = 1'b0;
   end
 
   always_comb begin

@@ -50,6 +50,7 @@ module cas_core
   loop_commit_t                   loop_commit;
   loop_eval_t                     loop_eval;
   logic                           loop_sync;
+  loop_count_t                    loop_count;
 
   // --------------------------------------------------------------------------
   // Slots
@@ -86,6 +87,7 @@ module cas_core
       .loop_commit  (loop_commit),
       .loop_eval    (loop_eval),
       .loop_sync    (loop_sync),
+      .loop_count   (loop_count),
       .priv         (trap_sts.priv),
       .domain       (trap_sts.domain),
       .mpu_changed  (mpu_changed),
@@ -108,6 +110,7 @@ module cas_core
       .loop_commit  (loop_commit),
       .loop_eval    (loop_eval),
       .loop_sync    (loop_sync),
+      .loop_count   (loop_count),
       .s_issue      (s_issue),
       .s_result     (s_result),
       .v0_issue     (v0_issue),
