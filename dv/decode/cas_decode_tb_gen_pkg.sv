@@ -19,6 +19,7 @@ package cas_decode_tb_gen_pkg;
     bit                 use_vec        = 1;
     int                 unit_count     = 60;
     int                 fault_kind     = -1;
+    int                 mbz_format     = 0;
     bit                 user_mode      = 0;
     bit                 build_n        = 0;
 
@@ -319,6 +320,93 @@ package cas_decode_tb_gen_pkg;
       else imem[at[31:2]] = enc_li(loop, elem, count, int'(addr - at) / 4) | 32'h8000_0000;
     endfunction
 
+    // ------------------------------------------------------------------------
+    // Scalar syllables with a must-be-zero field set
+    // ------------------------------------------------------------------------
+    // Formats are taken in turn so that a short run reaches all of them. The
+    // other fields are legal, so the set field alone makes the bundle illegal.
+    localparam int MBZ_FORMATS = 14;
+
+    function automatic logic [31:0] mbz_bits(logic [31:0] field_mask);
+      logic [31:0] bits;
+      do bits = $urandom() & field_mask; while (bits == '0);
+      return bits;
+    endfunction
+
+    function automatic logic [31:0] mbz_syllable();
+      logic [5:0] alu[] = '{S_ADD, S_SUB, S_XOR, S_SRA, S_SLTU, S_ADDS, S_ADDPK, S_ADDM, S_MUL};
+      logic [5:0] shift[] = '{S_SLLI, S_SRLI, S_SRAI};
+      logic [5:0] pop[] = '{S_PAND, S_POR, S_PXOR, S_PANDN};
+      logic [31:0] fields[$];
+      logic [31:0] s;
+      int rd;
+      rd = rnd(9, 22);
+      case (mbz_format)
+        0: begin
+          s = enc_r(S_NOP, 0, 0, 0);
+          fields = '{32'h003F_FFFF};
+        end
+        1: begin
+          s = enc_r(alu[rnd(0, alu.size()-1)], rd, any_src(), any_src());
+          fields = '{32'h0000_007F};
+        end
+        2: begin
+          s = enc_i(shift[rnd(0, 2)], rd, any_src(), rnd(0, 31));
+          fields = '{32'h0000_0FE0};
+        end
+        3: begin
+          s = enc_u(S_MOVHI, rd, rnd(0, 65535));
+          fields = '{32'h0001_0000};
+        end
+        4, 5: begin
+          s = enc_r((mbz_format == 4) ? S_JR : S_CALLR, 0, R_JUMP, 0);
+          fields = '{32'h003E_0000, 32'h0000_0F80, 32'h0000_007F};
+        end
+        6: begin
+          s = {1'b0, 3'(CLS_S), S_RETT, 22'd0};
+          fields = '{32'h003F_FFFF};
+        end
+        7: begin
+          s = {1'b0, 3'(CLS_S), S_TRAP, 10'd0, 12'(rnd(0, 4095))};
+          fields = '{32'h003E_0000, 32'h0001_F000};
+        end
+        8: begin
+          s = enc_lr(rnd(0, 1), 1'(rnd(0, 1)), R_JUMP, rnd(2, 1023));
+          fields = '{32'h000E_0000, 32'h0000_0C00};
+        end
+        9: begin
+          s = {1'b0, 3'(CLS_S), S_CSRR, 5'(rd), 5'd0, 12'(rnd(0, 1))};
+          fields = '{32'h0001_F000};
+        end
+        10: begin
+          s = {1'b0, 3'(CLS_S), S_CSRW, 5'd0, 5'(any_src()), 12'd0};
+          fields = '{32'h003E_0000};
+        end
+        11: begin
+          s = enc_p(pop[rnd(0, 3)], rnd(0, 7), rnd(0, 7), rnd(0, 7));
+          fields = '{32'h0030_0000, 32'h0001_8000, 32'h0000_0C00, 32'h0000_007F};
+        end
+        12: begin
+          s = {1'b0, 3'(CLS_S), S_PMOV, 2'd0, 3'(rnd(0, 7)), 5'(any_src()), 12'd0};
+          fields = '{32'h0030_0000, 32'h0000_0C00, 32'h0000_0380, 32'h0000_007F};
+        end
+        default: begin
+          s = {1'b0, 3'(CLS_S), S_PGET, 5'(rd), 2'd0, 3'(rnd(0, 7)), 12'd0};
+          fields = '{32'h0001_8000, 32'h0000_0C00, 32'h0000_0380, 32'h0000_007F};
+        end
+      endcase
+      mbz_format = (mbz_format + 1) % MBZ_FORMATS;
+
+      // Usually one field, sometimes all of them at once
+      if (rnd(0, 3) == 0) begin
+        logic [31:0] all;
+        all = '0;
+        foreach (fields[f]) all |= fields[f];
+        return s | mbz_bits(all);
+      end
+      return s | mbz_bits(fields[rnd(0, fields.size()-1)]);
+    endfunction
+
     // Every fault is preceded by the address where the handler resumes
     function automatic void fault_unit();
       int                 kind;
@@ -350,6 +438,7 @@ package cas_decode_tb_gen_pkg;
         18: syls = '{enc_m(LS_SW, R_CONT, R_EPCA, 0, 0, 0)};
         19: syls = '{enc_v(CLS_V0, V0_EXT, 1, 2, 3, 4, 5)};
         20: syls = '{enc_v(CLS_V1, V1_ACSF, 1, 2, 3, 0, 0)};
+        21: syls = '{mbz_syllable()};
         13: begin
           emit('{enc_u(S_MOVI, R_JUMP, 16'h0102)});
           syls = '{enc_m(LS_LW, 7, R_JUMP, 0, 0, 0)};

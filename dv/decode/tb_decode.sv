@@ -31,6 +31,7 @@ module tb_decode #(
   loop_commit_t                     loop_commit;
   loop_eval_t                       loop_eval;
   logic                             loop_sync;
+  loop_count_t                      loop_count;
   s_issue_t                         s_issue;
   s_result_t                        s_result;
   v_issue_t                         v0_issue;
@@ -71,6 +72,7 @@ module tb_decode #(
       .loop_commit  (loop_commit),
       .loop_eval    (loop_eval),
       .loop_sync    (loop_sync),
+      .loop_count   (loop_count),
       .s_issue      (s_issue),
       .s_result     (s_result),
       .v0_issue     (v0_issue),
@@ -456,15 +458,43 @@ module tb_decode #(
   // --------------------------------------------------------------------------
   // Monitor against the reference model
   // --------------------------------------------------------------------------
-  isa_model model;
-  int       errors;
-  int       commits;
-  int       traps;
-  int       mask_misses;
-  int       redirects;
-  int       cycles;
-  load_t    expect_loads  [$];
-  bit       model_stopped;
+  isa_model           model;
+  int                 errors;
+  int                 commits;
+  int                 traps;
+  int                 mask_misses;
+  int                 redirects;
+  int                 cycles;
+  load_t              expect_loads     [$];
+  bit                 model_stopped;
+  int                 count_forwards;
+  bit                 forward_seen;
+  logic               forward_loop;
+  logic        [31:0] forward_count;
+
+  // Fetch takes the count at the edge unless it is redirected there
+  bit                 loop_count_seen;
+  loop_count_t        loop_count_taken;
+
+  always @(posedge clk) begin
+    loop_count_seen  <= !rst && loop_count.valid && !redirect;
+    loop_count_taken <= loop_count;
+  end
+
+  // Scalar LOOPR syllable of the bundle at pc, if any
+  function automatic bit find_loopr(logic [31:0] pc, output logic [31:0] syl);
+    syl = '0;
+    for (int k = 0; k < MAX_SYL; k++) begin
+      logic [31:0] word;
+      word = imem[pc[31:2]+k];
+      if (word[30:28] == 3'(CLS_S) && word[27:22] == S_LOOPR) begin
+        syl = word;
+        return 1;
+      end
+      if (word[STOP_BIT]) break;
+    end
+    return 0;
+  endfunction
 
   task automatic fail(string text);
     errors++;
@@ -476,6 +506,40 @@ module tb_decode #(
       cycles++;
       if (u_dut.u_commit.mask_miss) mask_misses++;
       if (redirect) redirects++;
+
+      // A forwarded count belongs to the next bundle to leave EX2, a LOOPR reading the model's
+      // register; a flush drops it
+      if (loop_count_seen) begin
+        if (forward_seen) fail("second count forward before its LOOPR left EX2");
+        forward_seen  = 1;
+        forward_loop  = loop_count_taken.loop;
+        forward_count = loop_count_taken.count;
+        count_forwards++;
+      end
+      if (trace.commit || trace.trap) begin
+        logic [31:0] loopr;
+        bit has_loopr;
+        has_loopr = find_loopr(trace.pc, loopr);
+        if (trace.commit && has_loopr) begin
+          if (!forward_seen) begin
+            fail($sformatf("pc %h LOOPR committed without a count forward", trace.pc));
+          end else if (forward_loop != loopr[21] || forward_count != model.r[loopr[16:12]]) begin
+            fail($sformatf(
+                 "pc %h count forward loop %0d count %h, model loop %0d count %h",
+                 trace.pc,
+                 forward_loop,
+                 forward_count,
+                 loopr[21],
+                 model.r[loopr[16:12]]
+                 ));
+          end
+        end else if (forward_seen && !has_loopr) begin
+          fail($sformatf("pc %h left EX2 after a count forward without a LOOPR", trace.pc));
+        end
+        forward_seen = 0;
+      end else if (redirect) begin
+        forward_seen = 0;
+      end
       if (trace.commit || trace.trap) begin
         step_t rec;
         model.step(rec);
@@ -800,6 +864,8 @@ module tb_decode #(
 
     $display("test %s: %0d commits, %0d traps, %0d cycles, %0d redirects, %0d mask refetches",
              test, commits, traps, cycles, redirects, mask_misses);
+    $display("loop count forwards %0d", count_forwards);
+    if (test == "loop" && count_forwards == 0) fail("no LOOPR count was forwarded");
     if (errors == 0 && commits > 0) $display("TEST PASSED");
     else $display("TEST FAILED (%0d errors)", errors);
     $finish;

@@ -40,6 +40,7 @@ package cas_fetch_tb_pkg;
     int unsigned        setup_count;
     bit                 loop_back;
     bit                 first_back;
+    bit                 short_exit;
     bit                 rett;
     bit                 fault;
   endclass
@@ -55,6 +56,8 @@ package cas_fetch_tb_pkg;
     int unsigned        setup_count          [          2];
     bit                 active               [          2];
     bit                 elem                 [          2];
+    bit                 by_register          [          2];
+    bit                 short_exit;
     int unsigned        pc;
     int unsigned        epc;
     bit                 in_isr;
@@ -76,6 +79,7 @@ package cas_fetch_tb_pkg;
         active[n] = 0;
         elem[n] = 0;
         setup_count[n] = 0;
+        by_register[n] = 0;
       end
       in_isr = 0;
       visits.delete();
@@ -121,6 +125,12 @@ package cas_fetch_tb_pkg;
           end else begin
             count[n]  = 0;
             active[n] = 0;
+            // Fetch learns a register count late, so it may run past the end of a loop of few
+            // trips and refetch the exit
+            if (by_register[n] &&
+                (elem[n] ? (setup_count[n] + 7) / 8 : setup_count[n]) <= cas_fetch_pkg::PENDING_BACKS) begin
+              short_exit = 1;
+            end
           end
         end
       end
@@ -131,7 +141,7 @@ package cas_fetch_tb_pkg;
     function bundle_ref step(bit commit);
       bundle_ref r = new();
       int unsigned saved_start[2], saved_finish[2], saved_count[2], saved_setup[2];
-      bit saved_active[2], saved_elem[2];
+      bit saved_active[2], saved_elem[2], saved_by_register[2];
       bit found = 0;
       bit [31:0] s;
       bit [5:0] op;
@@ -141,6 +151,8 @@ package cas_fetch_tb_pkg;
       saved_active = active;
       saved_elem = elem;
       saved_setup = setup_count;
+      saved_by_register = by_register;
+      short_exit = 0;
       r.pc = pc;
       r.nsyl = MAX_SYL;
       r.no_stop = 1;
@@ -155,6 +167,7 @@ package cas_fetch_tb_pkg;
       end
       for (int k = 0; k < r.nsyl; k++) begin
         if (deny && pc + 4 * k >= DENY_BASE && pc + 4 * k < DENY_BASE + DENY_SIZE) r.fault = 1;
+        if (pc + 4 * k < ITCM_BASE || pc + 4 * k >= ITCM_BASE + ITCM_SIZE) r.fault = 1;
       end
       r.tail = tail_mask(pc);
       r.fallthrough = pc + 4 * r.nsyl;
@@ -195,12 +208,14 @@ package cas_fetch_tb_pkg;
         finish[n] = r.setup_end;
         count[n] = r.setup_count;
         setup_count[n] = r.setup_count;
+        by_register[n] = (op == S_LOOPR);
         elem[n] = r.setup_elem;
         active[n] = r.setup_count != 0;
         r.next_pc = active[n] ? start[n] : finish[n];
       end else begin
         r.next_pc = evaluate(r.fallthrough, r.loop_back, r.first_back);
       end
+      r.short_exit = short_exit;
       if (commit) begin
         pc = r.next_pc;
       end else begin
@@ -210,6 +225,7 @@ package cas_fetch_tb_pkg;
         active = saved_active;
         elem = saved_elem;
         setup_count = saved_setup;
+        by_register = saved_by_register;
       end
       return r;
     endfunction
@@ -354,6 +370,48 @@ package cas_fetch_tb_pkg;
       finish = addr;
       addr   = at;
       bundle(1, 1, scalar_syl(S_LOOPI, {loop_id, 1'b0, 10'(cnt), 10'((finish - at) / 4)}));
+      addr = finish;
+    endfunction
+
+    // Loop whose count is read from register r
+    function void register_loop(bit loop_id, bit el, int r, int unsigned cnt, int body);
+      int unsigned at = addr;
+      int unsigned finish;
+      addr += 4;
+      for (int i = 0; i < body; i++) straight();
+      finish = addr;
+      addr = at;
+      sreg[r] = cnt;
+      bundle(1, 1, scalar_syl(S_LOOPR, {loop_id, el, 3'b0, 5'(r), 2'b0, 10'((finish - at) / 4)}));
+      addr = finish;
+    endfunction
+
+    // Outer loop 0 around a register-count loop 1 and a bundle on either side
+    function void register_nest(int unsigned outer, bit el, int r, int unsigned cnt, int body);
+      int unsigned at = addr;
+      int unsigned finish;
+      addr += 4;
+      straight();
+      register_loop(1'b1, el, r, cnt, body);
+      straight();
+      finish = addr;
+      addr   = at;
+      bundle(1, 1, scalar_syl(S_LOOPI, {1'b0, 1'b0, 10'(outer), 10'((finish - at) / 4)}));
+      addr = finish;
+    endfunction
+
+    // Outer loop 1 around an inner loop 0 and one bundle after it, so that both ends fall in one
+    // fetch window
+    function void reverse_nest(int unsigned outer, int unsigned inner, int body);
+      int unsigned at = addr;
+      int unsigned finish;
+      addr += 4;
+      straight();
+      simple_loop(1'b0, inner, body);
+      straight();
+      finish = addr;
+      addr   = at;
+      bundle(1, 1, scalar_syl(S_LOOPI, {1'b1, 1'b0, 10'(outer), 10'((finish - at) / 4)}));
       addr = finish;
     endfunction
 

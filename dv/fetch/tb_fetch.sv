@@ -26,6 +26,7 @@ module tb_fetch;
   loop_commit_t              loop_commit;
   loop_eval_t                loop_eval;
   logic                      loop_sync;
+  loop_count_t               loop_count;
   logic                      mpu_changed;
 
   cas_mpu_if mpu ();
@@ -99,6 +100,7 @@ module tb_fetch;
       .loop_commit  (loop_commit),
       .loop_eval    (loop_eval),
       .loop_sync    (loop_sync),
+      .loop_count   (loop_count),
       .priv         (1'b1),
       .domain       (3'd0),
       .mpu_changed  (mpu_changed),
@@ -130,6 +132,10 @@ module tb_fetch;
   int          back_edges;
   int          first_back_edges;
   int          first_back_bubbles;
+  int          short_exits;
+  int          first_accept;
+  int          last_accept;
+  int          short_exit_bubbles;
   int          seq_edges;
   int          rb_reads;
   int          stale_accepts;
@@ -335,6 +341,21 @@ module tb_fetch;
     return 0;
   endfunction
 
+  // Decode forwards the register count of a LOOPR as the bundle leaves EX1 (pipe[0])
+  function automatic loop_count_t count_forward(stage_t stage);
+    loop_count_t fwd = '0;
+    if (!stage.valid || stage.b.fetch_fault) return fwd;
+    for (int k = 0; k < MAX_SYL; k++) begin
+      bit [31:0] syl = stage.b.syl[k];
+      if (k < int'(stage.b.nsyl) && syl[30:28] == 3'(CLS_S) && syl[27:22] == S_LOOPR) begin
+        fwd.valid = 1'b1;
+        fwd.loop  = syl[21];
+        fwd.count = model.sreg[syl[16:12]];
+      end
+    end
+    return fwd;
+  endfunction
+
   task automatic flush_pipe(int unsigned pc);
     redirect    = 1'b1;
     redirect_pc = pc;
@@ -410,6 +431,8 @@ module tb_fetch;
     if (!r.redirect && loop_eval.next_pc !== r.next_pc) begin
       fail($sformatf("loop_eval next %h after %h, model %h", loop_eval.next_pc, b.pc, r.next_pc));
     end
+    if (commits == 0) first_accept = pipe[2].accepted;
+    last_accept = pipe[2].accepted;
     commits++;
 
     // Stream of the first ab pass, compared in the second
@@ -441,7 +464,14 @@ module tb_fetch;
     end
 
     // Bubbles on loop-backs and in straight code
-    if (prev_valid && prev_ref.loop_back && pipe[2].from_lbuf) begin
+    if (prev_valid && prev_ref.short_exit) begin
+      int gap = pipe[2].accepted - prev_accept - 1;
+      short_exits++;
+      short_exit_bubbles += gap;
+      if (check_cycles && gap > FIRST_BACK_MAX) begin
+        fail($sformatf("exit of a short register-count loop to %h took %0d bubbles", b.pc, gap));
+      end
+    end else if (prev_valid && prev_ref.loop_back && pipe[2].from_lbuf) begin
       int gap = pipe[2].accepted - prev_accept - 1;
       lbuf_backs++;
       if (check_cycles && gap != 0) begin
@@ -501,6 +531,7 @@ module tb_fetch;
       loop_commit   = '0;
       fb_ready      = 1'b0;
       rb.req        = 1'b0;
+      loop_count    = '0;
 
       // Halt in mid-run: nothing delivered and no ITCM read until the resume
       if (halt_left > 0) begin
@@ -564,6 +595,7 @@ module tb_fetch;
       if (redirect || done) begin
         foreach (pipe[i]) pipe[i].valid = 0;
       end else if (!hold) begin
+        loop_count        = count_forward(pipe[0]);
         pipe[2]           = pipe[1];
         pipe[1]           = pipe[0];
         fb_ready          = $urandom_range(99, 0) < ready_pct;
@@ -626,6 +658,62 @@ module tb_fetch;
             gen.bundle(3, 0, 0);
             if (gen.addr != at + 32) $display("[ERROR] regcount layout");
           end
+        end
+      end
+      "regcount_long": begin
+        // Register counts of more trips than fetch takes on a pending count, so that every
+        // loop-back, exit and tail mask must be predicted
+        for (int i = 0; i < 24; i++) begin
+          bit el = 1'(i % 2);
+          int body = (i < 8) ? 1 + i / 2 : $urandom_range(70, 1);
+          int unsigned trips = $urandom_range(20, cas_fetch_pkg::PENDING_BACKS + 1);
+          int unsigned cnt = el ? 8 * trips - $urandom_range(7, 0) : trips;
+          gen.straight();
+          gen.register_nest($urandom_range(3, 2), el, i + 1, cnt, body);
+        end
+      end
+      "regcount_short": begin
+        // Register counts of up to four trips on bodies of one or two bundles, so that fetch goes
+        // round more often than the count allows before the count arrives
+        for (int i = 0; i < 30; i++) begin
+          bit el = 1'(i % 2);
+          int unsigned trips = $urandom_range(4, 0);
+          int unsigned cnt = (el && trips != 0) ? 8 * trips - $urandom_range(7, 0) : trips;
+          gen.straight();
+          if (i % 3 == 0) gen.register_nest($urandom_range(3, 2), el, i + 1, cnt, 1 + i % 2);
+          else gen.register_loop(1'(i % 2), el, i + 1, cnt, 1 + i % 2);
+        end
+      end
+      "regcount_one": begin
+        // Three passes of a one-bundle element loop of 29 elements, four trips with a tail
+        gen.straight();
+        gen.register_nest(3, 1'b1, 1, 29, 1);
+        gen.straight();
+      end
+      "outside": begin
+        // Jumps below the ITCM, past its end, and to a bundle that runs over its end
+        int unsigned itcm_end = ITCM_BASE + ITCM_SIZE;
+        int unsigned targets[3] = '{CODE_BASE - 32'h20, itcm_end, itcm_end - 8};
+        foreach (targets[t]) begin
+          int unsigned at;
+          for (int i = 0; i < 6; i++) begin
+            if ($urandom_range(3, 0) == 0) gen.loop_nest(0, 1, 4, 0);
+            else gen.straight();
+          end
+          at = gen.addr;
+          gen.bundle(1, 1, scalar_syl(S_J, 22'((targets[t] - at) / 4)));
+          fault_recover[targets[t]] = gen.addr;
+        end
+        for (int k = 0; k < 2; k++) begin
+          bit [31:0] s = other_syl(3'd1, 28'($urandom));
+          s[31] = 1'b0;
+          gen.mem[itcm_end-8+4*k] = s;
+        end
+      end
+      "reverse_nest": begin
+        for (int i = 0; i < 12; i++) begin
+          gen.straight();
+          gen.reverse_nest($urandom_range(6, 3), $urandom_range(5, 2), $urandom_range(4, 1));
         end
       end
       "straddle": begin
@@ -753,9 +841,9 @@ module tb_fetch;
         check_straight = 1;
         check_cycles   = 1;
       end
-      "nest64":   check_cycles = 1;
-      "lbuf":     check_cycles = 1;
-      "ab":       check_cycles = 1;
+      "nest64":         check_cycles = 1;
+      "lbuf":           check_cycles = 1;
+      "ab":             check_cycles = 1;
       "lbuf_irq": begin
         ready_pct = 90;
         irq_pct   = 3;
@@ -777,7 +865,7 @@ module tb_fetch;
         ready_pct      = 90;
         core_reset_max = 3;
       end
-      "loops":    check_cycles = 1;
+      "loops":          check_cycles = 1;
       "random": begin
         ready_pct = 70;
         hold_pct  = 10;
@@ -796,8 +884,13 @@ module tb_fetch;
         ready_pct = 90;
         mmio_pct  = 3;
       end
-      "regcount": check_cycles = 0;
-      "straddle": check_cycles = 0;
+      "regcount":       check_cycles = 0;
+      "regcount_long":  check_cycles = 1;
+      "regcount_one":   check_cycles = 1;
+      "regcount_short": check_cycles = 1;
+      "reverse_nest":   check_cycles = 1;
+      "outside":        ready_pct = 90;
+      "straddle":       check_cycles = 0;
       "mpu": begin
         ready_pct = 80;
         irq_pct = 2;
@@ -817,6 +910,7 @@ module tb_fetch;
     redirect_pc = '0;
     redirect_halt = 1'b0;
     loop_commit = '0;
+    loop_count = '0;
     mpu_changed = 1'b0;
     host.req = 1'b0;
     host.we = 1'b0;
@@ -845,7 +939,8 @@ module tb_fetch;
     @(negedge clk);
     redirect = 1'b0;
 
-    if (test == "ab") begin
+    // The reverse nest is fetched from the ITCM only, so every loop-back is the line fetcher's
+    if (test == "ab" || test == "reverse_nest") begin
       force u_dut.u_lbuf.start = 1'b0;
     end
     fork
@@ -885,6 +980,8 @@ module tb_fetch;
         test, commits, cycle, mispredicts, mask_refetches, irqs);
     $display("loop-backs: %0d steady, %0d first with %0d bubbles; %0d sequential edges",
              back_edges, first_back_edges, first_back_bubbles, seq_edges);
+    $display("exits of short register-count loops: %0d with %0d bubbles", short_exits,
+             short_exit_bubbles);
     $display("host writes %0d, stale syllables accepted %0d, loop page reads %0d, loop writes %0d",
              written_addr.size(), stale_accepts, rb_reads, mmio_writes);
     $display("loop buffer: %0d captures, %0d replay entries, %0d bundles replayed", captures,
@@ -915,6 +1012,19 @@ module tb_fetch;
     if (test == "lbuf_host" && (writes_in_replay == 0 || writes_in_capture == 0)) begin
       fail("no host write in replay or in capture");
     end
+    if ((test == "regcount_long" || test == "regcount_one") &&
+        (mispredicts != 0 || mask_refetches != 0)) begin
+      fail($sformatf(
+           "%0d mispredicts and %0d mask refetches on register-count loops",
+           mispredicts,
+           mask_refetches
+           ));
+    end
+    if (test == "regcount_one" && last_accept - first_accept != commits - 1) begin
+      fail($sformatf("%0d bundles accepted over %0d cycles", commits, last_accept - first_accept + 1
+           ));
+    end
+    if (test == "outside" && faults != 3) fail($sformatf("%0d fetch faults, 3 planned", faults));
     if (test == "fault" && faults != 4) fail($sformatf("%0d fetch faults, 4 planned", faults));
     if (test == "halt" && halts == 0) fail("no halt");
     if (test == "corerst" && core_resets == 0) fail("no core reset");
