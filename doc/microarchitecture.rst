@@ -104,6 +104,11 @@ the bundle and redirects fetch. A wrong tail mask flushes the bundle itself and
 refetches it. Every redirect reloads the fetch-side loop copy from the
 architectural state.
 
+Element-wise vector operations that merge disabled lanes do not interlock on
+their destination. At commit, their disabled lanes take the value written to
+the register file at the edge where the operation entered EX2, so a chain of
+predicated operations on one register issues back to back.
+
 2.4 Stalls
 ----------
 
@@ -123,7 +128,26 @@ Unconditional direct branches and conditional branches with the taken hint are
 redirected from the align stage. The line fetcher follows loop-backs from its
 copy of the loop state, so a loop runs from the ITCM without a bubble.
 
-The loop buffer holds 64 bundles in one 64x256 macro. It captures a loop nest
+A LOOPR count is known only when its register is read. Fetch marks such a
+loop pending in both of its loop copies and counts the loop-backs it takes
+meanwhile. Decode forwards the count from the EX1 operand as the LOOPR enters
+EX2, and fetch subtracts the loop-backs already taken, so the exit and the
+tail mask are predicted exactly. The line fetcher goes round a pending loop at
+most three times before it waits for the count. When the align stage emits a
+loop setup whose last body line is already queued, the queue is cut after
+that line and the line fetcher restarts at the loop start, so the first
+loop-back costs no bubble in that case either.
+
+The loop buffer holds 64 bundles in one 64x256 macro. Each entry holds the
+syllables, the syllable count and a last-entry bit. The first bundle of the
+loop is kept in a head register, so the first loop-back never waits for the
+macro, which then holds entries 1 to 63. Capture starts at the START of an
+active loop whose tags are not held, and the inner loop wins when both loops
+start together. A capture is abandoned, and the loop remembered in a one-entry
+reject tag, when the body holds a predicted-taken transfer, a loop setup or a
+fetch fault, runs past END, or exceeds 64 bundles. While the buffer replays,
+the line fetcher is parked, and it fetches the exit path during the
+second-to-last bundle of the final iteration. It captures a loop nest
 from a loop start, is tagged with the start and end addresses, privilege,
 domain and a complete bit, and replays only on a tag match. A capture cut by a
 flush is dropped. An ITCM write inside the captured range or an MPU write
@@ -146,10 +170,19 @@ weighted round-robin. An urgent requester that is blocked reserves its banks.
 A requester turns urgent six cycles before its bound, which gives the smallest
 legal bound of seven cycles.
 
+A bundle leaves EX3 only when the requests of both slots have been granted,
+which keeps the program order across the slots. The registered stall is the
+skid register being full. When the two slots of a bundle share a bank word
+and one of them stores, one merged request goes out on the LS0 port and LS1's
+load data is taken from it.
+
 Core control-register accesses use the register bus in EX2. A write takes
 effect at the commit edge, and waits until every older core DTCM store has
-been granted. Control-register reads return through EX3 and EX4 with the load
-latency.
+been granted. The first EX2 cycle of a control-register access always holds
+and registers the slave's answer. In the commit cycle of a write the hold
+still depends on the bus's ready combinationally, because the bus can pass to
+the host or the MPU drain can begin in that cycle. Control-register reads
+return through EX3 and EX4 with the load latency.
 
 5 Verification hooks
 ====================

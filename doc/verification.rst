@@ -199,7 +199,8 @@ illegal                 Every bundle rule of the ISA: slot counts, write conflic
                         five syllables without a stop bit
 traps                   Causes 1 to 9 with neighbouring syllables that must not commit, a
                         VLD running past the DTCM end, user mode in domain 3, TRAP
-                        committing its bundle, a double fault with the fault pins and
+                        committing its bundle, a misaligned access at every offset of
+                        sizes 2, 4, 8 and 16, a double fault with the fault pins and
                         syndrome
 mpu                     Regions for code and data, a denied store, an unaligned VLD crossing
                         into a denied granule, a masked tail store and a predicated store
@@ -223,8 +224,9 @@ host_reread             Host bursts that write, read and read again 64 words of 
                         of the ITCM
 debug_control           HALT in a running loop with DBG_STATUS and a register compare, six
                         STEPs of exactly one bundle each, a breakpoint on a loop body bundle
-                        hit four times with DBG_PC and two bundles between hits, then RESUME
-                        to the end
+                        hit four times with DBG_PC and two bundles between hits, STICKY
+                        written and read back through the debug port, CYCLE read while
+                        halted and after six STEPs, then RESUME to the end
 host_bursts             Write bursts of the FIXED, INCR and WRAP types at sizes 1, 2 and 4
                         with unaligned starts and random strobes into both TCMs, checked
                         against beat addresses and byte lanes computed in the bench,
@@ -285,12 +287,14 @@ and no test asserts on ``get_coverage()``.
 ==============  ===================================================================
 Covergroup      Bins
 ==============  ===================================================================
-bundle_cg       Syllable count 1 to 5, slot mix (31 combinations), tail mask lanes
-                0 to 8, loop-back, count crossed with loop-back
+bundle_cg       Syllable count 1 to 5, slot mix (the 23 combinations the steering
+                rule allows; the 8 with LS1 but no LS0 are ignore bins), tail mask
+                of 1 to 8 lanes, loop-back, count crossed with loop-back
 trap_cg         Cause codes 1 to 9
 loop_cg         Element mode crossed with counts 0, 1, 5, 8, 13 and others
 access_cg       Address bits 3:0, bank, size, load or store, size crossed with
-                alignment, store crossed with bank
+                alignment (misaligned accesses are sampled from the bundles they
+                make trap), store crossed with bank
 hazard_cg       Distance from the last write of a source register, 1 to 8 and
                 further, scalar or vector, crossed
 ==============  ===================================================================
@@ -463,8 +467,7 @@ and the report marks them.
 
 * the total line or branch figure is below 90 percent,
 * a cover bin of any covergroup was never hit,
-* a test wrote no coverage file, which is the case for every test that ends
-  with ``$fatal``,
+* a test wrote no coverage file,
 * a waiver no longer reads its source line, matches no point, or matches a
   point that was reached,
 * the points read from the merged database differ in number from the summary
@@ -472,8 +475,8 @@ and the report marks them.
   unknown kind of point.
 
 Default bins are left out of the cover bin count. Verilator numbers the bins
-of an array bin ``x[]`` from 0 in the order of their values, so ``mix[3]`` of
-``cp_slots`` is the slot mix 4.
+of an array bin ``x[]`` from 0 in the order they are listed, so ``mix[3]`` of
+``cp_slots`` is the slot mix 6.
 
 8.3 Exclusions
 --------------
