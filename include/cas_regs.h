@@ -174,6 +174,59 @@
 #define CAS_TRAP_DOMAIN_MASK      0x7u
 
 /* -------------------------------------------------------------------------- */
+/* DMA page                                                                   */
+/* -------------------------------------------------------------------------- */
+#define CAS_DMA_CHANNELS          4
+#define CAS_DMA_STRIDE            0x040u
+#define CAS_DMA_CTRL(n)           (0x000u + CAS_DMA_STRIDE * (n))
+#define CAS_DMA_STATUS(n)         (0x004u + CAS_DMA_STRIDE * (n))
+#define CAS_DMA_DESC_PTR(n)       (0x008u + CAS_DMA_STRIDE * (n))
+#define CAS_DMA_CUR_DESC(n)       (0x00Cu + CAS_DMA_STRIDE * (n))
+#define CAS_DMA_ERR_ADDR(n)       (0x010u + CAS_DMA_STRIDE * (n))
+#define CAS_DMA_DOMAIN(n)         (0x014u + CAS_DMA_STRIDE * (n))
+#define CAS_DMA_WEIGHT(n)         (0x018u + CAS_DMA_STRIDE * (n))
+
+#define CAS_DMA_CTRL_START        (1u << 0)
+#define CAS_DMA_CTRL_ABORT        (1u << 1)
+
+#define CAS_DMA_STATUS_BUSY       (1u << 0)
+#define CAS_DMA_STATUS_DONE       (1u << 1)
+#define CAS_DMA_STATUS_ERROR      (1u << 2)
+#define CAS_DMA_STATUS_CAUSE_SHIFT 8
+#define CAS_DMA_STATUS_CAUSE_MASK (0xFu << 8)
+
+#define CAS_DMA_CAUSE_NONE        0u
+#define CAS_DMA_CAUSE_ABORT       1u
+#define CAS_DMA_CAUSE_DESC_PTR    2u
+#define CAS_DMA_CAUSE_FORMAT      3u
+#define CAS_DMA_CAUSE_RANGE       4u
+#define CAS_DMA_CAUSE_MPU_DTCM    5u
+#define CAS_DMA_CAUSE_MPU_SYSTEM  6u
+#define CAS_DMA_CAUSE_BUS_READ    7u
+#define CAS_DMA_CAUSE_BUS_WRITE   8u
+
+#define CAS_DMA_DOMAIN_MASK       0x7u
+#define CAS_DMA_WEIGHT_MASK       0xFu
+#define CAS_DMA_WEIGHT_RESET      1u
+
+/* Descriptor, 32 bytes at an 8-byte aligned DTCM address */
+#define CAS_DMA_DESC_BYTES        32u
+#define CAS_DMA_DESC_DIR_TO_DTCM  (1u << 0)
+#define CAS_DMA_DESC_IRQ          (1u << 1)
+#define CAS_DMA_DESC_LAST         (1u << 2)
+
+typedef struct {
+  unsigned int src;
+  unsigned int dst;
+  unsigned int row_len;
+  unsigned int row_count;
+  unsigned int src_stride;
+  unsigned int dst_stride;
+  unsigned int ctrl;
+  unsigned int next;
+} cas_dma_desc_t;
+
+/* -------------------------------------------------------------------------- */
 /* Register access                                                            */
 /* -------------------------------------------------------------------------- */
 #define CAS_REG(base, offset)     (*(volatile unsigned int *)((base) + (offset)))

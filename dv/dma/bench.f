@@ -1,0 +1,31 @@
+// top: tb_dma
++incdir+dv/dma
+rtl/common/cas_pkg.sv
+rtl/common/cas_dtcm_if.sv
+rtl/common/cas_mpu_if.sv
+rtl/common/cas_regbus_if.sv
+rtl/common/cas_sysbus_if.sv
+rtl/common/cas_ram_sp.sv
+rtl/common/cas_ram_1r1w.sv
+rtl/dtcm/cas_dtcm_bank.sv
+rtl/dtcm/cas_dtcm_arb.sv
+rtl/dtcm/cas_dtcm.sv
+rtl/dma/cas_dma_pkg.sv
+rtl/dma/cas_dma_wrr.sv
+rtl/dma/cas_dma_fair.sv
+rtl/dma/cas_dma_regs.sv
+rtl/dma/cas_dma_chan.sv
+rtl/dma/cas_dma_tcm.sv
+rtl/dma/cas_dma_rd.sv
+rtl/dma/cas_dma_wr.sv
+rtl/dma/cas_dma.sv
+rtl/dma/cas_dma_axi.sv
+rtl/dma/cas_dma_ahb.sv
+rtl/chk/cas_dtcm_chk.sv
+rtl/chk/cas_dtcm_bind.sv
+rtl/chk/cas_dma_chk.sv
+rtl/chk/cas_dma_bind.sv
+dv/dma/dma_tb_if.sv
+dv/dma/dma_tb_pkg.sv
+dv/dma/dma_mpu_model.sv
+dv/dma/tb_dma.sv

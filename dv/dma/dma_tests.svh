@@ -1,0 +1,555 @@
+// ============================================================================
+// dma_tests.svh : DMA bench scenarios
+// ============================================================================
+
+// --------------------------------------------------------------------------
+// Helpers
+// --------------------------------------------------------------------------
+task automatic check_sys_all();
+  bit [31:0] addr;
+  foreach (sys_model.words[k]) begin
+    addr = {k, 3'b000};
+    if (sys_mem.read(addr) !== sys_model.words[k]) begin
+      fail($sformatf("system %h holds %h, expected %h", addr, sys_mem.read(addr), sys_model.words[k]
+           ));
+      return;
+    end
+  end
+  foreach (sys_mem.words[k]) begin
+    if (!sys_model.words.exists(k)) begin
+      addr = {k, 3'b000};
+      fail($sformatf("system %h written with no descriptor covering it", addr));
+      return;
+    end
+  end
+endtask
+
+task automatic set_memory(int latency_min, int latency_max, int ready_percent);
+  if (BUILD_M) begin
+    axi.latency_min   = latency_min;
+    axi.latency_max   = latency_max;
+    axi.ready_percent = ready_percent;
+  end
+endtask
+
+task automatic add_error_window(bit [31:0] first, bit [31:0] last);
+  if (BUILD_M) begin
+    axi.err_first.push_back(first);
+    axi.err_last.push_back(last);
+  end else begin
+    ahb.err_first.push_back(first);
+    ahb.err_last.push_back(last);
+  end
+endtask
+
+function automatic desc_c random_desc(int chan, bit [31:0] tcm_area, bit [31:0] tcm_size,
+                                      bit [31:0] sys_area);
+  desc_c d;
+  bit [31:0] len = 32'(8 * (1 + rng.below(64)));
+  int rows = 1 + rng.below(4);
+  bit [31:0] tcm_stride = len + 32'(8 * rng.below(9));
+  bit [31:0] sys_stride = len + 32'(8 * rng.below(17));
+  bit [31:0] tcm_addr = tcm_area + 32'(8 * rng.below(
+      int'((tcm_size - 32'(rows) * tcm_stride) / 8)
+  ));
+  bit [31:0] sys_addr = sys_area + 32'(8 * rng.below(4096));
+  bit dir = rng.chance(50);
+  if (dir == TO_TCM) begin
+    d = make_desc(dir, sys_addr, tcm_addr, len, rows, sys_stride, tcm_stride);
+  end else begin
+    d = make_desc(dir, tcm_addr, sys_addr, len, rows, tcm_stride, sys_stride);
+  end
+  return d;
+endfunction
+
+task automatic mpu_change(bit enable, bit [31:0] first, bit [31:0] last, bit [2:0] domain,
+                          bit deny_read, bit deny_write);
+  longint asked = tbi.cycle;
+  u_mpu.staged[0].enable     = enable;
+  u_mpu.staged[0].first      = first;
+  u_mpu.staged[0].last       = last;
+  u_mpu.staged[0].domain     = domain;
+  u_mpu.staged[0].deny_read  = deny_read;
+  u_mpu.staged[0].deny_write = deny_write;
+  u_mpu.change_req           = 1'b1;
+  while (u_mpu.change_req) @(posedge tbi.clk);
+  $display("MPU change took effect %0d cycles after it was asked for", u_mpu.effect_cycle - asked);
+endtask
+
+// --------------------------------------------------------------------------
+// Chained copy: A moves S into D, B moves D to T, so T must equal S
+// --------------------------------------------------------------------------
+task automatic test_chain();
+  desc_c        chain             [$];
+  bit    [31:0] s = 32'h8000_0000;
+  bit    [31:0] d = 32'h0000_2000;
+  bit    [31:0] t = 32'h8010_0000;
+
+  chain.push_back(make_desc(TO_TCM, s, d, 32'd1024));
+  chain.push_back(make_desc(TO_SYS, d, t, 32'd1024));
+  load_chain(32'h100, chain);
+  apply_chain(chain);
+  start(0, 32'h100);
+  expect_done(0);
+  check_tcm(d, 128);
+  check_sys(t, 128);
+  for (int i = 0; i < 128; i++) begin
+    if (sys_mem.read(t + 32'(i * 8)) !== pattern(s + 32'(i * 8))) begin
+      fail($sformatf("T word %0d differs from S", i));
+      break;
+    end
+  end
+  if (done_count[0] != 1) fail($sformatf("%0d done pulses for one chain", done_count[0]));
+
+  // Two-dimensional blocks, rows off the 64-byte grid on the system side
+  chain.delete();
+  fill_tcm(32'h4000, 24);
+  fill_tcm(32'h5000, 25);
+  chain.push_back(make_desc(TO_TCM, 32'h8100_0000, 32'h4000, 32'd40, 4, 32'h100, 32'd48));
+  chain.push_back(make_desc(TO_SYS, 32'h4000, 32'h8200_0008, 32'd40, 4, 32'd48, 32'h80));
+  chain.push_back(make_desc(TO_TCM, 32'h8200_0008, 32'h5000, 32'd200, 3, 32'h80, 32'd0));
+  load_chain(32'h200, chain);
+  apply_chain(chain);
+  start(1, 32'h200);
+  expect_done(1);
+  check_tcm(32'h4000, 24);
+  check_tcm(32'h5000, 25);
+  check_sys_all();
+endtask
+
+// --------------------------------------------------------------------------
+// Random chains on every channel at once
+// --------------------------------------------------------------------------
+task automatic test_random(int rounds);
+  for (int round = 0; round < rounds; round++) begin
+    set_memory(1 + rng.below(4), 4 + rng.below(30), 40 + rng.below(61));
+    for (int c = 0; c < 4; c++) begin
+      desc_c chain[$];
+      bit [31:0] area = 32'h1000 + 32'(c) * 32'h3000;
+      int count = 2 + rng.below(3);
+      fill_tcm(area, 32'h3000 / 8);
+      for (int i = 0; i < count; i++) begin
+        chain.push_back(random_desc(c, area, 32'h3000, 32'h9000_0000 + 32'(c) * 32'h10_0000));
+      end
+      load_chain(32'h100 + 32'(c) * 32'h200, chain);
+      apply_chain(chain);
+      reg_write(c, REG_WEIGHT, 32'(1 + rng.below(15)));
+      reg_write(c, REG_DOMAIN, 32'(rng.below(8)));
+    end
+    for (int c = 0; c < 4; c++) start(c, 32'h100 + 32'(c) * 32'h200);
+    for (int c = 0; c < 4; c++) expect_done(c);
+    for (int c = 0; c < 4; c++) check_tcm(32'h1000 + 32'(c) * 32'h3000, 32'h3000 / 8);
+    check_sys_all();
+    bus_idle_check();
+  end
+endtask
+
+// --------------------------------------------------------------------------
+// Abort in mid-transfer, both directions, then reuse
+// --------------------------------------------------------------------------
+task automatic test_abort();
+  desc_c chain[$];
+  bit [31:0] status;
+  set_memory(20, 60, 40);
+
+  chain.push_back(make_desc(TO_TCM, 32'h8300_0000, 32'h4000, 32'h800, 8, 32'h800, 32'h800));
+  load_chain(32'h100, chain);
+  chain.delete();
+  fill_tcm(32'h8000, 256);
+  chain.push_back(make_desc(TO_SYS, 32'h8000, 32'h8400_0000, 32'h800, 8, 32'd0, 32'h800));
+  load_chain(32'h200, chain);
+  start(0, 32'h100);
+  start(1, 32'h200);
+  repeat (400 + rng.below(200)) @(posedge tbi.clk);
+  reg_write(0, REG_CTRL, 32'h2);
+  repeat (rng.below(100)) @(posedge tbi.clk);
+
+  // Hold the write requests back so that a staged block waits when the abort
+  // comes, and let the request already checked go afterwards
+  if (BUILD_M) axi.aw_hold = 1'b1;
+  repeat (100) @(posedge tbi.clk);
+  reg_write(1, REG_CTRL, 32'h2);
+  repeat (20) @(posedge tbi.clk);
+  if (BUILD_M) axi.aw_hold = 1'b0;
+  expect_error(0, CAUSE_ABORT, 32'h100);
+  expect_error(1, CAUSE_ABORT, 32'h200);
+  if (err_count[0] != 1 || err_count[1] != 1) fail("abort gave no single error pulse");
+  bus_idle_check();
+
+  // Anything the aborted writes left is outside the reference from here on
+  foreach (sys_mem.words[k]) sys_model.write({k, 3'b000}, sys_mem.words[k]);
+
+  set_memory(2, 10, 80);
+  chain.delete();
+  chain.push_back(make_desc(TO_TCM, 32'h8500_0000, 32'hA000, 32'h200, 2, 32'h400, 32'h200));
+  chain.push_back(make_desc(TO_SYS, 32'hA000, 32'h8600_0000, 32'h400));
+  load_chain(32'h300, chain);
+  apply_chain(chain);
+  start(0, 32'h300);
+  expect_done(0);
+  check_tcm(32'hA000, 128);
+  check_sys_all();
+endtask
+
+// --------------------------------------------------------------------------
+// Bus errors stop one channel, the others finish
+// --------------------------------------------------------------------------
+task automatic test_bus_err();
+  desc_c chain[$];
+  set_memory(4, 20, 60);
+  add_error_window(32'hA000_0140, 32'hA000_017F);
+  add_error_window(32'hA100_0200, 32'hA100_023F);
+
+  // Only the last word of the second burst, and in build N only its low half
+  add_error_window(32'hA200_0078, 32'hA200_007B);
+
+  chain.push_back(make_desc(TO_TCM, 32'hA000_0000, 32'h4000, 32'd1024));
+  load_chain(32'h100, chain);
+  chain.delete();
+  fill_tcm(32'h6000, 128);
+  chain.push_back(make_desc(TO_TCM, 32'h8700_0000, 32'h5000, 32'd512));
+  chain.push_back(make_desc(TO_SYS, 32'h6000, 32'h8800_0000, 32'd1024, 1));
+  load_chain(32'h200, chain);
+  apply_chain(chain);
+  chain.delete();
+  fill_tcm(32'h7000, 128);
+  chain.push_back(make_desc(TO_SYS, 32'h7000, 32'hA100_0000, 32'd1024));
+  load_chain(32'h300, chain);
+  chain.delete();
+  chain.push_back(make_desc(TO_TCM, 32'hA200_0000, 32'h7800, 32'd256));
+  load_chain(32'h380, chain);
+
+  start(0, 32'h100);
+  start(1, 32'h200);
+  start(2, 32'h300);
+  start(3, 32'h380);
+  expect_error(0, CAUSE_BUS_READ, 32'hA000_0140);
+  expect_done(1);
+  expect_error(2, CAUSE_BUS_WRITE, 32'hA100_0200);
+  expect_error(3, CAUSE_BUS_READ, 32'hA200_0040);
+  check_tcm(32'h5000, 64);
+  check_sys(32'h8800_0000, 128);
+  bus_idle_check();
+endtask
+
+// --------------------------------------------------------------------------
+// Malformed descriptors
+// --------------------------------------------------------------------------
+task automatic malformed_case(desc_c d, bit [31:0] ptr, int cause, bit [31:0] addr);
+  desc_c chain[$];
+  chain.push_back(d);
+  load_chain(32'h400, chain);
+  start(1, ptr);
+  expect_error(1, cause, addr);
+  bus_idle_check();
+endtask
+
+task automatic test_malformed();
+  desc_c chain[$];
+  desc_c d;
+
+  d = make_desc(TO_TCM, 32'h8000_0000, 32'h4000, 32'd64);
+  malformed_case(d, 32'h404, CAUSE_DESC_PTR, 32'h404);
+  malformed_case(d, TCM_SIZE - 32'd16, CAUSE_DESC_PTR, TCM_SIZE - 32'd16);
+  d = make_desc(TO_TCM, 32'h8000_0004, 32'h4000, 32'd64);
+  malformed_case(d, 32'h400, CAUSE_FORMAT, 32'h400);
+  d = make_desc(TO_TCM, 32'h8000_0000, 32'h4000, 32'd0);
+  malformed_case(d, 32'h400, CAUSE_FORMAT, 32'h400);
+  d = make_desc(TO_TCM, 32'h8000_0000, 32'h4000, 32'd64, 0);
+  malformed_case(d, 32'h400, CAUSE_FORMAT, 32'h400);
+  d = make_desc(TO_TCM, 32'h8000_0000, 32'h4000, 32'd64, 2, 32'd64, 32'd12);
+  malformed_case(d, 32'h400, CAUSE_FORMAT, 32'h400);
+  d = make_desc(TO_TCM, 32'h8000_0000, TCM_SIZE - 32'd8, 32'd16);
+  malformed_case(d, 32'h400, CAUSE_RANGE, TCM_SIZE - 32'd8);
+  d = make_desc(TO_SYS, 32'h4000, 32'h0004_0000, 32'd64);
+  malformed_case(d, 32'h400, CAUSE_RANGE, 32'h0004_0000);
+  d = make_desc(TO_TCM, 32'h000F_FFC0, 32'h4000, 32'd128);
+  malformed_case(d, 32'h400, CAUSE_RANGE, 32'h000F_FFC0);
+  d = make_desc(TO_SYS, 32'h4000, 32'hFFFF_FFF8, 32'd16);
+  malformed_case(d, 32'h400, CAUSE_RANGE, 32'hFFFF_FFF8);
+
+  // The third row leaves the DTCM after two good rows
+  d = make_desc(TO_TCM, 32'h8000_0000, TCM_SIZE - 32'h100, 32'h40, 4, 32'h40, 32'h80);
+  malformed_case(d, 32'h400, CAUSE_RANGE, TCM_SIZE);
+
+  // The channel works again afterwards
+  chain.push_back(make_desc(TO_TCM, 32'h8000_1000, 32'h4000, 32'd256));
+  load_chain(32'h500, chain);
+  apply_chain(chain);
+  start(1, 32'h500);
+  expect_done(1);
+  check_tcm(32'h4000, 32);
+endtask
+
+// --------------------------------------------------------------------------
+// MPU reprogramming while channels are in flight
+// --------------------------------------------------------------------------
+task automatic test_mpu();
+  desc_c        chain    [$];
+  bit    [31:0] err_addr;
+  set_memory(10, 30, 50);
+
+  // A good channel runs beside every case
+  chain.push_back(make_desc(TO_TCM, 32'h8B00_0000, 32'h2000, 32'h400, 4, 32'h400, 32'h400));
+  load_chain(32'h400, chain);
+  apply_chain(chain);
+  reg_write(3, REG_DOMAIN, 32'd1);
+  start(3, 32'h400);
+
+  // DTCM writes of a system-to-DTCM channel
+  chain.delete();
+  chain.push_back(make_desc(TO_TCM, 32'h8800_0000, 32'h8000, 32'h1000, 4, 32'h1000, 32'h1000));
+  load_chain(32'h100, chain);
+  reg_write(0, REG_DOMAIN, 32'd3);
+  start(0, 32'h100);
+  repeat (300 + rng.below(200)) @(posedge tbi.clk);
+  mpu_change(1'b1, 32'h8000, 32'hBFFF, 3'd3, 1'b0, 1'b1);
+  expect_error(0, CAUSE_MPU_DTCM, 32'h0, 1'b0);
+  reg_read(0, REG_ERR_ADDR, err_addr);
+  if (err_addr < 32'h8000 || err_addr > 32'hBFFF) fail("MPU error address outside the window");
+
+  // DTCM reads of a DTCM-to-system channel
+  mpu_change(1'b0, 32'h0, 32'h0, 3'd0, 1'b0, 1'b0);
+  chain.delete();
+  chain.push_back(make_desc(TO_SYS, 32'h8000, 32'h8900_0000, 32'h1000, 4, 32'h1000, 32'h1000));
+  load_chain(32'h200, chain);
+  reg_write(1, REG_DOMAIN, 32'd5);
+  start(1, 32'h200);
+  repeat (300 + rng.below(200)) @(posedge tbi.clk);
+  mpu_change(1'b1, 32'h8000, 32'hBFFF, 3'd5, 1'b1, 1'b0);
+  expect_error(1, CAUSE_MPU_DTCM, 32'h0, 1'b0);
+
+  // System writes
+  mpu_change(1'b0, 32'h0, 32'h0, 3'd0, 1'b0, 1'b0);
+  chain.delete();
+  chain.push_back(make_desc(TO_SYS, 32'h8000, 32'h8A00_0000, 32'h1000, 4, 32'h1000, 32'h1000));
+  load_chain(32'h300, chain);
+  reg_write(2, REG_DOMAIN, 32'd6);
+  start(2, 32'h300);
+  repeat (300 + rng.below(200)) @(posedge tbi.clk);
+  mpu_change(1'b1, 32'h8A00_0000, 32'h8A00_FFFF, 3'd6, 1'b0, 1'b1);
+  expect_error(2, CAUSE_MPU_SYSTEM, 32'h0, 1'b0);
+
+  // System reads
+  mpu_change(1'b0, 32'h0, 32'h0, 3'd0, 1'b0, 1'b0);
+  chain.delete();
+  chain.push_back(make_desc(TO_TCM, 32'h8C00_0000, 32'hC000, 32'h800, 4, 32'h800, 32'h0));
+  load_chain(32'h380, chain);
+  reg_write(2, REG_DOMAIN, 32'd4);
+  start(2, 32'h380);
+  repeat (200 + rng.below(200)) @(posedge tbi.clk);
+  mpu_change(1'b1, 32'h8C00_0000, 32'h8C00_FFFF, 3'd4, 1'b1, 1'b0);
+  expect_error(2, CAUSE_MPU_SYSTEM, 32'h0, 1'b0);
+  mpu_change(1'b0, 32'h0, 32'h0, 3'd0, 1'b0, 1'b0);
+
+  expect_done(3);
+  check_tcm(32'h2000, 128);
+
+  // Domain frozen against the host by the lock, not against the core
+  begin
+    bit [31:0] unused;
+    bit        err;
+    tbi.mpu_lock = 1'b1;
+    rb_access(1'b1, chan_reg(0, REG_DOMAIN), 32'd2, unused, err);
+    if (!err) fail("host write to a locked channel domain accepted");
+    rb_access(1'b1, chan_reg(0, REG_DOMAIN), 32'd2, unused, err, 1'b0);
+    if (err) fail("core write to a channel domain refused under the lock");
+    rb_access(1'b0, chan_reg(0, REG_DOMAIN), 32'd0, unused, err);
+    if (unused != 32'd2) fail("channel domain not written by the core");
+    tbi.mpu_lock = 1'b0;
+  end
+endtask
+
+// --------------------------------------------------------------------------
+// Weighted share of DMA bank cycles
+// --------------------------------------------------------------------------
+task automatic share_phase(string name, int weights[4], bit dirs[4], int latency);
+  int total;
+  real weight_sum;
+  real share;
+  real expected;
+  desc_c chain[$];
+
+  set_memory(latency, latency + 4, 90);
+  share_size = 32'h800;
+  for (int c = 0; c < 4; c++) begin
+    share_base[c] = 32'h2000 + 32'(c) * 32'h1000;
+    chain.delete();
+    if (dirs[c] == TO_TCM) begin
+      chain.push_back(
+          make_desc(
+          TO_TCM, 32'hB000_0000 + 32'(c) * 32'h10_0000, share_base[c], 32'h800, 400, 32'h800, 32'h0
+          ));
+    end else begin
+      chain.push_back(
+          make_desc(
+          TO_SYS, share_base[c], 32'hB800_0000 + 32'(c) * 32'h10_0000, 32'h800, 400, 32'h0, 32'h800
+          ));
+    end
+    load_chain(32'h100 + 32'(c) * 32'h40, chain);
+    reg_write(c, REG_WEIGHT, 32'(weights[c]));
+    share_grants[c] = 0;
+  end
+  for (int c = 0; c < 4; c++) start(c, 32'h100 + 32'(c) * 32'h40);
+  repeat (1000) @(posedge tbi.clk);
+  share_count = 1'b1;
+  repeat (SHARE_CYCLES) @(posedge tbi.clk);
+  share_count = 1'b0;
+  for (int c = 0; c < 4; c++) reg_write(c, REG_CTRL, 32'h2);
+  for (int c = 0; c < 4; c++) expect_error(c, CAUSE_ABORT, 32'h100 + 32'(c) * 32'h40);
+  foreach (sys_mem.words[k]) sys_model.write({k, 3'b000}, sys_mem.words[k]);
+
+  total = 0;
+  weight_sum = 0.0;
+  for (int c = 0; c < 4; c++) begin
+    total += share_grants[c];
+    weight_sum += real'(weights[c]);
+  end
+  for (int c = 0; c < 4; c++) begin
+    share    = real'(share_grants[c]) / real'(total);
+    expected = real'(weights[c]) / weight_sum;
+    $display("share %s: channel %0d weight %0d grants %0d share %0.4f expected %0.4f", name, c,
+             weights[c], share_grants[c], share, expected);
+    if (share < expected * (1.0 - SHARE_TOLERANCE) || share > expected * (1.0 + SHARE_TOLERANCE))
+      begin
+      fail($sformatf(
+           "share %s of channel %0d is %0.4f, expected %0.4f within 10 percent",
+           name,
+           c,
+           share,
+           expected
+           ));
+    end
+  end
+  $display("share %s: %0d DMA bank cycles in %0d cycles", name, total, SHARE_CYCLES);
+endtask
+
+task automatic test_share(bit one_way, bit mixed);
+  ls_load = 1'b1;
+  if (one_way) begin
+    share_phase("to_dtcm", '{1, 2, 3, 4}, '{TO_TCM, TO_TCM, TO_TCM, TO_TCM}, 2);
+    share_phase("to_system", '{3, 1, 4, 2}, '{TO_SYS, TO_SYS, TO_SYS, TO_SYS}, 2);
+    share_phase("long_latency", '{1, 2, 3, 4}, '{TO_TCM, TO_TCM, TO_TCM, TO_TCM}, 40);
+  end
+  if (mixed) begin
+    share_phase("mixed", '{4, 1, 2, 8}, '{TO_TCM, TO_SYS, TO_TCM, TO_SYS}, 2);
+  end
+  ls_load = 1'b0;
+endtask
+
+// --------------------------------------------------------------------------
+// Outstanding reads and writes
+// --------------------------------------------------------------------------
+task automatic test_outstanding();
+  desc_c chain[$];
+  set_memory(60, 80, 100);
+  for (int c = 0; c < 4; c++) begin
+    chain.delete();
+    if (c < 2) begin
+      chain.push_back(
+          make_desc(
+          TO_TCM, 32'hC000_0000 + 32'(c) * 32'h10_0000, 32'h2000 + 32'(c) * 32'h2000, 32'h2000));
+    end else begin
+      fill_tcm(32'h2000 + 32'(c) * 32'h2000, 32'h2000 / 8);
+      chain.push_back(
+          make_desc(
+          TO_SYS, 32'h2000 + 32'(c) * 32'h2000, 32'hC800_0000 + 32'(c) * 32'h10_0000, 32'h2000));
+    end
+    load_chain(32'h100 + 32'(c) * 32'h40, chain);
+    apply_chain(chain);
+  end
+  for (int c = 0; c < 4; c++) start(c, 32'h100 + 32'(c) * 32'h40);
+  for (int c = 0; c < 4; c++) expect_done(c);
+  for (int c = 0; c < 2; c++) check_tcm(32'h2000 + 32'(c) * 32'h2000, 32'h2000 / 8);
+  check_sys_all();
+  $display("outstanding: at most %0d reads and %0d writes", axi.reads_max, axi.writes_max);
+  if (axi.reads_max != 8) fail($sformatf("reads outstanding peaked at %0d, not 8", axi.reads_max));
+  if (axi.writes_max != 8) begin
+    fail($sformatf("writes outstanding peaked at %0d, not 8", axi.writes_max));
+  end
+endtask
+
+// --------------------------------------------------------------------------
+// Block reset in mid-traffic
+// --------------------------------------------------------------------------
+task automatic test_reset();
+  desc_c chain[$];
+  bit [31:0] status;
+  set_memory(5, 30, 60);
+  for (int c = 0; c < 4; c++) begin
+    chain.delete();
+    chain.push_back(make_desc(
+                    c[0] ? TO_SYS : TO_TCM,
+                    c[0] ? 32'h2000 : 32'hD000_0000,
+                    c[0] ? 32'hD100_0000 : 32'h4000 + 32'(c) * 32'h800,
+                    32'h800,
+                    4,
+                    32'h0,
+                    32'h0
+                    ));
+    load_chain(32'h100 + 32'(c) * 32'h40, chain);
+    start(c, 32'h100 + 32'(c) * 32'h40);
+  end
+  repeat (200 + rng.below(300)) @(posedge tbi.clk);
+  #1;
+  tbi.rst = 1'b1;
+  repeat (3) @(posedge tbi.clk);
+  #1;
+  tbi.rst   = 1'b0;
+
+  // Register access in the first cycle out of reset
+  rb.req    = 1'b1;
+  rb.we     = 1'b0;
+  rb.addr   = 16'h8000 | 16'(chan_reg(2, REG_STATUS) & 32'h0FFF);
+  rb.priv   = 1'b1;
+  rb.host   = 1'b1;
+  rb.commit = 1'b1;
+  @(negedge tbi.clk);
+  if (!rb.ready || rb.err || rb.rdata != 32'h0) begin
+    fail($sformatf("status after reset: ready %b err %b data %h", rb.ready, rb.err, rb.rdata));
+  end
+  @(posedge tbi.clk);
+  #1;
+  rb.req = 1'b0;
+
+  // DTCM contents survive the reset only as far as the reference knows them
+  for (int c = 0; c < 4; c++) begin
+    done_count[c] = 0;
+    err_count[c]  = 0;
+  end
+  fill_tcm(32'h100, 64);
+  foreach (sys_mem.words[k]) sys_model.write({k, 3'b000}, sys_mem.words[k]);
+  for (int c = 0; c < 4; c++) begin
+    bit [31:0] area = 32'h1000 + 32'(c) * 32'h3000;
+    chain.delete();
+    fill_tcm(area, 32'h3000 / 8);
+    chain.push_back(random_desc(c, area, 32'h3000, 32'hE000_0000 + 32'(c) * 32'h10_0000));
+    chain.push_back(random_desc(c, area, 32'h3000, 32'hE000_0000 + 32'(c) * 32'h10_0000));
+    load_chain(32'h100 + 32'(c) * 32'h40, chain);
+    apply_chain(chain);
+  end
+  for (int c = 0; c < 4; c++) start(c, 32'h100 + 32'(c) * 32'h40);
+  for (int c = 0; c < 4; c++) expect_done(c);
+  for (int c = 0; c < 4; c++) check_tcm(32'h1000 + 32'(c) * 32'h3000, 32'h3000 / 8);
+  check_sys_all();
+endtask
+
+// --------------------------------------------------------------------------
+// Dispatch
+// --------------------------------------------------------------------------
+task automatic run_test(string name);
+  case (name)
+    "chain":         test_chain();
+    "random":        test_random(3);
+    "abort":         test_abort();
+    "bus_err":       test_bus_err();
+    "malformed":     test_malformed();
+    "mpu":           test_mpu();
+    "share":         test_share(1'b1, 1'b1);
+    "share_one_way": test_share(1'b1, 1'b0);
+    "share_mixed":   test_share(1'b0, 1'b1);
+    "outstanding":   test_outstanding();
+    "reset":         test_reset();
+    default:         fail($sformatf("unknown test %s", name));
+  endcase
+endtask

@@ -1,0 +1,441 @@
+// ============================================================================
+// cas_dma_wr.sv : write staging and system write bursts
+// ============================================================================
+module cas_dma_wr
+  import cas_pkg::*;
+  import cas_dma_pkg::*;
+(
+    input  logic                                    clk,
+    input  logic                                    rst,
+    input  dma_burst_t [CHANNELS-1:0]               bursts,
+    input  logic       [CHANNELS-1:0]               dirs,
+    input  logic       [CHANNELS-1:0]               stop,
+    input  logic       [CHANNELS-1:0]               launch,
+    input  logic       [CHANNELS-1:0][WEIGHT_W-1:0] weight,
+    input  logic                                    hold,
+    input  logic       [CHANNELS-1:0]               select,
+    output logic       [CHANNELS-1:0]               offer,
+    output logic       [CHANNELS-1:0]               burst_take,
+    // Staging fill from the DTCM
+    output dma_op_t    [CHANNELS-1:0]               ops,
+    input  logic       [CHANNELS-1:0]               fill_take,
+    // The descriptor word index is for the channel only
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  dma_ret_t                                ret,
+    /* verilator lint_on UNUSEDSIGNAL */
+    // MPU lookup of a write burst
+    output logic                                    lookup_req,
+    input  logic                                    lookup_gnt,
+    input  logic                                    allow,
+    output logic       [  ADDR_W-1:0]               lookup_addr,
+    output logic       [  ADDR_W-1:0]               lookup_last,
+    output logic       [    CH_W-1:0]               lookup_chan,
+    // Write request, data and response
+    output logic                                    aw_valid,
+    input  logic                                    aw_ready,
+    output logic       [  ADDR_W-1:0]               aw_addr,
+    output logic       [    CH_W-1:0]               aw_id,
+    output logic       [  BEAT_W-1:0]               aw_len,
+    output logic                                    w_valid,
+    input  logic                                    w_ready,
+    output logic       [        63:0]               w_data,
+    output logic                                    w_last,
+    input  logic                                    b_valid,
+    input  logic       [    CH_W-1:0]               b_id,
+    input  logic                                    b_err,
+    output dma_event_t [CHANNELS-1:0]               events,
+    output logic       [CHANNELS-1:0]               quiet,
+    output logic                                    pending
+);
+
+  localparam int COUNT_W = BEAT_W + 1;
+  localparam int WRITES_W = $clog2(MAX_WRITES) + 1;
+  localparam int JOB_PTR_W = $clog2(MAX_WRITES) + 1;
+  // Three words in flight keep one beat a cycle going. The array has four
+  // entries so that its pointers wrap on their own.
+  localparam int WBUF_DEPTH = 3;
+  localparam int WBUF_ENTRIES = 4;
+  localparam int WBUF_W = 2;
+
+  typedef enum logic [1:0] {
+    SLOT_FREE = 2'd0,
+    SLOT_FILL = 2'd1,
+    SLOT_FULL = 2'd2,
+    SLOT_SEND = 2'd3
+  } slot_e;
+
+  typedef struct packed {
+    logic [CH_W-1:0]   chan;
+    logic              slot;
+    logic [BEAT_W-1:0] len;
+  } job_t;
+
+  // --------------------------------------------------------------------------
+  // Slot state
+  // --------------------------------------------------------------------------
+  slot_e [CHANNELS-1:0][STAGE_SLOTS-1:0]              slot_q;
+  logic  [CHANNELS-1:0][STAGE_SLOTS-1:0][ ADDR_W-1:0] slot_tcm_q;
+  logic  [CHANNELS-1:0][STAGE_SLOTS-1:0][ ADDR_W-1:0] slot_sys_q;
+  logic  [CHANNELS-1:0][STAGE_SLOTS-1:0][ BEAT_W-1:0] slot_len_q;
+  logic  [CHANNELS-1:0][STAGE_SLOTS-1:0][COUNT_W-1:0] slot_issued_q;
+  logic  [CHANNELS-1:0][STAGE_SLOTS-1:0][COUNT_W-1:0] slot_back_q;
+  logic  [CHANNELS-1:0]                               fill_ptr_q;
+  logic  [CHANNELS-1:0]                               issue_ptr_q;
+  logic  [CHANNELS-1:0]                               send_ptr_q;
+
+  // --------------------------------------------------------------------------
+  // Burst intake and fill offers
+  // --------------------------------------------------------------------------
+  always_comb begin
+    for (int c = 0; c < CHANNELS; c++) begin
+      burst_take[c] = bursts[c].valid && dirs[c] == DIR_TO_SYS && !stop[c] &&
+          slot_q[c][fill_ptr_q[c]] == SLOT_FREE;
+
+      ops[c] = '0;
+      ops[c].valid    = slot_q[c][issue_ptr_q[c]] == SLOT_FILL && !stop[c] &&
+          slot_issued_q[c][issue_ptr_q[c]] <= COUNT_W'(slot_len_q[c][issue_ptr_q[c]]);
+      ops[c].kind = OP_FILL;
+      ops[c].addr     = slot_tcm_q[c][issue_ptr_q[c]] +
+          (ADDR_W'(slot_issued_q[c][issue_ptr_q[c]]) << 3);
+      ops[c].buf_addr = {CH_W'(c), issue_ptr_q[c], slot_issued_q[c][issue_ptr_q[c]][BEAT_W-1:0]};
+      ops[c].word = '0;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Write request pick
+  // --------------------------------------------------------------------------
+  logic [CHANNELS-1:0] want;
+  logic [CHANNELS-1:0] pick;
+  logic [    CH_W-1:0] pick_chan;
+  logic [WRITES_W-1:0] writes_q;
+  logic                load;
+
+  logic                aw_valid_q;
+  logic                aw_checked_q;
+  logic [    CH_W-1:0] aw_chan_q;
+  logic                aw_slot_q;
+  logic [  ADDR_W-1:0] aw_addr_q;
+  logic [  BEAT_W-1:0] aw_len_q;
+
+  always_comb begin
+    for (int c = 0; c < CHANNELS; c++) begin
+      offer[c] = slot_q[c][send_ptr_q[c]] == SLOT_FULL && !stop[c] &&
+          writes_q < WRITES_W'(MAX_WRITES);
+      want[c] = offer[c] && select[c];
+    end
+  end
+
+  cas_dma_wrr u_wrr (
+      .clk      (clk),
+      .rst      (rst),
+      .req      (want),
+      .weight   (weight),
+      .take     (load),
+      .pick     (pick),
+      .pick_chan(pick_chan)
+  );
+
+  assign load = |pick && !aw_valid_q && writes_q < WRITES_W'(MAX_WRITES) && !hold;
+
+  // --------------------------------------------------------------------------
+  // Check, then request
+  // --------------------------------------------------------------------------
+  logic aw_drop;
+  logic aw_deny;
+  logic aw_pass;
+  logic aw_done;
+
+  assign aw_drop = aw_valid_q && !aw_checked_q && stop[aw_chan_q];
+  assign lookup_req = aw_valid_q && !aw_checked_q && !stop[aw_chan_q];
+  assign aw_deny = lookup_req && lookup_gnt && !allow;
+  assign aw_pass = lookup_req && lookup_gnt && allow;
+  assign lookup_addr = aw_addr_q;
+  assign lookup_last = aw_addr_q + ((ADDR_W'(aw_len_q) + ADDR_W'(1)) << 3) - ADDR_W'(1);
+  assign lookup_chan = aw_chan_q;
+
+  assign aw_valid = aw_valid_q && aw_checked_q;
+  assign aw_addr = aw_addr_q;
+  assign aw_id = aw_chan_q;
+  assign aw_len = aw_len_q;
+  assign aw_done = aw_valid && aw_ready;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      aw_valid_q   <= 1'b0;
+      aw_checked_q <= 1'b0;
+      aw_chan_q    <= '0;
+      aw_slot_q    <= 1'b0;
+      aw_addr_q    <= '0;
+      aw_len_q     <= '0;
+    end else if (load) begin
+      aw_valid_q   <= 1'b1;
+      aw_checked_q <= 1'b0;
+      aw_chan_q    <= pick_chan;
+      aw_slot_q    <= send_ptr_q[pick_chan];
+      aw_addr_q    <= slot_sys_q[pick_chan][send_ptr_q[pick_chan]];
+      aw_len_q     <= slot_len_q[pick_chan][send_ptr_q[pick_chan]];
+    end else if (aw_drop || aw_deny || aw_done) begin
+      aw_valid_q   <= 1'b0;
+      aw_checked_q <= 1'b0;
+    end else if (aw_pass) begin
+      aw_checked_q <= 1'b1;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Write data jobs, in request order
+  // --------------------------------------------------------------------------
+  job_t [  MAX_WRITES-1:0]       job_q;
+  logic [   JOB_PTR_W-1:0]       job_head_q;
+  logic [   JOB_PTR_W-1:0]       job_tail_q;
+  job_t                          job;
+  logic                          job_ready;
+  logic [      BEAT_W-1:0]       w_beat_q;
+  logic                          w_read;
+  logic                          w_read_last;
+  logic                          w_inflight_q;
+  logic                          w_inflight_last_q;
+  logic [      WBUF_W-1:0]       wbuf_count_q;
+  logic [      WBUF_W-1:0]       wbuf_head_q;
+  logic [      WBUF_W-1:0]       wbuf_tail_q;
+  logic [WBUF_ENTRIES-1:0][63:0] wbuf_data_q;
+  logic [WBUF_ENTRIES-1:0]       wbuf_last_q;
+  logic [            63:0]       stage_rdata;
+  logic                          w_pop;
+
+  assign job = job_q[job_head_q[JOB_PTR_W-2:0]];
+  assign job_ready = job_head_q != job_tail_q;
+
+  // A read is made only when the buffer has room for it and the one in flight
+  assign w_read = job_ready && (WBUF_DEPTH'(wbuf_count_q) + WBUF_DEPTH'(w_inflight_q)) <
+      WBUF_DEPTH'(WBUF_DEPTH);
+  assign w_read_last = w_read && w_beat_q == job.len;
+  assign w_pop = w_valid && w_ready;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      job_head_q        <= '0;
+      job_tail_q        <= '0;
+      w_beat_q          <= '0;
+      w_inflight_q      <= 1'b0;
+      w_inflight_last_q <= 1'b0;
+      wbuf_count_q      <= '0;
+      wbuf_head_q       <= '0;
+      wbuf_tail_q       <= '0;
+    end else begin
+      if (aw_done) begin
+        job_tail_q <= job_tail_q + JOB_PTR_W'(1);
+      end
+      if (w_read_last) begin
+        job_head_q <= job_head_q + JOB_PTR_W'(1);
+        w_beat_q   <= '0;
+      end else if (w_read) begin
+        w_beat_q <= w_beat_q + BEAT_W'(1);
+      end
+
+      w_inflight_q      <= w_read;
+      w_inflight_last_q <= w_read_last;
+
+      if (w_inflight_q) begin
+        wbuf_tail_q <= wbuf_tail_q + WBUF_W'(1);
+      end
+      if (w_pop) begin
+        wbuf_head_q <= wbuf_head_q + WBUF_W'(1);
+      end
+      wbuf_count_q <= wbuf_count_q + WBUF_W'(w_inflight_q) - WBUF_W'(w_pop);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (aw_done) begin
+      job_q[job_tail_q[JOB_PTR_W-2:0]] <= '{chan: aw_chan_q, slot: aw_slot_q, len: aw_len_q};
+    end
+    if (w_inflight_q) begin
+      wbuf_data_q[wbuf_tail_q] <= stage_rdata;
+      wbuf_last_q[wbuf_tail_q] <= w_inflight_last_q;
+    end
+  end
+
+  assign w_valid = wbuf_count_q != '0;
+  assign w_data  = wbuf_data_q[wbuf_head_q];
+  assign w_last  = wbuf_last_q[wbuf_head_q];
+
+  // --------------------------------------------------------------------------
+  // Staging array, two blocks per channel
+  // --------------------------------------------------------------------------
+  logic fill_back;
+
+  assign fill_back = ret.valid && ret.kind == OP_FILL;
+
+  cas_ram_1r1w #(
+      .DEPTH(CHANNELS * STAGE_SLOTS * BLOCK_BEATS),
+      .WIDTH(64)
+  ) u_stage (
+      .clk  (clk),
+      .we   (fill_back),
+      .waddr(ret.buf_addr),
+      .wdata(ret.data),
+      .re   (w_read),
+      .raddr({job.chan, job.slot, w_beat_q}),
+      .rdata(stage_rdata)
+  );
+
+  // --------------------------------------------------------------------------
+  // Write responses, registered at the port
+  // --------------------------------------------------------------------------
+  logic                                            b_valid_q;
+  logic [    CH_W-1:0]                             b_id_q;
+  logic                                            b_err_q;
+  logic [CHANNELS-1:0][  WRITES_W-1:0]             b_count_q;
+  logic [CHANNELS-1:0][MAX_WRITES-1:0][ADDR_W-1:0] b_addr_q;
+  logic [CHANNELS-1:0][ JOB_PTR_W-1:0]             b_head_q;
+  logic [CHANNELS-1:0][ JOB_PTR_W-1:0]             b_tail_q;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      b_valid_q <= 1'b0;
+      b_id_q    <= '0;
+      b_err_q   <= 1'b0;
+    end else begin
+      b_valid_q <= b_valid;
+      b_id_q    <= b_id;
+      b_err_q   <= b_err;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (aw_done) begin
+      b_addr_q[aw_chan_q][b_tail_q[aw_chan_q][JOB_PTR_W-2:0]] <= aw_addr_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      writes_q  <= '0;
+      b_count_q <= '0;
+      b_head_q  <= '0;
+      b_tail_q  <= '0;
+    end else begin
+      writes_q <= writes_q + WRITES_W'(aw_done) - WRITES_W'(b_valid_q);
+      for (int c = 0; c < CHANNELS; c++) begin
+        b_count_q[c] <= b_count_q[c] + WRITES_W'(aw_done && aw_chan_q == CH_W'(c)) -
+            WRITES_W'(b_valid_q && b_id_q == CH_W'(c));
+        if (aw_done && aw_chan_q == CH_W'(c)) begin
+          b_tail_q[c] <= b_tail_q[c] + JOB_PTR_W'(1);
+        end
+        if (b_valid_q && b_id_q == CH_W'(c)) begin
+          b_head_q[c] <= b_head_q[c] + JOB_PTR_W'(1);
+        end
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Slot updates
+  // --------------------------------------------------------------------------
+  logic [CH_W-1:0] back_chan;
+  logic            back_slot;
+
+  assign back_chan = ret.buf_addr[BUF_ADDR_W-1-:CH_W];
+  assign back_slot = ret.buf_addr[BEAT_W];
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      slot_q        <= '0;
+      slot_issued_q <= '0;
+      slot_back_q   <= '0;
+      fill_ptr_q    <= '0;
+      issue_ptr_q   <= '0;
+      send_ptr_q    <= '0;
+    end else begin
+      for (int c = 0; c < CHANNELS; c++) begin
+        if (burst_take[c]) begin
+          slot_q[c][fill_ptr_q[c]]        <= SLOT_FILL;
+          slot_issued_q[c][fill_ptr_q[c]] <= '0;
+          slot_back_q[c][fill_ptr_q[c]]   <= '0;
+          fill_ptr_q[c]                   <= !fill_ptr_q[c];
+        end
+
+        if (fill_take[c]) begin
+          slot_issued_q[c][issue_ptr_q[c]] <= slot_issued_q[c][issue_ptr_q[c]] + COUNT_W'(1);
+          if (slot_issued_q[c][issue_ptr_q[c]] == COUNT_W'(slot_len_q[c][issue_ptr_q[c]])) begin
+            issue_ptr_q[c] <= !issue_ptr_q[c];
+          end
+        end
+
+        if (fill_back && back_chan == CH_W'(c) && slot_q[c][back_slot] == SLOT_FILL) begin
+          slot_back_q[c][back_slot] <= slot_back_q[c][back_slot] + COUNT_W'(1);
+          if (slot_back_q[c][back_slot] == COUNT_W'(slot_len_q[c][back_slot])) begin
+            slot_q[c][back_slot] <= SLOT_FULL;
+          end
+        end
+
+        if (load && pick_chan == CH_W'(c)) begin
+          slot_q[c][send_ptr_q[c]] <= SLOT_SEND;
+          send_ptr_q[c]            <= !send_ptr_q[c];
+        end
+
+        if ((aw_drop || aw_deny) && aw_chan_q == CH_W'(c)) begin
+          slot_q[c][aw_slot_q] <= SLOT_FREE;
+        end
+
+        if (w_read_last && job.chan == CH_W'(c)) begin
+          slot_q[c][job.slot] <= SLOT_FREE;
+        end
+
+        // A stopped channel gives up every block not yet requested
+        if (stop[c]) begin
+          for (int s = 0; s < STAGE_SLOTS; s++) begin
+            if (slot_q[c][s] == SLOT_FILL || slot_q[c][s] == SLOT_FULL) begin
+              slot_q[c][s] <= SLOT_FREE;
+            end
+          end
+        end
+
+        if (launch[c]) begin
+          fill_ptr_q[c]  <= 1'b0;
+          issue_ptr_q[c] <= 1'b0;
+          send_ptr_q[c]  <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < CHANNELS; c++) begin
+      if (burst_take[c]) begin
+        slot_tcm_q[c][fill_ptr_q[c]] <= bursts[c].tcm_addr;
+        slot_sys_q[c][fill_ptr_q[c]] <= bursts[c].sys_addr;
+        slot_len_q[c][fill_ptr_q[c]] <= bursts[c].len;
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Events and occupancy
+  // --------------------------------------------------------------------------
+  always_comb begin
+    for (int c = 0; c < CHANNELS; c++) begin
+      events[c] = '0;
+      if (aw_deny && aw_chan_q == CH_W'(c)) begin
+        events[c] = '{valid: 1'b1, cause: DMA_CAUSE_MPU_SYSTEM, addr: aw_addr_q};
+      end else if (b_valid_q && b_err_q && b_id_q == CH_W'(c)) begin
+        events[c] = '{
+            valid: 1'b1,
+            cause: DMA_CAUSE_BUS_WRITE,
+            addr: b_addr_q[c][b_head_q[c][JOB_PTR_W-2:0]]
+        };
+      end
+      quiet[c] = b_count_q[c] == '0 && !(aw_valid_q && aw_chan_q == CH_W'(c));
+      for (int s = 0; s < STAGE_SLOTS; s++) begin
+        if (slot_q[c][s] != SLOT_FREE) begin
+          quiet[c] = 1'b0;
+        end
+      end
+    end
+  end
+
+  assign pending = aw_valid_q;
+
+endmodule
