@@ -70,7 +70,7 @@ The findings and their dispositions are listed below.
      - High
      - The DMA's TCM side is checked on every 64-bit request, and an MPU write
        waits until every access checked under the old settings is performed.
-     - ``sys_mpu_order``, ``lsu_random_m``; the DMA part is not built
+     - ``sys_mpu_order``, ``lsu_random_m``, ``dma_mpu``, ``dma_n_mpu``
    * - 7
      - A masked tail store ending exactly at a region limit faults, because
        the whole 16 bytes are checked.
@@ -93,7 +93,7 @@ The findings and their dispositions are listed below.
      - High
      - A shared read pool in 8-beat blocks sized for 8 reads, a write staging
        block per channel, and allotment not limited to an equal part.
-     - Not built yet (DMA)
+     - ``dma_outstanding``, ``dma_share``, ``dma_n_share``
    * - 10
      - Two stores of one bundle to the same word are serialized, and the
        second one is aged from its late presentation.
@@ -126,7 +126,7 @@ The findings and their dispositions are listed below.
      - A descriptor completes when all its DTCM writes are granted and all its
        system write responses have arrived. Only then does the channel fetch
        the next descriptor or signal done.
-     - Not built yet (DMA)
+     - ``dma_chain``, ``dma_n_chain``
    * - 15
      - Core priority on the register bus lets a user loop that reads loop
        registers every cycle lock the host out, halt and reset included.

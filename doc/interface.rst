@@ -186,7 +186,7 @@ Page    Base                    Name      Core access
 0x4     ``0x000F_4000``         MPU       Supervisor only
 0x5     ``0x000F_5000``         TRAP      Supervisor only
 0x6     ``0x000F_6000``         IRQ       Supervisor only (reserved)
-0x8     ``0x000F_8000``         DMA       Supervisor only (reserved)
+0x8     ``0x000F_8000``         DMA       Supervisor only
 ======  ======================  ========  ======================================
 
 Every control register is 32 bits wide and word aligned. An offset inside a
@@ -253,9 +253,9 @@ the OR of every status bit ANDed with its enable. FAULT is set when the core
 enters the fault state. DOORBELL is set when 1 is written to
 ``SYS_DOORBELL_H``, normally by the core. HALTED is set when
 ``SYS_STATUS.HALTED`` changes from 0 to 1, so a block reset or a core reset
-does not set it. DMA_DONE(n) and DMA_ERR(n) are set when channel n completes
-its chain or stops with an error. They stay 0 while the DMA unit is not part
-of the build. A source that is set in the same cycle as a W1C clears it stays
+does not set it. DMA_DONE(n) is set when channel n completes
+a descriptor whose IRQ bit is set, and DMA_ERR(n) when the channel stops with
+an error or an abort (section 4.7). A source that is set in the same cycle as a W1C clears it stays
 set.
 
 ``SYS_DOORBELL_C`` raises the host doorbell source of the core interrupt
@@ -826,5 +826,4 @@ fault and the host gets SLVERR. The arbiter itself refuses an unmapped page, a
 core access to the DBG page and a user-mode access to a supervisor-only page,
 and the slave is not asked. A slave raises ``err`` for an unmapped offset and
 for a write to a read-only or locked register. The MPU slave answers the MPU,
-TRAP and IRQ pages and must refuse the IRQ page while it is reserved. The DMA
-page must be refused in the same way until the DMA unit is part of the build.
+TRAP and IRQ pages and must refuse the IRQ page while it is reserved.

@@ -3,6 +3,7 @@ rtl/common/cas_dtcm_if.sv
 rtl/common/cas_itcm_host_if.sv
 rtl/common/cas_mpu_if.sv
 rtl/common/cas_regbus_if.sv
+rtl/common/cas_sysbus_if.sv
 rtl/common/cas_ram_sp.sv
 rtl/common/cas_ram_1r1w.sv
 rtl/common/cas_sync.sv
@@ -46,6 +47,16 @@ rtl/mpu/cas_mpu.sv
 rtl/dtcm/cas_dtcm_arb.sv
 rtl/dtcm/cas_dtcm_bank.sv
 rtl/dtcm/cas_dtcm.sv
+rtl/dma/cas_dma_pkg.sv
+rtl/dma/cas_dma_wrr.sv
+rtl/dma/cas_dma_fair.sv
+rtl/dma/cas_dma_regs.sv
+rtl/dma/cas_dma_chan.sv
+rtl/dma/cas_dma_tcm.sv
+rtl/dma/cas_dma_rd.sv
+rtl/dma/cas_dma_wr.sv
+rtl/dma/cas_dma.sv
+rtl/dma/cas_dma_axi.sv
 rtl/sys/cas_sys_pkg.sv
 rtl/sys/cas_sys_fifo.sv
 rtl/sys/cas_axi_slave.sv

@@ -8,10 +8,6 @@ lint_off -rule UNUSEDPARAM -file "*rtl/common/cas_pkg.sv"
 // lines are not read yet.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/cas_top_*.sv" -match "*'irq'*"
 
-// The DMA engine is not part of this release: its master outputs are held
-// idle and its responses are not read.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/cas_top_*.sv" -match "*'m_a*"
-
 // The commit trace, the arbiter's urgency and wait counts and the host domain
 // are read by the testbench and the bound checkers only.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/cas_dsp.sv" -match "*'trace'*"

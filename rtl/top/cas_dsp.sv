@@ -41,6 +41,9 @@ module cas_dsp
     output logic        s_axi_rvalid,
     input  logic        s_axi_rready,
 
+    // DMA system bus, to the build's bridge
+    cas_sysbus_if.master dma_sys,
+
     // Status
     output logic        host_irq,
     output logic        halted,
@@ -90,29 +93,11 @@ module cas_dsp
   logic [31:0]              mpu_fault_addr;
   logic [31:0]              mpu_fault_synd;
   trace_t                   trace;
+  logic                     dma_pending;
+  logic [3:0]               dma_done;
+  logic [3:0]               dma_err;
   logic [NUM_REQ-1:0]       arb_urgent;
   logic [NUM_REQ-1:0][7:0]  arb_wait;
-
-  // --------------------------------------------------------------------------
-  // Absent DMA: idle requester, idle lookup, unmapped register page
-  // --------------------------------------------------------------------------
-  assign dtcm_dma.req      = 1'b0;
-  assign dtcm_dma.bank_sel = '0;
-  assign dtcm_dma.row      = '0;
-  assign dtcm_dma.rd       = '0;
-  assign dtcm_dma.be       = '0;
-  assign dtcm_dma.wdata    = '0;
-
-  assign mpu_dma.valid      = 1'b0;
-  assign mpu_dma.addr_first = '0;
-  assign mpu_dma.addr_last  = '0;
-  assign mpu_dma.access     = MPU_READ;
-  assign mpu_dma.priv       = 1'b0;
-  assign mpu_dma.domain     = '0;
-
-  assign dma_rb.ready = 1'b1;
-  assign dma_rb.err   = 1'b1;
-  assign dma_rb.rdata = '0;
 
   // --------------------------------------------------------------------------
   // Core
@@ -163,6 +148,25 @@ module cas_dsp
   );
 
   // --------------------------------------------------------------------------
+  // DMA engine
+  // --------------------------------------------------------------------------
+  cas_dma #(
+      .BUILD_M(BUILD_M),
+      .ROW_W  (ROW_W)
+  ) u_dma (
+      .clk     (clk),
+      .rst     (rst),
+      .dma_rb  (dma_rb),
+      .dtcm    (dtcm_dma),
+      .mpu     (mpu_dma),
+      .sysbus  (dma_sys),
+      .mpu_lock(mpu_lock),
+      .pending (dma_pending),
+      .done    (dma_done),
+      .err     (dma_err)
+  );
+
+  // --------------------------------------------------------------------------
   // MPU, privilege and traps
   // --------------------------------------------------------------------------
   cas_mpu u_mpu (
@@ -179,7 +183,7 @@ module cas_dsp
       .trap_sts    (trap_sts),
       .ls_pending  (ls_pending),
       .host_pending(host_pending),
-      .dma_pending (1'b0),
+      .dma_pending (dma_pending),
       .mpu_lock    (mpu_lock),
       .mpu_changed (mpu_changed),
       .fault       (mpu_fault),
@@ -247,8 +251,8 @@ module cas_dsp
       .run_sts      (run_sts),
       .dbg_reg      (dbg_reg),
       .dbg_rdata    (dbg_rdata),
-      .dma_done     (4'b0000),
-      .dma_err      (4'b0000),
+      .dma_done     (dma_done),
+      .dma_err      (dma_err),
       .host_irq     (host_irq),
       .halted       (halted),
       .fault        (fault),

@@ -69,6 +69,8 @@ module cas_top_n (
 
   assign rst = ~rst_n;
 
+  cas_sysbus_if dma_sys ();
+
   cas_dsp #(
       .BUILD_M(BUILD_M),
       .ROW_W  (ROW_W)
@@ -108,18 +110,27 @@ module cas_top_n (
       .halted       (halted),
       .fault        (fault),
       .fault_addr   (fault_addr),
+      .dma_sys      (dma_sys),
       .fault_synd   (fault_synd)
   );
 
   // --------------------------------------------------------------------------
-  // DMA master held idle until the DMA engine is present
+  // DMA system bus bridge
   // --------------------------------------------------------------------------
-  assign m_ahb_haddr  = '0;
-  assign m_ahb_htrans = 2'b00;
-  assign m_ahb_hwrite = 1'b0;
-  assign m_ahb_hsize  = '0;
-  assign m_ahb_hburst = '0;
-  assign m_ahb_hprot  = '0;
-  assign m_ahb_hwdata = '0;
+  cas_dma_ahb u_bridge (
+      .clk           (clk),
+      .rst           (rst),
+      .sysbus        (dma_sys),
+      .m_ahb_haddr   (m_ahb_haddr),
+      .m_ahb_htrans  (m_ahb_htrans),
+      .m_ahb_hwrite  (m_ahb_hwrite),
+      .m_ahb_hsize   (m_ahb_hsize),
+      .m_ahb_hburst  (m_ahb_hburst),
+      .m_ahb_hprot   (m_ahb_hprot),
+      .m_ahb_hwdata  (m_ahb_hwdata),
+      .m_ahb_hrdata  (m_ahb_hrdata),
+      .m_ahb_hready  (m_ahb_hready),
+      .m_ahb_hresp   (m_ahb_hresp)
+  );
 
 endmodule
