@@ -3,6 +3,7 @@
 # synth.sh : gatesyn synthesis of one build at the slow corner
 # ============================================================================
 # Usage: tools/synth.sh BUILD TOP FILE_LIST OUT_DIR [RESET]
+# The run itself is tools/synth.tcl, which also writes the timing reports.
 set -euo pipefail
 
 build=$1
@@ -33,20 +34,34 @@ if [[ ${#std_libs[@]} -eq 0 || ${#macro_libs[@]} -eq 0 ]]; then
   exit 1
 fi
 
-# Standard cells first, because the first library sets the time unit (ps).
-args=(--top "$top" --sdc syn/cas_top.sdc --reset "$reset" --same-polarity --threads "$threads")
-for lib in "${std_libs[@]}" "${macro_libs[@]}"; do
-  args+=(--lib "$lib")
-done
-for pattern in "${dont_use[@]}"; do
-  args+=(--dont-use "$pattern")
-done
-
 # ----------------------------------------------------------------------------
 # Run
 # ----------------------------------------------------------------------------
+# Standard cells first, because the first library sets the time unit (ps).
 mkdir -p "$out_dir"
 rm -rf "$out_dir/stages"
-gatesyn "${args[@]}" -D CAS_ASAP7_MACROS -f "$file_list" \
-  --stat "$out_dir/stat.txt" --stages "$out_dir/stages" -o "$out_dir/$top.v" \
-  2>&1 | tee "$out_dir/synth.log"
+rm -f "$out_dir/$top.v" "$out_dir"/{results,estimate,paths,endpoints,checks,stat}.txt
+gatesyn tools/synth.tcl "$top" "$file_list" "$out_dir" "$reset" "$threads" syn/cas_top.sdc \
+  "${std_libs[*]} ${macro_libs[*]}" "${dont_use[*]}" 2>&1 | tee "$out_dir/synth.log"
+
+# ----------------------------------------------------------------------------
+# Checks on the run
+# ----------------------------------------------------------------------------
+# A constraint line that failed is only a warning to the tool, and a report
+# that failed leaves its file empty, so both fail the run here.
+status=0
+if grep -q "SDC-002" "$out_dir/synth.log"; then
+  echo "synth.sh: a constraint line failed (see synth.log)" >&2
+  status=1
+fi
+for report in results estimate paths endpoints stat; do
+  if [[ ! -s "$out_dir/$report.txt" ]]; then
+    echo "synth.sh: report $report.txt is missing or empty" >&2
+    status=1
+  fi
+done
+if [[ ! -s "$out_dir/$top.v" ]]; then
+  echo "synth.sh: no netlist" >&2
+  status=1
+fi
+exit $status
