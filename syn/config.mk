@@ -46,3 +46,8 @@ export CORE_UTILIZATION = 45
 export PLACE_DENSITY    = 0.60
 export TNS_END_PERCENT  = 100
 export PRE_CTS_TCL      = $(CAS_ROOT)/syn/time_reset.tcl
+
+# Hold is repaired to 30 ps above zero at CTS and after global routing,
+# because detailed routing took up to 20 ps of hold slack at the DTCM macro
+# inputs (BC corner) in a full build M layout.
+export HOLD_SLACK_MARGIN = 30
