@@ -499,32 +499,26 @@ File                    Item          Kind   Reason
 8.4 Results
 -----------
 
-The last run of ``make coverage`` gave the figures below, with the three
-exclusions above.
+The last run of ``make coverage`` (133 tests, every one with a coverage file)
+gave the figures below, with the three exclusions above.
 
 =======  =====================  =====================
 Unit     Lines                  Branches
 =======  =====================  =====================
 common   19 of 19, 100.0%       10 of 10, 100.0%
-decode   887 of 889, 99.8%      234 of 236, 99.2%
+decode   922 of 922, 100.0%     249 of 249, 100.0%
+dma      668 of 686, 97.4%      261 of 280, 93.2%
 dtcm     131 of 131, 100.0%     44 of 46, 95.7%
-fetch    565 of 570, 99.1%      214 of 217, 98.6%
+fetch    482 of 482, 100.0%     201 of 201, 100.0%
 lsu      208 of 208, 100.0%     106 of 107, 99.1%
 mpu      145 of 145, 100.0%     50 of 50, 100.0%
 scalar   102 of 102, 100.0%     70 of 70, 100.0%
 sys      415 of 418, 99.3%      201 of 204, 98.5%
 vector   364 of 364, 100.0%     188 of 189, 99.5%
-Total    2,836 of 2,846, 99.6%  1,117 of 1,129, 98.9%
+Total    3,456 of 3,477, 99.4%  1,380 of 1,406, 98.2%
 =======  =====================  =====================
 
-Of the 260 cover bins, 209 were hit. The target still fails, for the reasons
-below.
-
-* ``top_loop_overhead`` (a known failure) and ``top_ls_overlap`` end with
-  ``$fatal`` and write no coverage file.
-* ``x_size_align`` of ``access_cg`` misses the 42 pairs of size and offset that
-  are misaligned. Such an access traps, and only the accesses of committed
-  bundles are sampled.
-* ``cp_slots`` of ``bundle_cg`` misses the eight mixes that use LS1 without
-  LS0, which the steering rule of the ISA never produces.
-* ``cp_tail`` of ``bundle_cg`` misses a tail mask with no lane enabled.
+All 251 cover bins were hit. Most of the points left are ``return`` arms of
+functions, which Verilator 5.052 does not count even when they run (the weight
+table of the DMA's build N pick and the AXI burst address function), and the
+saturating arms of the arbiter's wait and age counters.

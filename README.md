@@ -75,16 +75,17 @@ at a target clock of 307.2 MHz.
 The test command is:
 
 ```
-make lint test elab formal mutants-ci
+make lint test elab formal mutants-ci coverage
 ```
 
 `make lint` runs Verilator and slang on both builds, `make test` runs the
 turbo model checks and every unit and top-level test in `dv/tests.list`,
 `make elab` checks both builds for latches, loops and undriven or multiply
 driven nets, `make formal` runs the proofs in `formal/`, and `make mutants-ci`
-runs the live rows of `mutants/table.tsv`. `.ci/run` installs what is missing
-and runs these targets. `make coverage`, `make synth` and `make pnr` run
-outside CI. The tools behind each target are listed in
+runs the live rows of `mutants/table.tsv`, and `make coverage` measures the
+RTL's line and branch coverage and the cover bins over every test. `.ci/run`
+installs what is missing and runs these targets. `make synth` and `make pnr`
+run outside CI. The tools behind each target are listed in
 `tools/README.rst`.
 
 ## Measured results
@@ -108,7 +109,17 @@ one at FER 0.01.
 
 `make formal` proves the DTCM wait bound (k-induction), MPU containment and
 the loop-counter sequencing, 18 of 18 checks. `make mutants-ci` kills all 30
-rows of `mutants/table.tsv`.
+rows of `mutants/table.tsv`. `make coverage` measured 99.4 percent of the
+RTL's lines and 98.2 percent of its branches against a 90 percent target, and
+hit all 251 cover bins.
+
+`make synth` maps build M with the DMA to 221,532 cells (107,405 um2 with the
+SRAM macros). A layout of build M without the DMA (`make pnr`, informative,
+above the 40,000-cell size the flow is meant for) routed with no DRC or
+antenna violation and met setup at both corners (+189 ps at the slow corner)
+and hold at the slow corner, but missed hold at the fast corner by 6.3 ps on
+two DTCM macro inputs. The V1 slot alone routed clean and met both corners.
+The synthesized netlists of both builds are proved equal to the RTL.
 
 ## Known issues
 
@@ -131,5 +142,8 @@ The known issues are listed below, one line each with its reason.
   MPU write can proceed, but `pending` never falls if the system slave never
   accepts a request. The AHB5 bridge does not cut a burst short on an error
   response.
-- Timing closure at 307.2 MHz is not reached: see the synthesis figures
-  below. Layout (`make pnr`) has not been run on the full design.
+- Layout at 307.2 MHz is not signed off: build M misses hold at the fast
+  corner by 6.3 ps, build N and the design with the DMA have not been laid
+  out, and the routed netlist has not been checked for equivalence. The
+  reduced-size or unit-by-unit layout that the release flow asks for past
+  40,000 cells has been run for the V1 slot only.
