@@ -23,9 +23,7 @@ rtl/decode/cas_dec_v.sv
 rtl/decode/cas_scoreboard.sv
 rtl/decode/cas_bypass.sv
 rtl/decode/cas_commit.sv
-rtl/decode/cas_srf.sv
-rtl/decode/cas_vrf.sv
-rtl/decode/cas_prf.sv
+rtl/decode/cas_regfile.sv
 rtl/decode/cas_decode.sv
 rtl/scalar/cas_scalar.sv
 rtl/vector/cas_vector_pkg.sv

@@ -5,9 +5,7 @@ rtl/decode/cas_dec_s.sv
 rtl/decode/cas_dec_ls.sv
 rtl/decode/cas_dec_v.sv
 rtl/decode/cas_steer.sv
-rtl/decode/cas_srf.sv
-rtl/decode/cas_vrf.sv
-rtl/decode/cas_prf.sv
+rtl/decode/cas_regfile.sv
 rtl/decode/cas_scoreboard.sv
 rtl/decode/cas_bypass.sv
 rtl/decode/cas_commit.sv

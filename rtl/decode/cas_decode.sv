@@ -125,7 +125,9 @@ module cas_decode
     end
   end
 
-  cas_srf #(
+  cas_regfile #(
+      .DEPTH (NUM_SREGS),
+      .WIDTH (XLEN),
       .READS (SRF_READS),
       .WRITES(SW_PORTS)
   ) u_srf (
@@ -138,7 +140,9 @@ module cas_decode
       .wdata(srf_wdata)
   );
 
-  cas_vrf #(
+  cas_regfile #(
+      .DEPTH (NUM_VREGS),
+      .WIDTH (VLEN),
       .READS (VRF_READS),
       .WRITES(VW_PORTS)
   ) u_vrf (
@@ -151,9 +155,12 @@ module cas_decode
       .wdata(vrf_wdata)
   );
 
-  cas_prf #(
-      .READS (PRF_READS),
-      .WRITES(PW_PORTS)
+  cas_regfile #(
+      .DEPTH     (NUM_PREGS),
+      .WIDTH     (LANES),
+      .READS     (PRF_READS),
+      .WRITES    (PW_PORTS),
+      .FIXED_ONES(1'b1)
   ) u_prf (
       .clk  (clk),
       .rst  (rst),
