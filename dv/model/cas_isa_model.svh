@@ -617,6 +617,13 @@ class cas_isa_model;
         endcase
         return 1;
       end
+      cas_pkg::PAGE_DMA: begin
+        // Channel state runs on its own, so reads may return any value.
+        // STATUS, CUR_DESC and ERR_ADDR are read only.
+        if (reg_offset[11:8] != 0 || reg_offset[5:0] > 6'h18) return 0;
+        any_value = 1;
+        return !write || !(reg_offset[5:0] inside {6'h04, 6'h0C, 6'h10});
+      end
       default: return 0;
     endcase
   endfunction

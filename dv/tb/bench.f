@@ -6,5 +6,6 @@ dv/tb/bench.vlt
 dv/model/cas_isa_pkg.sv
 dv/tb/cas_tb_ctl_if.sv
 dv/tb/cas_tb_axi_if.sv
+dv/tb/cas_tb_dma_if.sv
 dv/tb/cas_tb_pkg.sv
 dv/tb/tb_cas_top.sv

@@ -11,6 +11,7 @@ class cas_env;
 
   virtual cas_tb_ctl_if ctl;
   cas_host              host;
+  cas_sysmem            sysmem;
   cas_isa_model         model;
   cas_scoreboard        sb;
   cas_coverage          coverage;
@@ -19,12 +20,15 @@ class cas_env;
   int                   errors;
   int                   checks;
   longint               run_cycles;
+  bit                   dma_used;
 
-  function new(virtual cas_tb_ctl_if ctl, virtual cas_tb_axi_if axi, bit build_m, int seed);
+  function new(virtual cas_tb_ctl_if ctl, virtual cas_tb_axi_if axi, virtual cas_tb_dma_if dma,
+               bit build_m, int seed);
     this.ctl     = ctl;
     this.build_m = build_m;
     this.seed    = seed;
     host         = new(axi, seed);
+    sysmem       = new(dma, ctl, seed);
     coverage     = new();
     model        = new(build_m);
     sb           = new(model, coverage);
@@ -41,7 +45,7 @@ class cas_env;
   endfunction
 
   function int total_errors();
-    return errors + host.errors + sb.errors;
+    return errors + host.errors + sb.errors + sysmem.errors;
   endfunction
 
   // --------------------------------------------------------------------------

@@ -7,10 +7,12 @@ package cas_tb_pkg;
   import cas_isa_pkg::*;
 
   `include "cas_tb_host.svh"
+  `include "cas_tb_sysmem.svh"
   `include "cas_tb_coverage.svh"
   `include "cas_tb_scoreboard.svh"
   `include "cas_tb_env.svh"
   `include "cas_tb_tests.svh"
   `include "cas_tb_tests_mem.svh"
+  `include "cas_tb_tests_dma.svh"
 
 endpackage

@@ -174,10 +174,8 @@ class cas_mem_tests extends cas_tests;
   // --------------------------------------------------------------------------
   // Both slots stream VLD and VST through four overlapping circular buffers
   // with random even steps, so accesses fall on two or three banks.
-  task automatic dtcm_load();
-    cas_prog prog = frame();
+  function void load_stream(cas_prog prog, int outer);
     int pointers[4] = '{2, 4, 6, 8};
-    bit reached;
     edge_values(prog);
     random_predicates(prog);
     foreach (pointers[index]) begin
@@ -188,7 +186,7 @@ class cas_mem_tests extends cas_tests;
       prog.li(18 + index, gen.chance(50) ? 32'(step) : -32'(step));
     end
 
-    prog.add_ref(cas_enc::loopi(0, 0, 3, 0), "load_outer", FIX_END);
+    prog.add_ref(cas_enc::loopi(0, 0, outer, 0), "load_outer", FIX_END);
     prog.stop();
     prog.one(cas_enc::i("ADDI", 22, 22, 1));
     prog.add_ref(cas_enc::loopi(1, 0, 500, 0), "load_inner", FIX_END);
@@ -222,6 +220,12 @@ class cas_mem_tests extends cas_tests;
     prog.label("load_inner");
     prog.one(cas_enc::i("ADDI", 23, 23, 1));
     prog.label("load_outer");
+  endfunction
+
+  task automatic dtcm_load();
+    cas_prog prog = frame();
+    bit reached;
+    load_stream(prog, 3);
     finish(prog);
     edge_data();
     run_under_load(prog, HOST_AREA, 64, 0, 400000, reached);

@@ -17,35 +17,7 @@ module tb_cas_top;
 
   cas_tb_ctl_if ctl ();
   cas_tb_axi_if axi (.clk(ctl.clk));
-
-  // --------------------------------------------------------------------------
-  // DMA master tied to an idle slave
-  // --------------------------------------------------------------------------
-  logic [ 1:0] m_axi_awid;
-  logic [31:0] m_axi_awaddr;
-  logic [ 7:0] m_axi_awlen;
-  logic [ 2:0] m_axi_awsize;
-  logic [ 1:0] m_axi_awburst;
-  logic        m_axi_awvalid;
-  logic [63:0] m_axi_wdata;
-  logic [ 7:0] m_axi_wstrb;
-  logic        m_axi_wlast;
-  logic        m_axi_wvalid;
-  logic        m_axi_bready;
-  logic [ 1:0] m_axi_arid;
-  logic [31:0] m_axi_araddr;
-  logic [ 7:0] m_axi_arlen;
-  logic [ 2:0] m_axi_arsize;
-  logic [ 1:0] m_axi_arburst;
-  logic        m_axi_arvalid;
-  logic        m_axi_rready;
-  logic [31:0] m_ahb_haddr;
-  logic [ 1:0] m_ahb_htrans;
-  logic        m_ahb_hwrite;
-  logic [ 2:0] m_ahb_hsize;
-  logic [ 2:0] m_ahb_hburst;
-  logic [ 3:0] m_ahb_hprot;
-  logic [31:0] m_ahb_hwdata;
+  cas_tb_dma_if dma (.clk(ctl.clk));
 
   // --------------------------------------------------------------------------
   // Design
@@ -84,16 +56,16 @@ module tb_cas_top;
       .s_axi_rvalid (axi.rvalid),
       .s_axi_rready (axi.rready),
       .irq          (ctl.irq),
-      .m_ahb_haddr  (m_ahb_haddr),
-      .m_ahb_htrans (m_ahb_htrans),
-      .m_ahb_hwrite (m_ahb_hwrite),
-      .m_ahb_hsize  (m_ahb_hsize),
-      .m_ahb_hburst (m_ahb_hburst),
-      .m_ahb_hprot  (m_ahb_hprot),
-      .m_ahb_hwdata (m_ahb_hwdata),
-      .m_ahb_hrdata (32'd0),
-      .m_ahb_hready (1'b1),
-      .m_ahb_hresp  (1'b0),
+      .m_ahb_haddr  (dma.haddr),
+      .m_ahb_htrans (dma.htrans),
+      .m_ahb_hwrite (dma.hwrite),
+      .m_ahb_hsize  (dma.hsize),
+      .m_ahb_hburst (dma.hburst),
+      .m_ahb_hprot  (dma.hprot),
+      .m_ahb_hwdata (dma.hwdata),
+      .m_ahb_hrdata (dma.hrdata),
+      .m_ahb_hready (dma.hready),
+      .m_ahb_hresp  (dma.hresp),
       .host_irq     (ctl.host_irq),
       .halted       (ctl.halted),
       .fault        (ctl.fault),
@@ -134,35 +106,35 @@ module tb_cas_top;
       .s_axi_rvalid (axi.rvalid),
       .s_axi_rready (axi.rready),
       .irq          (ctl.irq),
-      .m_axi_awid   (m_axi_awid),
-      .m_axi_awaddr (m_axi_awaddr),
-      .m_axi_awlen  (m_axi_awlen),
-      .m_axi_awsize (m_axi_awsize),
-      .m_axi_awburst(m_axi_awburst),
-      .m_axi_awvalid(m_axi_awvalid),
-      .m_axi_awready(1'b1),
-      .m_axi_wdata  (m_axi_wdata),
-      .m_axi_wstrb  (m_axi_wstrb),
-      .m_axi_wlast  (m_axi_wlast),
-      .m_axi_wvalid (m_axi_wvalid),
-      .m_axi_wready (1'b1),
-      .m_axi_bid    (2'd0),
-      .m_axi_bresp  (2'd0),
-      .m_axi_bvalid (1'b0),
-      .m_axi_bready (m_axi_bready),
-      .m_axi_arid   (m_axi_arid),
-      .m_axi_araddr (m_axi_araddr),
-      .m_axi_arlen  (m_axi_arlen),
-      .m_axi_arsize (m_axi_arsize),
-      .m_axi_arburst(m_axi_arburst),
-      .m_axi_arvalid(m_axi_arvalid),
-      .m_axi_arready(1'b1),
-      .m_axi_rid    (2'd0),
-      .m_axi_rdata  (64'd0),
-      .m_axi_rresp  (2'd0),
-      .m_axi_rlast  (1'b0),
-      .m_axi_rvalid (1'b0),
-      .m_axi_rready (m_axi_rready),
+      .m_axi_awid   (dma.awid),
+      .m_axi_awaddr (dma.awaddr),
+      .m_axi_awlen  (dma.awlen),
+      .m_axi_awsize (dma.awsize),
+      .m_axi_awburst(dma.awburst),
+      .m_axi_awvalid(dma.awvalid),
+      .m_axi_awready(dma.awready),
+      .m_axi_wdata  (dma.wdata),
+      .m_axi_wstrb  (dma.wstrb),
+      .m_axi_wlast  (dma.wlast),
+      .m_axi_wvalid (dma.wvalid),
+      .m_axi_wready (dma.wready),
+      .m_axi_bid    (dma.bid),
+      .m_axi_bresp  (dma.bresp),
+      .m_axi_bvalid (dma.bvalid),
+      .m_axi_bready (dma.bready),
+      .m_axi_arid   (dma.arid),
+      .m_axi_araddr (dma.araddr),
+      .m_axi_arlen  (dma.arlen),
+      .m_axi_arsize (dma.arsize),
+      .m_axi_arburst(dma.arburst),
+      .m_axi_arvalid(dma.arvalid),
+      .m_axi_arready(dma.arready),
+      .m_axi_rid    (dma.rid),
+      .m_axi_rdata  (dma.rdata),
+      .m_axi_rresp  (dma.rresp),
+      .m_axi_rlast  (dma.rlast),
+      .m_axi_rvalid (dma.rvalid),
+      .m_axi_rready (dma.rready),
       .host_irq     (ctl.host_irq),
       .halted       (ctl.halted),
       .fault        (ctl.fault),
@@ -193,12 +165,13 @@ module tb_cas_top;
   always @(posedge ctl.clk) ctl.cycle <= ctl.cycle + 1;
 
   // Trace and port rules are judged at the falling edge. The ready check
-  // starts one edge into reset because rst_n is synchronous.
+  // starts one edge into reset because rst_n is synchronous. The DMA master
+  // must stay idle in every test that starts no channel.
   logic dma_busy;
 `ifdef CAS_TB_BUILD_N
-  assign dma_busy = (m_ahb_htrans !== 2'b00);
+  assign dma_busy = (dma.htrans !== 2'b00);
 `else
-  assign dma_busy = (m_axi_awvalid !== 1'b0) || (m_axi_wvalid !== 1'b0) || (m_axi_arvalid !== 1'b0);
+  assign dma_busy = (dma.awvalid !== 1'b0) || (dma.wvalid !== 1'b0) || (dma.arvalid !== 1'b0);
 `endif
 
   logic reset_taken;
@@ -211,7 +184,7 @@ module tb_cas_top;
       port_errors++;
       if (port_errors < 5) $display("[ERROR] host port ready while rst_n is low");
     end
-    if (ctl.rst_n === 1'b1 && dma_busy) begin
+    if (ctl.rst_n === 1'b1 && dma_busy && env != null && !env.dma_used) begin
       port_errors++;
       if (port_errors < 5) $display("[ERROR] DMA master is not idle");
     end
@@ -231,13 +204,17 @@ module tb_cas_top;
     string name;
     int seed;
     bit known;
-    cas_mem_tests tests;
+    cas_dma_tests tests;
     if (!$value$plusargs("test=%s", name)) name = "smoke";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     ctl.irq   = '0;
     ctl.rst_n = 1'b0;
     axi.idle();
-    env = new(ctl, axi, BUILD_M, seed);
+    dma.idle();
+    env = new(ctl, axi, dma, BUILD_M, seed);
+    fork
+      env.sysmem.run(BUILD_M);
+    join_none
     tests = new(env, seed);
     env.sb.verbose = $test$plusargs("verbose");
     env.block_reset();

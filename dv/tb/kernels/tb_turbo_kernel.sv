@@ -19,6 +19,7 @@ module tb_turbo_kernel;
 
   cas_tb_ctl_if ctl ();
   cas_tb_axi_if axi (.clk(ctl.clk));
+  cas_tb_dma_if dma (.clk(ctl.clk));
 
   // --------------------------------------------------------------------------
   // DMA master tied to an idle slave
@@ -336,7 +337,7 @@ module tb_turbo_kernel;
     ctl.irq   = '0;
     ctl.rst_n = 1'b0;
     axi.idle();
-    env = new(ctl, axi, 1'b1, seed);
+    env = new(ctl, axi, dma, 1'b1, seed);
     env.sb.verbose = $test$plusargs("verbose");
     env.block_reset();
     $display("turbo kernel, case %s, seed %0d", name, seed);

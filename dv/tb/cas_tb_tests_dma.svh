@@ -1,0 +1,549 @@
+// ============================================================================
+// cas_tb_tests_dma.svh : DMA scenarios with the system memory model
+// ============================================================================
+class cas_dma_tests extends cas_mem_tests;
+  localparam int CHANNELS = 4;
+  localparam logic [31:0] DMA = cas_pkg::CTRL_BASE + 32'h8000;
+  localparam logic [11:0] DMA_CTRL = 12'h000;
+  localparam logic [11:0] DMA_STATUS = 12'h004;
+  localparam logic [11:0] DMA_DESC_PTR = 12'h008;
+  localparam logic [11:0] DMA_CUR_DESC = 12'h00C;
+  localparam logic [11:0] DMA_ERR_ADDR = 12'h010;
+  localparam logic [11:0] DMA_DOMAIN = 12'h014;
+  localparam logic [11:0] DMA_WEIGHT = 12'h018;
+  localparam int CAUSE_ABORT = 1;
+  localparam int CAUSE_MPU_DTCM = 5;
+  localparam logic [31:0] DESC_AREA = 32'h0000_F000;
+  localparam logic [31:0] DMA_AREA = 32'h0000_A000;
+  localparam logic [31:0] SYSTEM_AREA = 32'h1000_0000;
+  localparam int SHARE_START = 2000;
+  localparam int SHARE_CYCLES = 10000;
+  localparam real SHARE_LIMIT = 0.10;
+
+  typedef struct {
+    logic [31:0] src;
+    logic [31:0] dst;
+    logic [31:0] row_len;
+    logic [31:0] row_count;
+    logic [31:0] src_stride;
+    logic [31:0] dst_stride;
+    bit          dir;
+    bit          irq;
+    bit          last;
+    logic [31:0] next;
+  } desc_t;
+
+  // DTCM words the bench wrote as DMA sources
+  logic   [31:0] dtcm_image[logic            [31:0]];
+  longint        share_bytes     [CHANNELS];
+  bit            share_loaded;
+
+  function new(cas_env env, int seed);
+    super.new(env, seed);
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // DMA page and descriptors
+  // --------------------------------------------------------------------------
+  function logic [31:0] chan_reg(int channel, logic [11:0] offset);
+    return DMA + 32'(64 * channel) + 32'(offset);
+  endfunction
+
+  task automatic write_desc(logic [31:0] addr, desc_t desc);
+    logic [31:0] words[$];
+    words = '{
+        desc.src,
+        desc.dst,
+        desc.row_len,
+        {16'd0, desc.row_count[15:0]},
+        desc.src_stride,
+        desc.dst_stride,
+        {29'd0, desc.last, desc.irq, desc.dir},
+        desc.next
+    };
+    env.host.write_words(addr, words);
+  endtask
+
+  // Random source rows, in the DTCM through the host or in system memory
+  task automatic fill_source(desc_t desc);
+    for (int row = 0; row < int'(desc.row_count); row++) begin
+      logic [31:0] base = desc.src + 32'(row) * desc.src_stride;
+      logic [31:0] words[$];
+      for (int word = 0; word < int'(desc.row_len) / 4; word++) words.push_back(env.host.next());
+      if (desc.dir) begin
+        for (int word = 0; word < words.size(); word += 2)
+        env.sysmem.write64(base + 32'(4 * word), {words[word+1], words[word]}, 8'hFF);
+      end else begin
+        foreach (words[word]) dtcm_image[base+32'(4*word)] = words[word];
+        env.host.write_words(base, words);
+      end
+    end
+  endtask
+
+  // Destination rows against the source rows
+  task automatic check_desc(string what, desc_t desc);
+    int mismatches = 0;
+    for (int row = 0; row < int'(desc.row_count); row++) begin
+      logic [31:0] source = desc.src + 32'(row) * desc.src_stride;
+      logic [31:0] target = desc.dst + 32'(row) * desc.dst_stride;
+      int count = int'(desc.row_len) / 4;
+      if (desc.dir) begin
+        logic [31:0] words[$];
+        env.host.read_words(target, count, words);
+        foreach (words[word]) begin
+          logic [63:0] expected = env.sysmem.read64(source + 32'(4 * word));
+          env.checks++;
+          if (words[word] !== (word % 2 ? expected[63:32] : expected[31:0])) begin
+            mismatches++;
+            if (mismatches < 5)
+              env.error($sformatf(
+                        "%s: DTCM %08h holds %08h, source %08h has %08h",
+                        what,
+                        target + 32'(4 * word),
+                        words[word],
+                        source + 32'(4 * word),
+                        word % 2 ? expected[63:32] : expected[31:0]
+                        ));
+          end
+        end
+      end else begin
+        for (int word = 0; word < count; word += 2) begin
+          logic [63:0] seen = env.sysmem.read64(target + 32'(4 * word));
+          logic [63:0] expected = {
+            dtcm_image[source+32'(4*word+4)], dtcm_image[source+32'(4*word)]
+          };
+          env.checks++;
+          if (seen !== expected) begin
+            mismatches++;
+            if (mismatches < 5)
+              env.error($sformatf(
+                        "%s: system %08h holds %016h, DTCM %08h had %016h",
+                        what,
+                        target + 32'(4 * word),
+                        seen,
+                        source + 32'(4 * word),
+                        expected
+                        ));
+          end
+        end
+      end
+    end
+    if (mismatches != 0) env.error($sformatf("%s: %0d words differ", what, mismatches));
+  endtask
+
+  task automatic setup_channel(int channel, logic [31:0] first, int weight, int domain);
+    env.host.poke(chan_reg(channel, DMA_DESC_PTR), first);
+    env.host.poke(chan_reg(channel, DMA_WEIGHT), 32'(weight));
+    env.host.poke(chan_reg(channel, DMA_DOMAIN), 32'(domain));
+  endtask
+
+  task automatic start_channel(int channel);
+    env.host.poke(chan_reg(channel, DMA_CTRL), 32'd1);
+  endtask
+
+  // Polls STATUS until BUSY falls
+  task automatic wait_channel(int channel, int max_cycles, output logic [31:0] status);
+    longint start = env.ctl.cycle;
+    forever begin
+      env.host.peek(chan_reg(channel, DMA_STATUS), status);
+      if (status[0] !== 1'b1 || env.ctl.cycle - start > max_cycles) break;
+      repeat (16) @(negedge env.ctl.clk);
+    end
+    if (status[0] !== 1'b0)
+      env.error($sformatf(
+                "channel %0d still busy after %0d cycles, STATUS %08h", channel, max_cycles, status
+                ));
+  endtask
+
+  // MPU region written by the host and mirrored in the model
+  task automatic host_region(int region, logic [31:0] base, logic [31:0] limit, logic [2:0] sup,
+                             logic [23:0] user);
+    logic [31:0] at = env.MPU + 32'h100 + 32'(16 * region);
+    env.host.poke(at, {base[31:6], 6'd1});
+    env.host.poke(at + 4, {limit[31:6], 6'd0});
+    env.host.poke(at + 8, {29'd0, sup});
+    env.host.poke(at + 12, {8'd0, user});
+    env.model.rgn_base[region]  = {base[31:6], 6'd1};
+    env.model.rgn_limit[region] = {limit[31:6], 6'd0};
+    env.model.rgn_sup[region]   = {29'd0, sup};
+    env.model.rgn_user[region]  = {8'd0, user};
+  endtask
+
+  // Largest wait of every requester against the bound
+  function void judge_bounds(string name);
+    string names[REQUESTERS] = '{"LS0", "LS1", "DMA", "host"};
+    foreach (max_wait[requester]) begin
+      $display("%s: %-4s longest wait %0d cycles", name, names[requester], max_wait[requester]);
+      env.checks++;
+      if (max_wait[requester] > WAIT_TARGET)
+        env.error($sformatf(
+                  "%s: %s waited %0d cycles, target %0d",
+                  name,
+                  names[requester],
+                  max_wait[requester],
+                  WAIT_TARGET
+                  ));
+    end
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Channel shares under load
+  // --------------------------------------------------------------------------
+  // The channel of a DTCM grant is not visible at documented signals, so the
+  // share is taken from the bytes each channel moved on the system bus in a
+  // fixed window. Every channel owns one system address range.
+  task automatic measure_shares();
+    longint first[CHANNELS];
+    repeat (SHARE_START) @(negedge env.ctl.clk);
+    foreach (first[channel]) first[channel] = env.sysmem.bytes_by_range[channel];
+    repeat (SHARE_CYCLES) @(negedge env.ctl.clk);
+    foreach (first[channel])
+      share_bytes[channel] = env.sysmem.bytes_by_range[channel] - first[channel];
+    share_loaded = !load_stop;
+  endtask
+
+  function void judge_shares(string name, int weights[CHANNELS]);
+    longint total = 0;
+    int weight_sum = 0;
+    foreach (weights[channel]) begin
+      total += share_bytes[channel];
+      weight_sum += weights[channel];
+    end
+    env.checks++;
+    if (!share_loaded)
+      env.error($sformatf(
+                "%s: the core stopped before the %0d-cycle window ended", name, SHARE_CYCLES));
+    env.checks++;
+    if (total == 0) begin
+      env.error($sformatf("%s: no DMA bytes in the window", name));
+      return;
+    end
+    foreach (weights[channel]) begin
+      real share = real'(share_bytes[channel]) / real'(total);
+      real target = real'(weights[channel]) / real'(weight_sum);
+      real deviation = (share - target) / target;
+      $display(
+          "%s: channel %0d weight %0d moved %0d bytes, share %.3f, target %.3f, deviation %.1f %%",
+          name, channel, weights[channel], share_bytes[channel], share, target, 100.0 * deviation);
+      env.checks++;
+      if (deviation > SHARE_LIMIT || deviation < -SHARE_LIMIT)
+        env.error($sformatf("%s: channel %0d share %.3f, target %.3f", name, channel, share, target
+                  ));
+    end
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Load target with the DMA
+  // --------------------------------------------------------------------------
+  // Channels 0 and 2 fill the DTCM and channels 1 and 3 drain it, each on a
+  // descriptor that names itself as the next, so all four stay busy until
+  // they are aborted.
+  task automatic dma_load();
+    int weights[CHANNELS] = '{1, 2, 3, 4};
+    desc_t descs[CHANNELS];
+    cas_prog prog = frame();
+    bit reached;
+    logic [31:0] status;
+    int outer = 6;
+    void'($value$plusargs("outer=%d", outer));
+    load_stream(prog, outer);
+    finish(prog);
+    edge_data();
+
+    foreach (descs[channel]) begin
+      logic [31:0] dtcm = DMA_AREA + 32'(32'h800 * channel);
+      logic [31:0] system = SYSTEM_AREA + 32'(32'h1_0000 * channel);
+      desc_t desc;
+      desc.dir                       = (channel % 2 == 0);
+      desc.src                       = desc.dir ? system : dtcm;
+      desc.dst                       = desc.dir ? dtcm : system;
+      desc.row_len                   = 128;
+      desc.row_count                 = 16;
+      desc.src_stride                = desc.dir ? 256 : 128;
+      desc.dst_stride                = desc.dir ? 128 : 256;
+      desc.irq                       = 0;
+      desc.last                      = 0;
+      desc.next                      = DESC_AREA + 32'(32 * channel);
+      descs[channel]                 = desc;
+      env.sysmem.range_base[channel] = system;
+      env.sysmem.range_size[channel] = 32'h1_0000;
+      fill_source(desc);
+      write_desc(desc.next, desc);
+      setup_channel(channel, desc.next, weights[channel], 0);
+    end
+
+    env.dma_used = 1;
+    load_stop    = 0;
+    watch_stop   = 0;
+    env.load_program(prog);
+    foreach (descs[channel]) start_channel(channel);
+    env.begin_run(prog);
+    fork
+      begin
+        bit left_halt;
+        env.wait_stop(600000, left_halt);
+        watch_stop = 1;
+        load_stop  = 1;
+        env.end_run(prog, 600000, left_halt, reached);
+      end
+      host_load(HOST_AREA, 64, 0);
+      watch_arbiter();
+      measure_shares();
+    join
+
+    foreach (descs[channel]) env.host.poke(chan_reg(channel, DMA_CTRL), 32'd2);
+    foreach (descs[channel]) begin
+      wait_channel(channel, 20000, status);
+      env.expect_equal($sformatf("channel %0d STATUS after ABORT", channel), status, {
+                       20'd0, 4'(CAUSE_ABORT), 8'h04});
+      check_desc($sformatf("dma_load channel %0d", channel), descs[channel]);
+    end
+    if (env.build_m)
+      $display(
+          "dma_load: system memory held up to %0d reads and %0d writes outstanding",
+          env.sysmem.max_reads,
+          env.sysmem.max_writes
+      );
+    judge_waits("dma_load", SHARE_CYCLES);
+    judge_shares("dma_load", weights);
+    if (reached) env.compare_state();
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Descriptor store then START in the next bundle
+  // --------------------------------------------------------------------------
+  // The host leaves an old descriptor in place and saturates bank 0 with
+  // FIXED bursts. The core overwrites word 0 with a new source, beside a
+  // store of the other slot to bank 0 so that one of the two must wait, and
+  // starts the channel one bundle later. The channel must fetch the new word.
+  task automatic dma_store_order();
+    desc_t descs[CHANNELS];
+    cas_prog prog = frame();
+    bit reached;
+    logic [31:0] status;
+
+    prog.add_ref(cas_enc::loopi(0, 0, 300, 0), "warm_end", FIX_END);
+    prog.stop();
+    prog.one(cas_enc::i("ADDI", 22, 22, 1));
+    prog.label("warm_end");
+    prog.li(1, DESC_AREA);
+    prog.li(2, chan_reg(0, DMA_CTRL));
+    prog.li(4, 32'h0000_9800);
+    prog.one(cas_enc::u("MOVI", 12, 1));
+    foreach (descs[channel]) begin
+      desc_t desc;
+      desc_t stale;
+      desc.dir        = 1;
+      desc.src        = SYSTEM_AREA + 32'h5_0000 + 32'(32'h1000 * channel);
+      desc.dst        = DMA_AREA + 32'(32'h400 * channel);
+      desc.row_len    = 64;
+      desc.row_count  = 4;
+      desc.src_stride = 128;
+      desc.dst_stride = 64;
+      desc.irq        = 0;
+      desc.last       = 1;
+      desc.next       = 0;
+      stale           = desc;
+      stale.src       = SYSTEM_AREA + 32'h4_0000 + 32'(32'h1000 * channel);
+      descs[channel]  = desc;
+      fill_source(stale);
+      fill_source(desc);
+      write_desc(DESC_AREA + 32'(64 * channel), stale);
+      setup_channel(channel, DESC_AREA + 32'(64 * channel), 1, 0);
+
+      prog.li(10, desc.src);
+      prog.li(11, desc.dst);
+      if (channel % 2 == 0) prog.add(cas_enc::m_imm("SD", 10, 1, 0));
+      prog.add(cas_enc::m_imm("SW", 12, 4, 0));
+      if (channel % 2 == 1) prog.add(cas_enc::m_imm("SD", 10, 1, 0));
+      prog.stop();
+      prog.one(cas_enc::m_imm("SW", 12, 2, 0));
+      prog.one(cas_enc::i("ADDI", 1, 1, 64));
+      prog.one(cas_enc::i("ADDI", 2, 2, 64));
+      prog.one(cas_enc::i("ADDI", 4, 4, 64));
+    end
+    finish(prog);
+
+    env.dma_used = 1;
+    load_stop    = 0;
+    watch_stop   = 0;
+    env.load_program(prog);
+    env.begin_run(prog);
+    fork
+      begin
+        bit left_halt;
+        env.wait_stop(100000, left_halt);
+        watch_stop = 1;
+        load_stop  = 1;
+        env.end_run(prog, 100000, left_halt, reached);
+      end
+      host_load(HOST_AREA, 64, 1);
+      watch_arbiter();
+    join
+
+    foreach (descs[channel]) begin
+      wait_channel(channel, 20000, status);
+      env.expect_equal($sformatf("channel %0d STATUS", channel), status, 32'h2);
+      check_desc($sformatf("dma_store_order channel %0d", channel), descs[channel]);
+    end
+    $display("dma_store_order: %0d host write and %0d host read bursts on bank 0", host_writes,
+             host_reads);
+    env.checks++;
+    if (host_writes < 2) env.error("dma_store_order: host load too light");
+    judge_bounds("dma_store_order");
+    if (reached) env.compare_state();
+  endtask
+
+  // --------------------------------------------------------------------------
+  // MPU region shrunk under a channel in flight
+  // --------------------------------------------------------------------------
+  // Channel 0 in domain 1 fills 4 KiB at 0xC000 from slow system memory. The
+  // core starts it, waits a random number of bundles and cuts the region to
+  // its first 256 bytes. Rows are written in address order, so every word
+  // from the denied one up must keep its marker.
+  task automatic dma_mpu_reprogram();
+    localparam logic [31:0] REGION = 32'h0000_C000;
+    localparam logic [31:0] KEPT = 32'h0000_0100;
+    localparam logic [31:0] SIZE = 32'h0000_1000;
+    cas_prog prog = frame();
+    desc_t desc;
+    bit reached;
+    logic [31:0] status;
+    logic [31:0] err_addr;
+    logic [31:0] value;
+    logic [31:0] markers[$];
+    logic [31:0] words[$];
+    int spin = gen.range(1, 150);
+
+    env.sysmem.latency_min = 30;
+    env.sysmem.latency_max = 60;
+    desc.dir               = 1;
+    desc.src               = SYSTEM_AREA + 32'h8000;
+    desc.dst               = REGION;
+    desc.row_len           = 64;
+    desc.row_count         = SIZE / 64;
+    desc.src_stride        = 64;
+    desc.dst_stride        = 64;
+    desc.irq               = 0;
+    desc.last              = 1;
+    desc.next              = 0;
+    fill_source(desc);
+    for (int word = 0; word < int'(SIZE) / 4; word++) markers.push_back(32'hDEAD_0000 | 32'(word));
+    env.host.write_words(REGION, markers);
+    write_desc(DESC_AREA, desc);
+    setup_channel(0, DESC_AREA, 1, 1);
+
+    host_region(0, 32'h0, 32'hFFFF_FFC0, 3'b111, 24'o00000007);
+    host_region(1, REGION, REGION + SIZE - 64, 3'b000, 24'o00000030);
+    host_region(2, DESC_AREA, DESC_AREA, 3'b000, 24'o00000010);
+    host_region(3, SYSTEM_AREA, SYSTEM_AREA + 32'hF_FFC0, 3'b000, 24'o00000010);
+    env.host.poke(env.MPU + 32'(cas_pkg::MPU_CTRL), 32'd1);
+    env.model.mpu_ctrl = 32'd1;
+
+    prog.li(2, chan_reg(0, DMA_CTRL));
+    prog.one(cas_enc::u("MOVI", 12, 1));
+    prog.li(3, env.MPU + 32'h114);
+    prog.li(13, REGION + KEPT - 64);
+    prog.one(cas_enc::m_imm("SW", 12, 2, 0));
+    prog.add_ref(cas_enc::loopi(0, 0, spin, 0), "spin_end", FIX_END);
+    prog.stop();
+    prog.one(cas_enc::i("ADDI", 22, 22, 1));
+    prog.label("spin_end");
+    prog.one(cas_enc::m_imm("SW", 13, 3, 0));
+    finish(prog);
+
+    env.dma_used = 1;
+    env.run_and_compare(prog, 100000);
+    wait_channel(0, 50000, status);
+    env.host.peek(chan_reg(0, DMA_ERR_ADDR), err_addr);
+    $display("dma_mpu_reprogram: %0d spin bundles, STATUS %08h, ERR_ADDR %08h", spin, status,
+             err_addr);
+    env.expect_equal("channel 0 STATUS", status, {20'd0, 4'(CAUSE_MPU_DTCM), 8'h04});
+    env.checks++;
+    if (err_addr < REGION + KEPT || err_addr >= REGION + SIZE || err_addr[2:0] != 0)
+      env.error($sformatf("ERR_ADDR %08h is not a word of the removed part", err_addr));
+    env.host.read_words(REGION, int'(SIZE) / 4, words);
+    foreach (words[word]) begin
+      logic [31:0] addr = REGION + 32'(4 * word);
+      logic [63:0] source = env.sysmem.read64(desc.src + 32'(4 * word));
+      logic [31:0] expected = (addr < err_addr) ? (word % 2 ? source[63:32] : source[31:0]) :
+          markers[word];
+      env.expect_equal($sformatf("DTCM %08h after the cut", addr), words[word], expected);
+    end
+    env.host.peek(env.SYS + 32'(cas_pkg::SYS_HIRQ_STATUS), value);
+    env.expect_equal("HIRQ_STATUS DMA_ERR and DMA_DONE", value & 32'h0000_0FF0, 32'h0000_0100);
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Chains with IRQ bits and the host interrupt
+  // --------------------------------------------------------------------------
+  // Channel n runs three descriptors with IRQ bits n: none, first, last, all.
+  task automatic dma_done_irq();
+    logic [2:0] irq_bits[CHANNELS] = '{3'b000, 3'b001, 3'b100, 3'b111};
+    cas_prog prog = frame();
+    logic [31:0] status;
+    logic [31:0] value;
+    finish(prog);
+    env.dma_used = 1;
+    env.host.poke(env.SYS + 32'(cas_pkg::SYS_HIRQ_ENABLE), 32'h0000_0FF0);
+    for (int channel = 0; channel < CHANNELS; channel++) begin
+      desc_t chain[3];
+      logic [31:0] first = DESC_AREA + 32'(32'h100 * channel);
+      bit any_irq = (irq_bits[channel] != 0);
+      foreach (chain[link]) begin
+        desc_t desc;
+        logic [31:0] dtcm = DMA_AREA + 32'(32'h800 * channel) + 32'(32'h200 * link);
+        logic [31:0] system = SYSTEM_AREA + 32'h2_0000 + 32'(32'h1000 * channel) +
+            32'(32'h400 * link);
+        desc.dir        = gen.chance(50);
+        desc.src        = desc.dir ? system : dtcm;
+        desc.dst        = desc.dir ? dtcm : system;
+        desc.row_len    = 32'(8 * gen.range(1, 8));
+        desc.row_count  = 32'(gen.range(1, 4));
+        desc.src_stride = 64;
+        desc.dst_stride = 64;
+        desc.irq        = irq_bits[channel][link];
+        desc.last       = (link == 2);
+        desc.next       = (link == 2) ? 32'h0 : first + 32'(32 * (link + 1));
+        chain[link]     = desc;
+        fill_source(desc);
+        write_desc(first + 32'(32 * link), desc);
+      end
+      env.host.poke(env.SYS + 32'(cas_pkg::SYS_HIRQ_STATUS), 32'h0000_0FF0);
+      env.expect_equal($sformatf("host_irq before channel %0d", channel), env.ctl.host_irq, 1'b0);
+      setup_channel(channel, first, 1, 0);
+      start_channel(channel);
+      wait_channel(channel, 20000, status);
+      env.expect_equal($sformatf("channel %0d STATUS", channel), status, 32'h2);
+      env.host.peek(chan_reg(channel, DMA_CUR_DESC), value);
+      env.expect_equal($sformatf("channel %0d CUR_DESC", channel), value, first + 32'd64);
+      env.host.peek(env.SYS + 32'(cas_pkg::SYS_HIRQ_STATUS), value);
+      env.expect_equal($sformatf("HIRQ_STATUS after channel %0d", channel), value & 32'h0FF0,
+                       any_irq ? 32'h10 << channel : 32'h0);
+      env.expect_equal($sformatf("host_irq after channel %0d", channel), env.ctl.host_irq, any_irq);
+      env.host.poke(env.SYS + 32'(cas_pkg::SYS_HIRQ_STATUS), 32'h0000_0FF0);
+      env.host.peek(env.SYS + 32'(cas_pkg::SYS_HIRQ_STATUS), value);
+      env.expect_equal($sformatf("HIRQ_STATUS cleared after channel %0d", channel),
+                       value & 32'h0FF0, 32'h0);
+      env.expect_equal($sformatf("host_irq cleared after channel %0d", channel), env.ctl.host_irq,
+                       1'b0);
+      foreach (chain[link])
+      check_desc($sformatf("dma_done_irq channel %0d link %0d", channel, link), chain[link]);
+    end
+    env.run_and_compare(prog);
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Dispatch
+  // --------------------------------------------------------------------------
+  virtual task automatic run_test(string name, output bit known);
+    known = 1;
+    case (name)
+      "dma_load": dma_load();
+      "dma_store_order": dma_store_order();
+      "dma_mpu_reprogram": dma_mpu_reprogram();
+      "dma_done_irq": dma_done_irq();
+      default: super.run_test(name, known);
+    endcase
+  endtask
+endclass
