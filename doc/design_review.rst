@@ -33,7 +33,8 @@ The findings and their dispositions are listed below.
      - The refused bundle holds in EX3 on a local enable, a one-bundle skid
        register sits between EX2 and EX3, the global stall is registered, and
        EX4 load data is held.
-     - ``top_dtcm_refusal`` (host load on one bank); the DMA part waits for the DMA
+     - ``top_dtcm_refusal`` (host load on one bank), ``top_dma_load`` (host and
+       DMA load)
    * - 2
      - An element-mode loop whose count comes from a register, or from a
        control-register write, gives its first body bundle no tail mask.
@@ -70,7 +71,8 @@ The findings and their dispositions are listed below.
      - High
      - The DMA's TCM side is checked on every 64-bit request, and an MPU write
        waits until every access checked under the old settings is performed.
-     - ``sys_mpu_order``, ``lsu_random_m``, ``dma_mpu``, ``dma_n_mpu``
+     - ``sys_mpu_order``, ``lsu_random_m``, ``dma_mpu``, ``dma_n_mpu``,
+       ``top_dma_mpu_reprogram``, ``top_n_dma_mpu_reprogram``
    * - 7
      - A masked tail store ending exactly at a region limit faults, because
        the whole 16 bytes are checked.
@@ -118,7 +120,8 @@ The findings and their dispositions are listed below.
      - High
      - A control-register write holds in EX2 until every older core DTCM store
        has been granted. A store in the same bundle is not ordered before it.
-     - assertion in ``cas_lsu_chk`` run by ``lsu_random_m``; not observable at the ports until the DMA is built
+     - ``top_dma_store_order``, ``top_n_dma_store_order``, and the assertion in
+       ``cas_lsu_chk`` run by ``lsu_random_m``
    * - 14
      - No rule says when a DMA descriptor completes, so a chained descriptor
        can read a buffer before the previous one has filled it.
@@ -126,7 +129,7 @@ The findings and their dispositions are listed below.
      - A descriptor completes when all its DTCM writes are granted and all its
        system write responses have arrived. Only then does the channel fetch
        the next descriptor or signal done.
-     - ``dma_chain``, ``dma_n_chain``
+     - ``dma_chain``, ``dma_n_chain``, ``top_dma_done_irq``
    * - 15
      - Core priority on the register bus lets a user loop that reads loop
        registers every cycle lock the host out, halt and reset included.

@@ -13,8 +13,10 @@ commit trace at ``dut.u_dsp.u_core.trace`` on every falling clock edge and a
 scoreboard replays each traced bundle on the ISA reference model. Once the core
 halts, the bench reads every scalar, vector and predicate register and STICKY
 through ``DBG_REG_SEL`` and ``DBG_REG_DATA``, the trap, loop and MPU registers,
-and the DTCM, and compares them with the model. The DMA master is tied to an
-idle slave, and its outputs are checked to stay idle. The tests of DTCM load
+and the DTCM, and compares them with the model. A system memory model answers
+the DMA master (an AXI4 slave with random latency and backpressure in build M,
+an AHB5 slave with random wait states in build N), and the master's outputs
+are checked to stay idle in every test that starts no channel. The tests of DTCM load
 also read the arbiter outputs ``wait_cycles`` and ``urgent`` at
 ``dut.u_dsp.u_dtcm`` on every falling clock edge.
 
@@ -310,7 +312,7 @@ Case                                                    Test
 ======================================================  ===========================================
 Trip counts 0 and 1, nested loops ending on one bundle  loops
 Interrupt inside a masked tail iteration                Not covered: no interrupt controller yet
-MPU reprogramming while a DMA channel is in flight      Not covered: DMA not built
+MPU reprogramming while a DMA channel is in flight      dma_mpu_reprogram (M and N)
 Unaligned load crossing into a denied region            mpu, mpu_sync (every 2-byte offset)
 Metrics pinned at saturation across normalization       turbo
 Review 1, refused DTCM request under saturation         dtcm_refusal, with host load on one bank.
@@ -322,16 +324,16 @@ Review 3, MPU shrink and loop-register read             mpu, loops, mpu_sync (sh
                                                         write followed by an interrupt is not
                                                         covered
 Review 4 and 5, interrupts in buffered loops            Not covered: no interrupt controller yet
-Review 6, MPU write with DMA in flight                  Not covered: DMA not built
+Review 6, MPU write with DMA in flight                  dma_mpu_reprogram (M and N)
 Review 7, masked tail store at a region limit           mpu, mpu_sync (1 to 7 lanes)
 Review 8, turbo kernel cycles per bit                   Not covered here
-Review 9, outstanding DMA transfers                     Not covered: DMA not built
+Review 9, outstanding DMA transfers                     Not covered here: 8 reads but 3 writes seen
 Review 10, overlapping LS0 and LS1 accesses             ls_modes, host_traffic, ls_overlap (under
                                                         host load, wait bound of LS0 and the host)
 Review 11, zero-overhead outer loop-back                loop_overhead
-Review 13, control write behind an older store          Not covered: no refused store can be forced
+Review 13, control write behind an older store          dma_store_order (M and N)
                                                         without DMA or host load on the bank
-Review 14, DMA descriptor completion                    Not covered: DMA not built
+Review 14, DMA descriptor completion                    dma_done_irq, status and interrupt only
 Review 15, host access with the core on the bus         regbus_starve
 Review 16, MPU write and DTCM access in one bundle      traps, random, random_mpu, mpu_sync
 Review 17, host ITCM write and the loop buffer          Not covered
@@ -379,11 +381,26 @@ cycle. Each failure has been handed over as a short case.
 --------------------
 
 The requirement allows no requester a wait above 8 cycles while both load-store
-slots, the four DMA channels and the host load the DTCM. The DMA is not part of
-the bench yet, so ``dtcm_load`` measures the target with the load-store slots
-and the host alone, and the part with the DMA waits for the DMA. The longest
-waits read from ``wait_cycles`` are listed below (``make test``, tests
-``top_dtcm_load`` and ``top_n_dtcm_load``).
+slots, the four DMA channels and the host load the DTCM. ``dma_load`` runs all
+of them together, and ``dtcm_load`` the load-store slots and the host alone.
+The longest waits read from ``wait_cycles`` are listed below (``make test``,
+tests ``top_dma_load``, ``top_n_dma_load``, ``top_dtcm_load`` and
+``top_n_dtcm_load``).
+
+=========  =====  ====  ====  ===  ====
+Test       Build  LS0   LS1   DMA  Host
+=========  =====  ====  ====  ===  ====
+dma_load   M      4     5     5    6
+dma_load   N      3     4     5    6
+=========  =====  ====  ====  ===  ====
+
+In ``dma_load`` the channel of a DMA grant cannot be seen from documented
+signals, so each channel's share is measured as the bytes it moved on the
+system bus in a 10,000-cycle window, with weights 1 to 4. The largest
+deviation from the weighted share was 4.9 percent in build M and 1.0 percent
+in build N, against a limit of 10 percent.
+
+The ``dtcm_load`` figures are listed below.
 
 =======  ======  ====  ====  ===  ====  =====================================
 Build    Cycles  LS0   LS1   DMA  Host  Host bursts (write and read)
@@ -413,9 +430,13 @@ The following limits of the bench are known:
   from the trace (section 1.2).
 * The random programs place no access in a denied region, so MPU denials come
   only from the directed tests.
-* Review 13 is not covered, because a core control write behind an older
-  refused store cannot be told apart at the ports without the DMA reading the
-  stored word.
+* In ``dma_store_order`` the host load on the descriptor's bank was light, so
+  the descriptor store waited only 1 or 2 cycles.
+* ``dma_mpu_reprogram`` checks the final memory only. A word checked under the
+  old MPU settings and written after the MPU write took effect would not be
+  seen.
+* The system memory answers within 2 to 12 cycles in ``dma_load``, so at most
+  3 DMA writes were outstanding. No AXI or AHB error response is given.
 
 The following are not built yet: the host interrupt and doorbell, interrupts,
 and arbiter wait bounds under DMA load.
