@@ -1,3 +1,6 @@
+// ============================================================================
+// lint_waivers.vlt : Verilator lint waivers of the RTL
+// ============================================================================
 `verilator_config
 
 // The package holds the constants of every unit and both builds, so a

@@ -1,3 +1,6 @@
+# ============================================================================
+# cas_dtcm_arb.sby : wait-bound proof of the DTCM arbiter
+# ============================================================================
 [tasks]
 bmc
 prove

@@ -1,3 +1,6 @@
+# ============================================================================
+# cas_loop.sby : loop-counter sequencing proof
+# ============================================================================
 [tasks]
 prove
 bmc

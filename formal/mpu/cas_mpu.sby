@@ -1,3 +1,6 @@
+# ============================================================================
+# cas_mpu.sby : MPU register, lock and fault-state proof
+# ============================================================================
 [tasks]
 prove
 bmc

@@ -1,3 +1,6 @@
+# ============================================================================
+# cas_mpu_lookup.sby : MPU lookup containment proof
+# ============================================================================
 [tasks]
 granule
 lookup
