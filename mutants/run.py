@@ -55,6 +55,8 @@ def run_test(tree, test, jobs, timeout):
                "--known", os.devnull, "--json", str(result_file)]
     log = subprocess.run(command, capture_output=True, text=True, stdin=subprocess.DEVNULL)
     (tree / "runner.log").write_text(log.stdout + log.stderr)
+    # The simulator build of each copy is large: keep only the logs and the verdict
+    shutil.rmtree(tree / "build" / "test" / "bench", ignore_errors=True)
     if not result_file.exists():
         return {"status": "runner_error", "reason": f"runner exit {log.returncode}"}
     return json.loads(result_file.read_text())[test]
