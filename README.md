@@ -67,6 +67,8 @@ at a target clock of 307.2 MHz.
 | `doc/microarchitecture.rst` | Units, pipeline, stalls and commit |
 | `doc/design_review.rst` | Review findings, fixes and the tests that cover them |
 | `doc/verification.rst` | Testbench, tests, cover points and results |
+| `doc/formal.rst` | Proved properties, depths, assumptions and results |
+| `mutants/README.rst` | The table of deliberate test bugs and how it is run |
 | `include/cas_regs.h` | Register header for software |
 | `tools/README.rst` | Which tool runs each step, and tool versions |
 
