@@ -520,14 +520,14 @@ File                    Item          Kind   Reason
 8.4 Results
 -----------
 
-The last run of ``make coverage`` (133 tests, every one with a coverage file)
+The last run of ``make coverage`` (142 tests, every one with a coverage file)
 gave the figures below, with the three exclusions above.
 
 =======  =====================  =====================
 Unit     Lines                  Branches
 =======  =====================  =====================
 common   19 of 19, 100.0%       10 of 10, 100.0%
-decode   922 of 922, 100.0%     249 of 249, 100.0%
+decode   892 of 892, 100.0%     239 of 239, 100.0%
 dma      668 of 686, 97.4%      261 of 280, 93.2%
 dtcm     131 of 131, 100.0%     44 of 46, 95.7%
 fetch    482 of 482, 100.0%     201 of 201, 100.0%
@@ -536,7 +536,7 @@ mpu      145 of 145, 100.0%     50 of 50, 100.0%
 scalar   102 of 102, 100.0%     70 of 70, 100.0%
 sys      415 of 418, 99.3%      201 of 204, 98.5%
 vector   364 of 364, 100.0%     188 of 189, 99.5%
-Total    3,456 of 3,477, 99.4%  1,380 of 1,406, 98.2%
+Total    3,426 of 3,447, 99.4%  1,370 of 1,396, 98.1%
 =======  =====================  =====================
 
 All 251 cover bins were hit. Most of the points left are ``return`` arms of

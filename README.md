@@ -114,7 +114,7 @@ one at FER 0.01.
 `make formal` proves the DTCM wait bound (k-induction), MPU containment and
 the loop-counter sequencing, 18 of 18 checks. `make mutants-ci` kills all 30
 rows of `mutants/table.tsv`. `make coverage` measured 99.4 percent of the
-RTL's lines and 98.2 percent of its branches against a 90 percent target, and
+RTL's lines and 98.1 percent of its branches against a 90 percent target, and
 hit all 251 cover bins.
 
 `make synth` maps build M with the DMA to 221,532 cells (107,405 um2 with the
