@@ -22,158 +22,30 @@ module tb_cas_top;
   // --------------------------------------------------------------------------
   // Design
   // --------------------------------------------------------------------------
-`ifdef CAS_TB_BUILD_N
-  cas_top_n dut (
-      .clk          (ctl.clk),
-      .rst_n        (ctl.rst_n),
-      .s_axi_awid   (axi.awid),
-      .s_axi_awaddr (axi.awaddr),
-      .s_axi_awlen  (axi.awlen),
-      .s_axi_awsize (axi.awsize),
-      .s_axi_awburst(axi.awburst),
-      .s_axi_awvalid(axi.awvalid),
-      .s_axi_awready(axi.awready),
-      .s_axi_wdata  (axi.wdata),
-      .s_axi_wstrb  (axi.wstrb),
-      .s_axi_wlast  (axi.wlast),
-      .s_axi_wvalid (axi.wvalid),
-      .s_axi_wready (axi.wready),
-      .s_axi_bid    (axi.bid),
-      .s_axi_bresp  (axi.bresp),
-      .s_axi_bvalid (axi.bvalid),
-      .s_axi_bready (axi.bready),
-      .s_axi_arid   (axi.arid),
-      .s_axi_araddr (axi.araddr),
-      .s_axi_arlen  (axi.arlen),
-      .s_axi_arsize (axi.arsize),
-      .s_axi_arburst(axi.arburst),
-      .s_axi_arvalid(axi.arvalid),
-      .s_axi_arready(axi.arready),
-      .s_axi_rid    (axi.rid),
-      .s_axi_rdata  (axi.rdata),
-      .s_axi_rresp  (axi.rresp),
-      .s_axi_rlast  (axi.rlast),
-      .s_axi_rvalid (axi.rvalid),
-      .s_axi_rready (axi.rready),
-      .irq          (ctl.irq),
-      .m_ahb_haddr  (dma.haddr),
-      .m_ahb_htrans (dma.htrans),
-      .m_ahb_hwrite (dma.hwrite),
-      .m_ahb_hsize  (dma.hsize),
-      .m_ahb_hburst (dma.hburst),
-      .m_ahb_hprot  (dma.hprot),
-      .m_ahb_hwdata (dma.hwdata),
-      .m_ahb_hrdata (dma.hrdata),
-      .m_ahb_hready (dma.hready),
-      .m_ahb_hresp  (dma.hresp),
-      .host_irq     (ctl.host_irq),
-      .halted       (ctl.halted),
-      .fault        (ctl.fault),
-      .fault_addr   (ctl.fault_addr),
-      .fault_synd   (ctl.fault_synd)
-  );
-`else
-  cas_top_m dut (
-      .clk          (ctl.clk),
-      .rst_n        (ctl.rst_n),
-      .s_axi_awid   (axi.awid),
-      .s_axi_awaddr (axi.awaddr),
-      .s_axi_awlen  (axi.awlen),
-      .s_axi_awsize (axi.awsize),
-      .s_axi_awburst(axi.awburst),
-      .s_axi_awvalid(axi.awvalid),
-      .s_axi_awready(axi.awready),
-      .s_axi_wdata  (axi.wdata),
-      .s_axi_wstrb  (axi.wstrb),
-      .s_axi_wlast  (axi.wlast),
-      .s_axi_wvalid (axi.wvalid),
-      .s_axi_wready (axi.wready),
-      .s_axi_bid    (axi.bid),
-      .s_axi_bresp  (axi.bresp),
-      .s_axi_bvalid (axi.bvalid),
-      .s_axi_bready (axi.bready),
-      .s_axi_arid   (axi.arid),
-      .s_axi_araddr (axi.araddr),
-      .s_axi_arlen  (axi.arlen),
-      .s_axi_arsize (axi.arsize),
-      .s_axi_arburst(axi.arburst),
-      .s_axi_arvalid(axi.arvalid),
-      .s_axi_arready(axi.arready),
-      .s_axi_rid    (axi.rid),
-      .s_axi_rdata  (axi.rdata),
-      .s_axi_rresp  (axi.rresp),
-      .s_axi_rlast  (axi.rlast),
-      .s_axi_rvalid (axi.rvalid),
-      .s_axi_rready (axi.rready),
-      .irq          (ctl.irq),
-      .m_axi_awid   (dma.awid),
-      .m_axi_awaddr (dma.awaddr),
-      .m_axi_awlen  (dma.awlen),
-      .m_axi_awsize (dma.awsize),
-      .m_axi_awburst(dma.awburst),
-      .m_axi_awvalid(dma.awvalid),
-      .m_axi_awready(dma.awready),
-      .m_axi_wdata  (dma.wdata),
-      .m_axi_wstrb  (dma.wstrb),
-      .m_axi_wlast  (dma.wlast),
-      .m_axi_wvalid (dma.wvalid),
-      .m_axi_wready (dma.wready),
-      .m_axi_bid    (dma.bid),
-      .m_axi_bresp  (dma.bresp),
-      .m_axi_bvalid (dma.bvalid),
-      .m_axi_bready (dma.bready),
-      .m_axi_arid   (dma.arid),
-      .m_axi_araddr (dma.araddr),
-      .m_axi_arlen  (dma.arlen),
-      .m_axi_arsize (dma.arsize),
-      .m_axi_arburst(dma.arburst),
-      .m_axi_arvalid(dma.arvalid),
-      .m_axi_arready(dma.arready),
-      .m_axi_rid    (dma.rid),
-      .m_axi_rdata  (dma.rdata),
-      .m_axi_rresp  (dma.rresp),
-      .m_axi_rlast  (dma.rlast),
-      .m_axi_rvalid (dma.rvalid),
-      .m_axi_rready (dma.rready),
-      .host_irq     (ctl.host_irq),
-      .halted       (ctl.halted),
-      .fault        (ctl.fault),
-      .fault_addr   (ctl.fault_addr),
-      .fault_synd   (ctl.fault_synd)
-  );
-`endif
-
   cas_pkg::trace_t trace;
-  assign trace          = dut.u_dsp.u_core.trace;
-  assign ctl.arb_wait   = dut.u_dsp.u_dtcm.wait_cycles;
-  assign ctl.arb_urgent = dut.u_dsp.u_dtcm.urgent;
+  logic            dma_busy;
+
+  cas_tb_dut #(
+      .HALF_PERIOD(HALF_PERIOD)
+  ) u_dut (
+      .ctl     (ctl),
+      .axi     (axi),
+      .dma     (dma),
+      .trace   (trace),
+      .dma_busy(dma_busy)
+  );
 
   // --------------------------------------------------------------------------
-  // Clock, cycle count and monitors
+  // Monitors
   // --------------------------------------------------------------------------
   cas_env env;
   int     port_errors;
 
   initial port_errors = 0;
 
-  initial begin
-    ctl.clk = 1'b0;
-    forever #(HALF_PERIOD) ctl.clk = !ctl.clk;
-  end
-
-  initial ctl.cycle = 0;
-  always @(posedge ctl.clk) ctl.cycle <= ctl.cycle + 1;
-
   // Trace and port rules are judged at the falling edge. The ready check
   // starts one edge into reset because rst_n is synchronous. The DMA master
   // must stay idle in every test that starts no channel.
-  logic dma_busy;
-`ifdef CAS_TB_BUILD_N
-  assign dma_busy = (dma.htrans !== 2'b00);
-`else
-  assign dma_busy = (dma.awvalid !== 1'b0) || (dma.wvalid !== 1'b0) || (dma.arvalid !== 1'b0);
-`endif
-
   logic reset_taken;
   always @(posedge ctl.clk) reset_taken <= !ctl.rst_n;
 
