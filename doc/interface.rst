@@ -185,7 +185,7 @@ Page    Base                    Name      Core access
 0x3     ``0x000F_3000``         LOOP      User and supervisor
 0x4     ``0x000F_4000``         MPU       Supervisor only
 0x5     ``0x000F_5000``         TRAP      Supervisor only
-0x6     ``0x000F_6000``         IRQ       Supervisor only (reserved)
+0x6     ``0x000F_6000``         IRQ       Supervisor only
 0x8     ``0x000F_8000``         DMA       Supervisor only
 ======  ======================  ========  ======================================
 
@@ -225,7 +225,7 @@ Offset     Name                   Access  Reset            Fields
                                                            7:4 DMA_DONE, 11:8 DMA_ERR
 0x014      ``SYS_HIRQ_ENABLE``    RW      0                Same bits as SYS_HIRQ_STATUS
 0x018      ``SYS_DOORBELL_H``     W1S     0                0 DOORBELL
-0x01C      ``SYS_DOORBELL_C``     W1S     0                0 DOORBELL (reserved)
+0x01C      ``SYS_DOORBELL_C``     W1S     0                0 DOORBELL
 0x020      ``SYS_FAULT_ADDR``     RO      0                31:0 address of the second fault
 0x024      ``SYS_FAULT_SYND``     RO      0                31 VALID, 12:8 FIRST_CAUSE,
                                                            4:0 SECOND_CAUSE
@@ -258,9 +258,9 @@ a descriptor whose IRQ bit is set, and DMA_ERR(n) when the channel stops with
 an error or an abort (section 4.7). A source that is set in the same cycle as a W1C clears it stays
 set.
 
-``SYS_DOORBELL_C`` raises the host doorbell source of the core interrupt
-controller. It is reserved until the interrupt controller is part of the
-build, and a write to it is accepted and has no effect.
+``SYS_DOORBELL_C`` raises the DOORBELL source of the core interrupt
+controller (section 4.6). It is meant for the host, and the core may write it
+too.
 
 ``SYS_FAULT_ADDR`` and ``SYS_FAULT_SYND`` are latched when the core enters the
 fault state and keep their values until the next double fault or a block
@@ -428,8 +428,36 @@ synchronizing writes.
 4.6 IRQ page
 ------------
 
-The IRQ page is reserved for the interrupt controller. In this release every
-access to it is refused as an unmapped offset.
+The IRQ page holds the core interrupt controller. Its 25 sources, the rules
+for eligibility and priority, and the priority stack are defined in the
+Cascais-DSP Instruction Set (sections 9.4 and 9.5). Source s has bit s in
+``IRQ_PENDING`` and ``IRQ_ENABLE`` and a 4-bit priority in ``IRQ_PRIO[s / 8]``
+at bits ``4 * (s % 8) + 3`` to ``4 * (s % 8)``.
+
+===========  ==================  ======  =====  =================================================
+Offset       Name                Access  Reset  Fields
+===========  ==================  ======  =====  =================================================
+0x000        ``IRQ_PENDING``     RO/W1C  0      15:0 EXT (RO), 19:16 DMA_DONE, 23:20 DMA_ERR,
+                                                24 DOORBELL (W1C)
+0x004        ``IRQ_ENABLE``      RW      0      24:0 enable of each source
+0x008        ``IRQ_LEVEL``       RO      0      3:0 LEVEL, 11:8 DEPTH of the priority stack
+0x00C        ``IRQ_ACTIVE``      RO      0      15:1 bit p set while an interrupt of priority p
+                                                is being served
+0x010+4n     ``IRQ_PRIO[n]``     RW      0      Eight 4-bit priorities, sources 8n to 8n+7
+===========  ==================  ======  =====  =================================================
+
+``IRQ_PRIO[3]`` holds only source 24 in bits 3:0, and its other bits read as
+zero. Writes to the EXT bits of ``IRQ_PENDING`` are ignored. ``IRQ_ACTIVE``
+shows the saved levels of the priority stack together with the current
+level, because every entry raises the level. LEVEL is its highest set bit and
+DEPTH its number of set bits.
+
+The host can read every IRQ register and write ``IRQ_PENDING``,
+``IRQ_ENABLE`` and ``IRQ_PRIO``. While ``MPU_CTRL.LOCK`` is 1 a host write to
+the IRQ page gets SLVERR and changes nothing, because the firmware owns the
+interrupt set-up once the MPU is locked. IRQ page writes are not synchronizing
+writes, and each takes effect for the interrupt selection as stated in the
+Cascais-DSP Instruction Set (section 9.5).
 
 4.7 DMA page
 ------------
@@ -740,6 +768,14 @@ Core load or register access       Abandoned
 The core leaves the core reset halted with cause RESET and starts at
 ``SYS_START_PC`` on its first resume.
 
+The core reset also resets the interrupt controller. Every IRQ register
+returns to its reset value, the priority stack is emptied and latched events
+are cleared. An event that arrives while the core is in reset is lost. While
+the core is in reset a host access to the TRAP or IRQ page gets SLVERR. An
+interrupt line that is high in the first cycle after the core reset ends is
+pending, but no interrupt is taken until the core has been resumed and its
+firmware has enabled the source and set STATUS.IE.
+
 7. Meeting points
 =================
 
@@ -771,6 +807,12 @@ older DTCM stores                    the core has been granted.
 MPU register write and DTCM access   Precise fault of the bundle (Cascais-DSP Instruction
 in one bundle                        Set, section 9.2, Causes).
 Host write and host read             Free. See section 5.3.
+Core and host on one IRQ register    The register bus passes one access at a time, so the two
+                                     never meet in one cycle. The bus order decides.
+``IRQ_PENDING`` clear and a new      The bit stays set.
+event of the same source
+DMA event or doorbell while the      The event is lost, because the controller is in reset.
+core is in reset
 ===================================  ===========================================================
 
 8. DTCM arbitration
@@ -826,4 +868,5 @@ fault and the host gets SLVERR. The arbiter itself refuses an unmapped page, a
 core access to the DBG page and a user-mode access to a supervisor-only page,
 and the slave is not asked. A slave raises ``err`` for an unmapped offset and
 for a write to a read-only or locked register. The MPU slave answers the MPU,
-TRAP and IRQ pages and must refuse the IRQ page while it is reserved.
+TRAP and IRQ pages, and refuses every access to the TRAP and IRQ pages while
+the core is in reset.

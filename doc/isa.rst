@@ -226,6 +226,7 @@ OP (not-taken   Name            Format  Operation
 0x2E            RETT            R       Return from trap (section 9.3), supervisor only, fields zero
 0x2F            TRAP            I       Software trap with ``TVAL = imm12`` (section 9.2),
                                         ``rd`` and ``rs1`` zero
+0x22            WFI             R       Wait for interrupt (section 9.6), supervisor only, fields zero
 ==============  ==============  ======  =============================================================
 
 A taken branch or jump in a bundle that ends a loop body overrides the
@@ -610,8 +611,8 @@ Bit    Name      Set by
 ---------------------
 
 The core runs in user or supervisor mode, in one of eight domains. The MPU
-checks fetches and DTCM accesses with the current mode and domain. RETT and
-control-register access outside the LOOP page need supervisor mode.
+checks fetches and DTCM accesses with the current mode and domain. RETT, WFI
+and control-register access outside the LOOP page need supervisor mode.
 
 9.2 Causes
 ----------
@@ -624,7 +625,8 @@ Code   Name          Condition
 =====  ============  ===========================================================================
 3      FETCH_FAULT   The MPU denies execute on a syllable of the bundle, or fetch left the ITCM
 1      ILLEGAL       A bundle rule of section 2.2 is broken
-2      PRIVILEGED    RETT or a control-register access outside the LOOP page in user mode
+2      PRIVILEGED    RETT, WFI or a control-register access outside the LOOP page in user mode
+10     NEST_FAULT    RETT while ``TRAP_CAUSE.INTERRUPT`` is 1 and the priority stack is empty
 4      MISALIGNED    A misaligned data access
 5      LOAD_FAULT    A load denied by the MPU or outside DTCM and the control page
 6      STORE_FAULT   A store denied by the MPU or outside DTCM and the control page
@@ -633,8 +635,8 @@ Code   Name          Condition
 8      TRAP          A TRAP syllable (not a fault, see below)
 =====  ============  ===========================================================================
 
-Interrupt causes have bit 31 set and the source number in bits 4:0 once the
-interrupt controller is present.
+An interrupt sets ``TRAP_CAUSE`` to bit 31 (INTERRUPT) plus its source number
+in bits 4:0 (section 9.4). Interrupts are not faults.
 
 9.3 Trap entry and return
 -------------------------
@@ -648,6 +650,11 @@ supervisor mode and continues at ``TVEC``. The domain is unchanged.
 A bundle holding TRAP commits its other syllables, then enters the trap with
 ``CAUSE = 8``, ``EPC`` set to its fall-through address and ``TVAL = imm12``.
 
+Interrupt entry is the same as fault entry, with ``EPC`` set to the address of
+the bundle that was replaced, ``CAUSE`` as in section 9.2 and ``TVAL`` equal
+to ``EPC``. It also pushes the current interrupt level on the priority stack
+and raises the level to the priority of the source (section 9.5).
+
 A fault in a bundle executed while STATUS.IE is 0 is a double fault. The core
 stops in the fault state: nothing of the bundle commits, the trap registers
 are unchanged, the fault address (the bundle address) and the syndrome are
@@ -655,7 +662,106 @@ latched for the host, and the host interrupt is raised. Only a reset leaves
 the fault state.
 
 RETT sets ``PC = EPC``, the mode from PPRIV, STATUS.IE from PIE and the domain
-from PDOMAIN. Its bundle's other syllables commit.
+from PDOMAIN. Its bundle's other syllables commit. If ``TRAP_CAUSE.INTERRUPT``
+is 1, as written by the other syllables of the bundle where they write it,
+RETT also pops the priority stack into the interrupt level. A RETT after a
+fault or TRAP leaves the level alone.
+
+9.4 Interrupt sources
+---------------------
+
+The interrupt controller has the 25 sources below. Each has an enable bit and
+a 4-bit priority in the IRQ page (Cascais-DSP Interface Specification, section
+4.6).
+
+==========  ==============  ===============================================================
+Source      Name            Pending while
+==========  ==============  ===============================================================
+0 to 15     EXT(n)          Line ``irq[n]`` is high after the synchronizer. Not latched.
+16 to 19    DMA_DONE(n)     Latched when DMA channel n completes a descriptor with IRQ set
+20 to 23    DMA_ERR(n)      Latched when DMA channel n stops on an error or an abort
+24          DOORBELL        Latched when 1 is written to ``SYS_DOORBELL_C``
+==========  ==============  ===============================================================
+
+A latched source stays pending until 1 is written to its bit of
+``IRQ_PENDING``. An event in the same cycle as that write leaves the bit set.
+An external source follows its line and cannot be cleared by a write, so a
+handler must quiet the device that drives the line before it returns.
+
+A source is eligible when it is pending and enabled and its priority is
+greater than the current interrupt level. A priority of 0 therefore never
+interrupts. Among eligible sources the highest priority wins, and the lowest
+source number breaks a tie.
+
+9.5 Taking an interrupt and nesting
+-----------------------------------
+
+The interrupt level is 0 while no interrupt is being served. An interrupt is
+taken when STATUS.IE is 1 and an eligible source exists. It is taken at the
+commit point in place of the bundle in EX2, which commits nothing and whose
+address becomes ``EPC``. If EX2 holds no bundle, ``EPC`` is the address of the
+next bundle to execute. The same flush and redirect that a fault uses clears
+every younger bundle.
+
+Entry pushes the current level on the priority stack and sets the level to
+the priority of the source. RETT with ``TRAP_CAUSE.INTERRUPT`` set pops it.
+Because an interrupt is taken only above the current level, every entry
+raises the level, so the stack never holds more than 15 entries and cannot
+overflow. ``IRQ_LEVEL`` is read only. A RETT with INTERRUPT set and an empty
+stack is the fault NEST_FAULT and changes nothing.
+
+A handler that is to be preempted saves ``EPC``, ``CAUSE`` and ``STATUS`` and
+sets STATUS.IE. It can then be interrupted only by a source of strictly higher
+priority. Before its RETT it clears STATUS.IE and restores the saved
+registers.
+
+The events that meet an interrupt at the commit point are resolved as below,
+first row first.
+
+======================================  ============================================================
+Event at the commit point               Outcome
+======================================  ============================================================
+Debug halt request or breakpoint        The core halts. The interrupt stays pending and can be taken
+                                        after the resume.
+Synchronizing refetch or tail-mask      The refetch is made first, and the interrupt is taken at a
+refetch                                 later commit point.
+Fault in the bundle in EX2              The interrupt is taken and the bundle commits nothing. The
+                                        bundle runs again after the return and faults then.
+TRAP or RETT in the bundle in EX2       The interrupt is taken and the bundle commits nothing.
+EX2 held for a control-register         The interrupt waits until the hold ends, then replaces the
+access or an MPU write                  bundle. A write that has not taken effect is not made.
+EX3 held by a DTCM refusal              The interrupt waits until the stall ends. The bundle in EX3
+                                        has committed and completes.
+Loop-end bundle                         The bundle is replaced. The loop count is unchanged, so the
+                                        return runs the same iteration with the same tail mask.
+Loop-buffer capture or replay           A capture cut by the redirect is dropped. Replay resumes
+                                        after the return when the buffer's tags match.
+Single step                             Interrupts are not taken while a step is in progress.
+Fault state or halted                   Interrupts are not taken. Sources stay pending.
+======================================  ============================================================
+
+Selection is made from registered state once a cycle. The effects of a
+committed bundle on the interrupt state (an IRQ page write, a change of
+STATUS.IE, an entry or a RETT) apply from the second cycle after its commit,
+and no interrupt is taken in the cycle after an IRQ page write or an entry.
+
+The interrupt latency is 8 cycles. It is counted from the clock edge at which
+``irq[n]`` is first sampled high by the synchronizer to the cycle in which the
+handler's first bundle is in EX2, with STATUS.IE set, the source eligible, and
+no hold or stall in the pipeline. An internal source pending from the cycle
+after its event has a latency of 7 cycles from that event.
+
+9.6 Wait for interrupt
+----------------------
+
+WFI commits with the other syllables of its bundle. The core then executes no
+further bundle until an eligible source exists (section 9.4) or a debug halt
+request arrives. If STATUS.IE is 1 when it wakes, the interrupt is taken with
+``EPC`` set to the fall-through address of the WFI bundle. If STATUS.IE is 0,
+execution continues at that address and no interrupt is taken. A WFI executed
+while a source is already eligible does not wait. A debug halt request during
+the wait halts the core with the fall-through address as its next bundle. A
+single step of a WFI bundle completes the bundle and halts.
 
 10 Timing (informative)
 =======================

@@ -14,5 +14,8 @@ package cas_tb_pkg;
   `include "cas_tb_tests.svh"
   `include "cas_tb_tests_mem.svh"
   `include "cas_tb_tests_dma.svh"
+  `include "cas_tb_tests_irq.svh"
+  `include "cas_tb_tests_loop.svh"
+  `include "cas_tb_tests_arb.svh"
 
 endpackage

@@ -132,6 +132,20 @@ package cas_pkg;
   localparam logic [11:0] TRAP_DOMAIN     = 12'h014;
   localparam logic [11:0] TRAP_SCRATCH    = 12'h018;
 
+  // IRQ page
+  localparam logic [11:0] IRQ_PENDING     = 12'h000;
+  localparam logic [11:0] IRQ_ENABLE      = 12'h004;
+  localparam logic [11:0] IRQ_LEVEL       = 12'h008;
+  localparam logic [11:0] IRQ_ACTIVE      = 12'h00C;
+  localparam logic [11:0] IRQ_PRIO        = 12'h010;
+  localparam int          IRQ_SOURCES     = 25;
+  localparam int          IRQ_SRC_W       = 5;
+  localparam int          IRQ_PRIO_W      = 4;
+  localparam int          IRQ_EXT         = 16;
+  localparam int          IRQ_DMA_DONE    = 16;
+  localparam int          IRQ_DMA_ERR     = 20;
+  localparam int          IRQ_DOORBELL    = 24;
+
   // --------------------------------------------------------------------------
   // Run control between the system unit and the core
   // --------------------------------------------------------------------------
@@ -225,6 +239,7 @@ package cas_pkg;
   localparam logic [5:0] S_SLTI   = 6'h1F;
   localparam logic [5:0] S_MOVI   = 6'h20;
   localparam logic [5:0] S_MOVHI  = 6'h21;
+  localparam logic [5:0] S_WFI    = 6'h22;
   localparam logic [5:0] S_J      = 6'h24;
   localparam logic [5:0] S_CALL   = 6'h25;
   localparam logic [5:0] S_JR     = 6'h26;
@@ -352,7 +367,8 @@ package cas_pkg;
     CAUSE_STORE_FAULT  = 5'd6,
     CAUSE_MMIO_FAULT   = 5'd7,
     CAUSE_TRAP         = 5'd8,
-    CAUSE_MPU_CONFLICT = 5'd9
+    CAUSE_MPU_CONFLICT = 5'd9,
+    CAUSE_NEST_FAULT   = 5'd10
   } cause_e;
 
   // --------------------------------------------------------------------------
@@ -397,7 +413,9 @@ package cas_pkg;
   typedef struct packed {
     logic                          trap;
     logic                          fault;
+    logic                          intr;
     cause_e                        cause;
+    logic [IRQ_SRC_W-1:0]          irq_source;
     logic [ADDR_W-1:0]             epc;
     logic [ADDR_W-1:0]             tval;
     logic                          rett;
@@ -410,6 +428,9 @@ package cas_pkg;
     logic [ADDR_W-1:0]             tvec;
     logic [ADDR_W-1:0]             epc;
     logic                          stopped;
+    logic                          irq_valid;
+    logic [IRQ_SRC_W-1:0]          irq_source;
+    logic                          nest_empty;
   } trap_sts_t;
 
   // --------------------------------------------------------------------------
@@ -518,6 +539,8 @@ package cas_pkg;
   typedef struct packed {
     logic                          commit;
     logic                          trap;
+    logic                          intr;
+    logic [IRQ_SRC_W-1:0]          irq_source;
     cause_e                        cause;
     logic [ADDR_W-1:0]             pc;
     logic [ADDR_W-1:0]             next_pc;

@@ -13,7 +13,9 @@ module cas_mpu
            cas_mpu_if.mpu                   ls1,
            cas_mpu_if.mpu                   dma,
            cas_mpu_if.mpu                   host,
+    /* verilator lint_off UNUSEDSIGNAL */
     input  trap_req_t                       trap_req,
+    /* verilator lint_on UNUSEDSIGNAL */
     output trap_sts_t                       trap_sts,
     input  logic                            ls_pending,
     input  logic                            host_pending,
@@ -320,6 +322,9 @@ module cas_mpu
   assign trap_sts.tvec    = {tvec_q, 2'b00};
   assign trap_sts.epc     = {epc_q, 2'b00};
   assign trap_sts.stopped = stopped_q;
+  assign trap_sts.irq_valid = 1'b0;
+  assign trap_sts.irq_source = '0;
+  assign trap_sts.nest_empty = 1'b1;
 
   // ==========================================================================
   // Lookup ports

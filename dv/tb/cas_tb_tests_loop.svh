@@ -1,0 +1,19 @@
+// ============================================================================
+// cas_tb_tests_loop.svh : Loop overhead sweep and loop-buffer tags
+// ============================================================================
+class cas_loop_tests extends cas_irq_tests;
+
+  function new(cas_env env, int seed);
+    super.new(env, seed);
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Dispatch
+  // --------------------------------------------------------------------------
+  virtual task automatic run_test(string name, output bit known);
+    known = 1;
+    case (name)
+      default: super.run_test(name, known);
+    endcase
+  endtask
+endclass
