@@ -17,6 +17,12 @@ module cas_tb_dut #(
   // Design
   // --------------------------------------------------------------------------
 `ifdef CAS_TB_BUILD_N
+  localparam int ROW_W = cas_pkg::DTCM_ROW_W_N;
+`else
+  localparam int ROW_W = cas_pkg::DTCM_ROW_W_M;
+`endif
+
+`ifdef CAS_TB_BUILD_N
   cas_top_n dut (
       .clk          (ctl.clk),
       .rst_n        (ctl.rst_n),
@@ -143,6 +149,65 @@ module cas_tb_dut #(
   assign trace          = dut.u_dsp.u_core.trace;
   assign ctl.arb_wait   = dut.u_dsp.u_dtcm.wait_cycles;
   assign ctl.arb_urgent = dut.u_dsp.u_dtcm.urgent;
+
+  // DTCM requester ports, in the order of cas_pkg::REQ_LS0 to REQ_HOST
+  localparam int REQUESTERS = cas_pkg::NUM_REQ;
+  localparam int BANKS = cas_pkg::DTCM_BANKS;
+
+  logic [REQUESTERS-1:0]                        arb_req;
+  logic [REQUESTERS-1:0][BANKS-1:0]             arb_bank_sel;
+  logic [REQUESTERS-1:0][BANKS-1:0][ROW_W-1:0]  arb_row;
+  logic [REQUESTERS-1:0][BANKS-1:0]             arb_rd;
+  logic [REQUESTERS-1:0][BANKS-1:0][      7:0]  arb_be;
+  logic [REQUESTERS-1:0][BANKS-1:0][     63:0]  arb_wdata;
+  logic [REQUESTERS-1:0]                        arb_gnt;
+
+  assign arb_req = {
+    dut.u_dsp.dtcm_host.req, dut.u_dsp.dtcm_dma.req, dut.u_dsp.dtcm_ls1.req, dut.u_dsp.dtcm_ls0.req
+  };
+  assign arb_bank_sel = {
+    dut.u_dsp.dtcm_host.bank_sel,
+    dut.u_dsp.dtcm_dma.bank_sel,
+    dut.u_dsp.dtcm_ls1.bank_sel,
+    dut.u_dsp.dtcm_ls0.bank_sel
+  };
+  assign arb_row = {
+    dut.u_dsp.dtcm_host.row, dut.u_dsp.dtcm_dma.row, dut.u_dsp.dtcm_ls1.row, dut.u_dsp.dtcm_ls0.row
+  };
+  assign arb_rd = {
+    dut.u_dsp.dtcm_host.rd, dut.u_dsp.dtcm_dma.rd, dut.u_dsp.dtcm_ls1.rd, dut.u_dsp.dtcm_ls0.rd
+  };
+  assign arb_be = {
+    dut.u_dsp.dtcm_host.be, dut.u_dsp.dtcm_dma.be, dut.u_dsp.dtcm_ls1.be, dut.u_dsp.dtcm_ls0.be
+  };
+  assign arb_wdata = {
+    dut.u_dsp.dtcm_host.wdata,
+    dut.u_dsp.dtcm_dma.wdata,
+    dut.u_dsp.dtcm_ls1.wdata,
+    dut.u_dsp.dtcm_ls0.wdata
+  };
+  assign arb_gnt = {
+    dut.u_dsp.dtcm_host.gnt, dut.u_dsp.dtcm_dma.gnt, dut.u_dsp.dtcm_ls1.gnt, dut.u_dsp.dtcm_ls0.gnt
+  };
+
+  // The EX3 load of the core and the channel held in the request stage of
+  // the DMA requester are the only internal signals the monitor reads.
+  cas_tb_arbmon #(
+      .ROW_W(ROW_W)
+  ) u_arbmon (
+      .clk     (ctl.clk),
+      .rst_n   (ctl.rst_n),
+      .core_rst(dut.u_dsp.core_rst),
+      .req     (arb_req),
+      .bank_sel(arb_bank_sel),
+      .row     (arb_row),
+      .rd      (arb_rd),
+      .be      (arb_be),
+      .wdata   (arb_wdata),
+      .gnt     (arb_gnt),
+      .ls_enter(dut.u_dsp.u_core.u_lsu.ex3_load),
+      .dma_chan(dut.u_dsp.u_dma.u_tcm.s2_chan_q)
+  );
 
 `ifdef CAS_TB_BUILD_N
   assign dma_busy = (dma.htrans !== 2'b00);

@@ -18,6 +18,7 @@ class cas_dma_tests extends cas_mem_tests;
   localparam logic [31:0] SYSTEM_AREA = 32'h1000_0000;
   localparam int SHARE_START = 2000;
   localparam int SHARE_CYCLES = 10000;
+  localparam int SHARE_SLICES = 10;
   localparam real SHARE_LIMIT = 0.10;
 
   typedef struct {
@@ -35,7 +36,15 @@ class cas_dma_tests extends cas_mem_tests;
 
   // DTCM words the bench wrote as DMA sources
   logic   [31:0] dtcm_image[logic            [31:0]];
-  longint        share_bytes     [CHANNELS];
+
+  // DMA share window, from the arbiter monitor
+  longint        share_cycles       [  CHANNELS];
+  longint        share_probe        [  CHANNELS];
+  longint        share_bytes        [  CHANNELS];
+  int            share_idle         [  CHANNELS];
+  longint        share_grants       [REQUESTERS];
+  longint        share_unowned;
+  longint        share_disagreements;
   bit            share_loaded;
 
   function new(cas_env env, int seed);
@@ -189,45 +198,114 @@ class cas_dma_tests extends cas_mem_tests;
   // --------------------------------------------------------------------------
   // Channel shares under load
   // --------------------------------------------------------------------------
-  // The channel of a DTCM grant is not visible at documented signals, so the
-  // share is taken from the bytes each channel moved on the system bus in a
-  // fixed window. Every channel owns one system address range.
+  // Every channel owns its descriptor and its DTCM rows, so the arbiter
+  // monitor gives each DMA bank cycle to a channel by its address. The
+  // channel probe of the DMA requester is only compared with that owner. The
+  // window is cut into slices, and every channel must be granted in each one.
   task automatic measure_shares();
-    longint first[CHANNELS];
+    cas_arb_record record = cas_arb_record::get();
+    longint first_cycles[CHANNELS];
+    longint first_probe[CHANNELS];
+    longint first_bytes[CHANNELS];
+    longint first_grants[REQUESTERS];
+    longint first_unowned;
+    longint first_disagreements;
+
     repeat (SHARE_START) @(negedge env.ctl.clk);
-    foreach (first[channel]) first[channel] = env.sysmem.bytes_by_range[channel];
-    repeat (SHARE_CYCLES) @(negedge env.ctl.clk);
-    foreach (first[channel])
-      share_bytes[channel] = env.sysmem.bytes_by_range[channel] - first[channel];
-    share_loaded = !load_stop;
+    first_cycles        = record.owner_cycles;
+    first_probe         = record.probe_cycles;
+    first_grants        = record.grants;
+    first_unowned       = record.unowned_cycles;
+    first_disagreements = record.disagreements;
+    foreach (first_bytes[channel]) begin
+      first_bytes[channel] = env.sysmem.bytes_by_range[channel];
+      share_idle[channel]  = 0;
+    end
+
+    for (int slice = 0; slice < SHARE_SLICES; slice++) begin
+      longint slice_cycles[CHANNELS];
+      slice_cycles = record.owner_cycles;
+      repeat (SHARE_CYCLES / SHARE_SLICES) @(negedge env.ctl.clk);
+      foreach (slice_cycles[channel]) begin
+        if (record.owner_cycles[channel] == slice_cycles[channel]) share_idle[channel]++;
+      end
+    end
+
+    foreach (share_cycles[channel]) begin
+      share_cycles[channel] = record.owner_cycles[channel] - first_cycles[channel];
+      share_probe[channel]  = record.probe_cycles[channel] - first_probe[channel];
+      share_bytes[channel]  = env.sysmem.bytes_by_range[channel] - first_bytes[channel];
+    end
+    foreach (share_grants[requester])
+      share_grants[requester] = record.grants[requester] - first_grants[requester];
+    share_unowned       = record.unowned_cycles - first_unowned;
+    share_disagreements = record.disagreements - first_disagreements;
+    share_loaded        = !load_stop;
   endtask
 
-  function void judge_shares(string name, int weights[CHANNELS]);
+  // The expected share of a channel is its weight over the weights of the
+  // busy channels. Channels not in busy must stay off the DTCM.
+  function void judge_shares(string name, int weights[CHANNELS], bit busy[CHANNELS]);
+    string names[REQUESTERS] = '{"LS0", "LS1", "DMA", "host"};
+    cas_arb_record record = cas_arb_record::get();
     longint total = 0;
     int weight_sum = 0;
-    foreach (weights[channel]) begin
-      total += share_bytes[channel];
-      weight_sum += weights[channel];
-    end
+
     env.checks++;
     if (!share_loaded)
       env.error($sformatf(
                 "%s: the core stopped before the %0d-cycle window ended", name, SHARE_CYCLES));
+    foreach (share_grants[requester]) begin
+      $display("%s: %-4s granted %0d times in the window", name, names[requester],
+               share_grants[requester]);
+      env.checks++;
+      if (share_grants[requester] == 0)
+        env.error($sformatf("%s: %s idle in the share window", name, names[requester]));
+    end
     env.checks++;
-    if (total == 0) begin
-      env.error($sformatf("%s: no DMA bytes in the window", name));
+    if (share_unowned != 0)
+      env.error($sformatf(
+                "%s: %0d DMA bank cycles outside every channel's range", name, share_unowned));
+    env.checks++;
+    if (share_disagreements != 0)
+      env.error($sformatf(
+                "%s: channel probe and address owner differ on %0d grants, first at %08h",
+                name,
+                share_disagreements,
+                record.first_disagreement
+                ));
+
+    foreach (weights[channel]) begin
+      total += share_cycles[channel];
+      if (busy[channel]) weight_sum += weights[channel];
+    end
+    env.checks++;
+    if (total == 0 || weight_sum == 0) begin
+      env.error($sformatf("%s: no DMA bank cycles in the window", name));
       return;
     end
+
+    $display("%s: DMA bank cycles %0d of %0d", name, total, SHARE_CYCLES);
     foreach (weights[channel]) begin
-      real share = real'(share_bytes[channel]) / real'(total);
-      real target = real'(weights[channel]) / real'(weight_sum);
-      real deviation = (share - target) / target;
+      real share = real'(share_cycles[channel]) / real'(total);
+      real target = busy[channel] ? real'(weights[channel]) / real'(weight_sum) : 0.0;
+      real deviation = busy[channel] ? (share - target) / target : share;
       $display(
-          "%s: channel %0d weight %0d moved %0d bytes, share %.3f, target %.3f, deviation %.1f %%",
-          name, channel, weights[channel], share_bytes[channel], share, target, 100.0 * deviation);
+          "%s: channel %0d weight %0d bank cycles %0d (probe %0d), share %.3f, target %.3f, deviation %.1f %%, %0d bytes moved",
+          name, channel, weights[channel], share_cycles[channel], share_probe[channel], share,
+          target, 100.0 * deviation, share_bytes[channel]);
       env.checks++;
       if (deviation > SHARE_LIMIT || deviation < -SHARE_LIMIT)
         env.error($sformatf("%s: channel %0d share %.3f, target %.3f", name, channel, share, target
+                  ));
+      env.checks++;
+      if (busy[channel] && share_idle[channel] != 0)
+        env.error($sformatf(
+                  "%s: channel %0d had no bank cycle in %0d of %0d slices",
+                  name,
+                  channel,
+                  share_idle[channel],
+                  SHARE_SLICES
                   ));
     end
   endfunction
@@ -240,7 +318,9 @@ class cas_dma_tests extends cas_mem_tests;
   // they are aborted.
   task automatic dma_load();
     int weights[CHANNELS] = '{1, 2, 3, 4};
+    bit busy[CHANNELS] = '{1, 1, 1, 1};
     desc_t descs[CHANNELS];
+    cas_arb_record record = cas_arb_record::get();
     cas_prog prog = frame();
     bit reached;
     logic [31:0] status;
@@ -250,6 +330,7 @@ class cas_dma_tests extends cas_mem_tests;
     finish(prog);
     edge_data();
 
+    record.clear_owners();
     foreach (descs[channel]) begin
       logic [31:0] dtcm = DMA_AREA + 32'(32'h800 * channel);
       logic [31:0] system = SYSTEM_AREA + 32'(32'h1_0000 * channel);
@@ -270,6 +351,8 @@ class cas_dma_tests extends cas_mem_tests;
       fill_source(desc);
       write_desc(desc.next, desc);
       setup_channel(channel, desc.next, weights[channel], 0);
+      record.own(channel, dtcm, 32'h800);
+      record.own(channel, desc.next, 32'd32);
     end
 
     env.dma_used = 1;
@@ -305,7 +388,7 @@ class cas_dma_tests extends cas_mem_tests;
           env.sysmem.max_writes
       );
     judge_waits("dma_load", SHARE_CYCLES);
-    judge_shares("dma_load", weights);
+    judge_shares("dma_load", weights, busy);
     if (reached) env.compare_state();
   endtask
 

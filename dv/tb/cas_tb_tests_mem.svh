@@ -1,6 +1,8 @@
 // ============================================================================
 // cas_tb_tests_mem.svh : memory path, MPU and register bus scenarios
 // ============================================================================
+typedef class cas_arb_record;
+
 class cas_mem_tests extends cas_tests;
   localparam int REQUESTERS = cas_pkg::NUM_REQ;
   localparam int WAIT_TARGET = 8;
@@ -17,6 +19,7 @@ class cas_mem_tests extends cas_tests;
   int     host_writes;
   int     host_reads;
   int     max_wait       [REQUESTERS];
+  int     design_wait    [REQUESTERS];
   longint urgent_cycles  [REQUESTERS];
   longint watched_cycles;
 
@@ -84,26 +87,27 @@ class cas_mem_tests extends cas_tests;
     env.host.stall_percent = saved;
   endtask
 
-  // Largest wait_cycles of each requester, sampled every cycle
+  // Longest wait of each requester as counted by the arbiter monitor. The
+  // arbiter's own wait_cycles and urgent flags are sampled for the log only.
   task automatic watch_arbiter();
+    cas_arb_record record = cas_arb_record::get();
     watched_cycles = 0;
+    record.clear_longest();
     foreach (max_wait[requester]) begin
-      max_wait[requester]      = 0;
+      design_wait[requester]   = 0;
       urgent_cycles[requester] = 0;
     end
     while (!watch_stop) begin
       @(negedge env.ctl.clk);
       watched_cycles++;
-      if ($isunknown(env.ctl.arb_wait) || $isunknown(env.ctl.arb_urgent)) begin
-        env.error("DTCM arbiter probes are unknown");
-        continue;
-      end
-      foreach (max_wait[requester]) begin
-        if (int'(env.ctl.arb_wait[requester]) > max_wait[requester])
-          max_wait[requester] = int'(env.ctl.arb_wait[requester]);
-        if (env.ctl.arb_urgent[requester]) urgent_cycles[requester]++;
+      foreach (design_wait[requester]) begin
+        if (!$isunknown(env.ctl.arb_wait[requester]) &&
+            int'(env.ctl.arb_wait[requester]) > design_wait[requester])
+          design_wait[requester] = int'(env.ctl.arb_wait[requester]);
+        if (env.ctl.arb_urgent[requester] === 1'b1) urgent_cycles[requester]++;
       end
     end
+    max_wait = record.longest_wait;
   endtask
 
   // Runs a loaded program while the host loads the DTCM and the arbiter is watched
@@ -130,11 +134,16 @@ class cas_mem_tests extends cas_tests;
   // LS1 is left out where every LS1 access shares a word with LS0.
   function void judge_waits(string name, int min_cycles, bit ls1_waits = 1);
     string names[REQUESTERS] = '{"LS0", "LS1", "DMA", "host"};
+    cas_arb_record record = cas_arb_record::get();
     $display("%s: %0d cycles, %0d host write and %0d host read bursts", name, watched_cycles,
              host_writes, host_reads);
     foreach (max_wait[requester]) begin
-      $display("%s: %-4s longest wait %0d cycles, urgent in %0d cycles", name, names[requester],
-               max_wait[requester], urgent_cycles[requester]);
+      $display("%s: %-4s longest wait %0d cycles (arbiter counter %0d, urgent in %0d cycles)",
+               name, names[requester], max_wait[requester], design_wait[requester],
+               urgent_cycles[requester]);
+      if (record.wide_grants[requester] != 0)
+        $display("%s: %-4s %0d grants on more than three banks", name, names[requester],
+                 record.wide_grants[requester]);
       env.checks++;
       if (max_wait[requester] > WAIT_TARGET) begin
         env.error($sformatf(

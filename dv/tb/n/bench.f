@@ -9,5 +9,6 @@ dv/tb/cas_tb_ctl_if.sv
 dv/tb/cas_tb_axi_if.sv
 dv/tb/cas_tb_dma_if.sv
 dv/tb/cas_tb_pkg.sv
+dv/tb/cas_tb_arbmon.sv
 dv/tb/cas_tb_dut.sv
 dv/tb/tb_cas_top.sv
