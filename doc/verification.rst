@@ -16,9 +16,10 @@ through ``DBG_REG_SEL`` and ``DBG_REG_DATA``, the trap, loop and MPU registers,
 and the DTCM, and compares them with the model. A system memory model answers
 the DMA master (an AXI4 slave with random latency and backpressure in build M,
 an AHB5 slave with random wait states in build N), and the master's outputs
-are checked to stay idle in every test that starts no channel. The tests of DTCM load
-also read the arbiter outputs ``wait_cycles`` and ``urgent`` at
-``dut.u_dsp.u_dtcm`` on every falling clock edge.
+are checked to stay idle in every test that starts no channel. An arbiter
+monitor watches the four requester ports of the DTCM and counts the waits and
+bank cycles itself (section 1.5). The tests of DTCM load sample the arbiter
+outputs ``wait_cycles`` and ``urgent`` for the log only.
 
 The parts of the bench are listed below.
 
@@ -39,6 +40,8 @@ File                               Contents
 ``dv/tb/cas_tb_tests.svh``         Scenarios selected by ``+test=NAME``
 ``dv/tb/cas_tb_tests_mem.svh``     Scenarios of the memory path, the MPU and the register
                                    bus, with the host load and the arbiter watch
+``dv/tb/cas_tb_tests_arb.svh``     Record of the arbiter monitor, read by the tests
+``dv/tb/cas_tb_arbmon.sv``          Arbiter monitor: waits, bank cycles and port rules
 ``dv/tb/tb_cas_top.sv``            Top, clock, port monitors, cycle watchdog
 ``dv/tb/bench.vlt``                Lint waivers of the bench, each with its reason
 ``dv/tb/n/bench.f``                The same bench compiled for build N
@@ -101,9 +104,45 @@ The load tests run a host writer and a host reader beside the program. Each
 issues bursts of 16 words back to back with no backpressure, into eight
 chunks of 64 bytes at ``0x9000`` (INCR) or into eight words of bank 0 (FIXED).
 A read targets one of the two chunks written last, whose write response has
-arrived, and each beat is compared with the written data. The watch records the
-largest ``wait_cycles`` value of each requester and the cycles in which it is
-urgent, from the RESUME until the core halts.
+arrived, and each beat is compared with the written data. The watch takes the
+longest wait of each requester from the arbiter monitor, from the RESUME until
+the core halts.
+
+1.5 Arbiter monitor
+-------------------
+
+``cas_tb_arbmon`` is placed in the design harness and reads ``req``,
+``bank_sel``, ``row``, ``rd``, ``be``, ``wdata`` and ``gnt`` of the LS0, LS1,
+DMA and host ports of the DTCM unit. A request is new in a cycle where its port
+asserts ``req`` and did not wait in the cycle before. Its wait is the number of
+cycles from that cycle to its grant, so a request granted at once waits 0
+cycles, and a request still waiting counts toward the longest wait as well.
+A granted bank costs one bank cycle, or two where its byte enables cover part
+of a 32-bit half (a read-modify-write).
+
+The rules the monitor asserts are listed below. The load-store rules are
+suspended while the core reset is asserted, because that reset clears EX3.
+
+===============================================================  =============
+Rule                                                             Ports
+===============================================================  =============
+``gnt`` only with ``req``                                        All
+``req`` held until ``gnt``                                       All
+``bank_sel`` and the selected banks' fields held while waiting   All
+At least one bank a request                                      All
+One requester a bank a cycle                                     All
+No grant of a bank in the second cycle of a read-modify-write    All
+One bank, and every byte enable set for a write                  DMA
+A new request only in the cycle after a bundle entered EX3       LS0, LS1
+===============================================================  =============
+
+Beside the ports the monitor reads two internal signals. The EX3 load of the
+LSU (``ex3_load``) serves the last rule, which confirms that an LS request
+waits from the cycle its bundle enters EX3. The channel of the DMA request
+stage (``s2_chan_q`` in ``cas_dma_tcm``) is read because the DTCM interface
+does not carry it. A test may give each channel DTCM ranges of its own, and the
+monitor then assigns every DMA bank cycle to the channel that owns its address
+and counts the grants where the probed channel differs.
 
 2 Running
 =========
@@ -242,7 +281,8 @@ random, random_long     Generated programs of 400 and 3,000 bundles
 dtcm_load               Both slots stream VLD and VST through four overlapping circular
                         buffers with random even steps, on two or three banks each, for
                         12,068 bundles under the host load of section 1.4 (INCR). The
-                        longest wait of every requester must be at most 8 cycles over at
+                        longest wait of every requester, counted by the arbiter monitor,
+                        must be at most 8 cycles over at
                         least 10,000 cycles, LS0, LS1 and the host must each have waited,
                         and no trap may be taken
 dtcm_refusal            Loads and stores of every width on bank 0 in both slots of every
@@ -383,9 +423,9 @@ cycle. Each failure has been handed over as a short case.
 The requirement allows no requester a wait above 8 cycles while both load-store
 slots, the four DMA channels and the host load the DTCM. ``dma_load`` runs all
 of them together, and ``dtcm_load`` the load-store slots and the host alone.
-The longest waits read from ``wait_cycles`` are listed below (``make test``,
-tests ``top_dma_load``, ``top_n_dma_load``, ``top_dtcm_load`` and
-``top_n_dtcm_load``).
+The longest waits counted by the arbiter monitor are listed below (``make
+test``, tests ``top_dma_load``, ``top_n_dma_load``, ``top_dtcm_load`` and
+``top_n_dtcm_load``). The arbiter's own ``wait_cycles`` gave the same values.
 
 =========  =====  ====  ====  ===  ====
 Test       Build  LS0   LS1   DMA  Host
@@ -394,18 +434,38 @@ dma_load   M      4     5     5    6
 dma_load   N      3     4     5    6
 =========  =====  ====  ====  ===  ====
 
-In ``dma_load`` the channel of a DMA grant cannot be seen from documented
-signals, so each channel's share is measured as the bytes it moved on the
-system bus in a 10,000-cycle window, with weights 1 to 4. The largest
-deviation from the weighted share was 4.9 percent in build M and 1.0 percent
-in build N, against a limit of 10 percent.
+In ``dma_load`` every channel owns its descriptor and 2 KiB of DTCM rows, so
+the monitor assigns each DMA bank cycle to a channel by its address. The window
+opens 2,000 cycles after the RESUME and lasts 10,000 cycles. Each channel runs
+a descriptor that names itself as the next until it is aborted after the
+window, and it must be granted in every tenth of the window. The expected share
+of a channel is its weight divided by the sum of the weights of the busy
+channels, which are all four here. The limit is 10 percent of the share. The
+test also fails when a DMA bank cycle lies outside every channel's range, when
+the probed channel differs from the owner on any grant, or when LS0, LS1 or
+the host is not granted in the window. The bytes moved on the system bus are
+printed only.
+
+The shares are listed below (``make test``, tests ``top_dma_load`` and
+``top_n_dma_load``).
+
+=======  ======  ======  ===============  ========  ===============  ========
+Channel  Weight  Target  Bank cycles (M)  Dev. (M)  Bank cycles (N)  Dev. (N)
+=======  ======  ======  ===============  ========  ===============  ========
+0        1       0.100   653              +1.9 %    324              +0.3 %
+1        2       0.200   1,338            +4.4 %    641              -0.8 %
+2        3       0.300   1,811            -5.8 %    970              +0.1 %
+3        4       0.400   2,608            +1.7 %    1,296            +0.3 %
+=======  ======  ======  ===============  ========  ===============  ========
+
+The DMA took 6,410 of the 10,000 bank cycles in build M and 3,231 in build N.
 
 The ``dtcm_load`` figures are listed below.
 
 =======  ======  ====  ====  ===  ====  =====================================
 Build    Cycles  LS0   LS1   DMA  Host  Host bursts (write and read)
 =======  ======  ====  ====  ===  ====  =====================================
-M        37,691  2     3     0    3     660 and 658
+M        37,620  2     3     0    4     660 and 658
 N        42,067  3     4     0    4     694 and 693
 =======  ======  ====  ====  ===  ====  =====================================
 
@@ -415,8 +475,7 @@ never waited in ``ls_overlap`` because every one of its accesses shares a word
 with the LS0 access of its bundle. The failing side of the wait check has not
 been seen to fire. A probe run with every ``SYS_ARB_BOUND`` at 63 and weights
 of 15 for LS0 and the host raised the longest LS1 wait to 7 cycles and no
-further. The watch reads ``wait_cycles`` in every cycle, also while a
-requester has no request, and takes the largest value seen.
+further.
 
 7.2 Known weaknesses
 --------------------
@@ -438,8 +497,24 @@ The following limits of the bench are known:
 * The system memory answers within 2 to 12 cycles in ``dma_load``, so at most
   3 DMA writes were outstanding. No AXI or AHB error response is given.
 
-The following are not built yet: the host interrupt and doorbell, interrupts,
-and arbiter wait bounds under DMA load.
+* The interface specification gives a request one to three banks, but a
+  merged LS0 request can span more (43 grants in ``top_dtcm_load``). The
+  monitor counts and prints these grants and does not fail on them.
+* The specification calls only a partial write a read-modify-write. A merged
+  request that reads and writes one bank is counted as one bank cycle, so the
+  monitor's bank cycles of LS0 and its read-modify-write rule may miss such
+  holds. The DMA shares are not affected, because DMA writes are whole words.
+* An LS wait starts in EX3. Cycles a bundle spends in the skid register before
+  EX3 are not counted.
+* The channel probe reads an internal register of the DMA. Only tests that
+  give the channels address ranges, ``dma_load`` so far, judge the share
+  independently of it.
+* A busy channel is shown by its STATUS after the ABORT and by a grant in
+  every tenth of the window. Whether a channel had DTCM work queued in every
+  cycle is not observed.
+
+The following are not built yet: the host interrupt and doorbell, and
+interrupts.
 
 8 Coverage
 ==========
