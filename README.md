@@ -100,10 +100,10 @@ the customer's targets.
 | Turbo half-iteration, K = 1,024 | at most 2.5 cycles a bit | 2.473 cycles a bit, extrinsics bit-exact with the fixed-point model | `test` (`turbo_kernel_nominal`, `turbo_kernel_saturated`) |
 | Loop overhead, nested inner loops of 1, 8 and 64 bundles with a masked tail | 0 cycles | 0, 0 and 0 cycles | `test` (`top_loop_overhead`) |
 | Longest DTCM wait, both load-store slots, the host and all four DMA channels loading the TCM | at most 8 cycles | LS0 4, LS1 5, DMA 5, host 6 (build M) | `test` (`top_dma_load`) |
-| Longest DTCM wait, both load-store slots and the host saturating the TCM | at most 8 cycles | LS0 2, LS1 3, host 3 (build M) | `test` (`top_dtcm_load`) |
+| Longest DTCM wait, both load-store slots and the host saturating the TCM | at most 8 cycles | LS0 2, LS1 3, host 4 (build M) | `test` (`top_dtcm_load`) |
 | Longest DTCM wait, four random requesters at full load, unit bench | at most 8 cycles | 7 | `test` (`dtcm_stress`, `dtcm_bounds`) |
 | DMA channel share of DMA bank cycles over 10,000 cycles | within 10 percent | worst 0.7 percent (M), 2.4 percent (N) | `test` (`dma_share`, `dma_n_share`) |
-| DMA channel share under full TCM load, as bytes moved over 10,000 cycles | within 10 percent | worst 4.9 percent (M), 1.0 percent (N) | `test` (`top_dma_load`, `top_n_dma_load`) |
+| DMA channel share of DMA bank cycles under full TCM load over 10,000 cycles | within 10 percent | worst 5.8 percent (M), 0.8 percent (N) | `test` (`top_dma_load`, `top_n_dma_load`) |
 | DMA AXI4 transactions outstanding | 8 reads and 8 writes | 8 and 8 | `test` (`dma_outstanding`) |
 | Fixed-point turbo loss at FER 0.01, rate 1/3, 8 half-iterations | within 0.3 dB | below 0.3 dB at 90 percent confidence (reduced run) | `test` (`dv/turbo/model/check_model.py`) |
 
@@ -131,9 +131,11 @@ The known issues are listed below, one line each with its reason.
 
 - The interrupt controller is not part of this release: the interrupt lines
   are not read, the IRQ page is unmapped and `SYS_DOORBELL_C` has no effect.
-- At the top level the channel of a DMA grant is not observable, so the
-  DMA share under full load is measured as bytes moved per channel. The share
-  of bank cycles is measured in the DMA unit bench.
+- At the top level the channel of a DMA grant is not a port of the DTCM
+  interface. The full-load share is taken from the DTCM address each channel
+  owns and compared with an internal register of the DMA request stage.
+- A merged LS0 request can span more than the three banks that the interface
+  specification allows a request.
 - In the commit cycle of a core control-register write, the EX2 hold depends
   on the register bus's ready combinationally, not on a registered condition.
 - Register-count loops whose tail or exit falls within the first two bundles
