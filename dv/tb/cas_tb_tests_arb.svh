@@ -93,11 +93,25 @@ class cas_arb_tests extends cas_loop_tests;
   endfunction
 
   // --------------------------------------------------------------------------
+  // Full DMA load with skewed arbiter weights
+  // --------------------------------------------------------------------------
+  // The DMA and the host get weight 1 against 15 for both slots, so with the
+  // reset bounds only urgency keeps their waits within 8 cycles.
+  task automatic arb_skewed();
+    int weights[REQUESTERS] = '{15, 15, 1, 1};
+    foreach (weights[requester])
+      env.host.poke(env.SYS + 32'(cas_pkg::SYS_ARB_WEIGHT) + 32'(4 * requester),
+                    32'(weights[requester]));
+    dma_load();
+  endtask
+
+  // --------------------------------------------------------------------------
   // Dispatch
   // --------------------------------------------------------------------------
   virtual task automatic run_test(string name, output bit known);
     known = 1;
     case (name)
+      "arb_skewed": arb_skewed();
       default: super.run_test(name, known);
     endcase
   endtask
