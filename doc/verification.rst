@@ -423,16 +423,22 @@ cycle. Each failure has been handed over as a short case.
 The requirement allows no requester a wait above 8 cycles while both load-store
 slots, the four DMA channels and the host load the DTCM. ``dma_load`` runs all
 of them together, and ``dtcm_load`` the load-store slots and the host alone.
-The longest waits counted by the arbiter monitor are listed below (``make
-test``, tests ``top_dma_load``, ``top_n_dma_load``, ``top_dtcm_load`` and
-``top_n_dtcm_load``). The arbiter's own ``wait_cycles`` gave the same values.
+``arb_skewed`` runs ``dma_load`` with ``SYS_ARB_WEIGHT`` set to 15, 15, 1 and
+1 (LS0, LS1, DMA, host), so that the bound of the DMA and the host rests on
+urgency rather than on round-robin turns. The longest waits counted by the
+arbiter monitor are listed below (``make test``, tests ``top_dma_load``,
+``top_n_dma_load``, ``top_arb_skewed``, ``top_n_arb_skewed``,
+``top_dtcm_load`` and ``top_n_dtcm_load``). The arbiter's own ``wait_cycles``
+gave the same values.
 
-=========  =====  ====  ====  ===  ====
-Test       Build  LS0   LS1   DMA  Host
-=========  =====  ====  ====  ===  ====
-dma_load   M      4     5     5    6
-dma_load   N      3     4     5    6
-=========  =====  ====  ====  ===  ====
+==========  =====  ====  ====  ===  ====
+Test        Build  LS0   LS1   DMA  Host
+==========  =====  ====  ====  ===  ====
+dma_load    M      4     5     5    6
+dma_load    N      3     4     5    6
+arb_skewed  M      3     4     5    5
+arb_skewed  N      4     5     6    6
+==========  =====  ====  ====  ===  ====
 
 In ``dma_load`` every channel owns its descriptor and 2 KiB of DTCM rows, so
 the monitor assigns each DMA bank cycle to a channel by its address. The window
@@ -459,6 +465,8 @@ Channel  Weight  Target  Bank cycles (M)  Dev. (M)  Bank cycles (N)  Dev. (N)
 =======  ======  ======  ===============  ========  ===============  ========
 
 The DMA took 6,410 of the 10,000 bank cycles in build M and 3,231 in build N.
+In ``arb_skewed`` the largest deviation was 6.4 percent (channel 2) in build M
+and 1.4 percent (channel 1) in build N.
 
 The ``dtcm_load`` figures are listed below.
 
@@ -472,10 +480,33 @@ N        42,067  3     4     0    4     694 and 693
 Under the same load ``dtcm_refusal`` saw longest waits of 3 (LS0), 4 (LS1) and
 3 (host) cycles, and ``ls_overlap`` 2 (LS0), 0 (LS1) and 3 (host) cycles. LS1
 never waited in ``ls_overlap`` because every one of its accesses shares a word
-with the LS0 access of its bundle. The failing side of the wait check has not
-been seen to fire. A probe run with every ``SYS_ARB_BOUND`` at 63 and weights
-of 15 for LS0 and the host raised the longest LS1 wait to 7 cycles and no
-further.
+with the LS0 access of its bundle. A probe run with every ``SYS_ARB_BOUND`` at
+63 and weights of 15 for LS0 and the host raised the longest LS1 wait to 7
+cycles and no further.
+
+The deliberate test bugs below were each applied to a copy of ``rtl/``, never
+to the design, and run in build M. The monitor column gives the longest wait
+it counted, and the counter column the largest ``wait_cycles`` value.
+
+===  ===========================================  ==============  ========  ==============================
+Bug  Change in the copy                           Monitor         Counter   Outcome
+===  ===========================================  ==============  ========  ==============================
+A    The wait counter clears on any grant, so     DMA 7           1         ``dtcm_load`` and ``dma_load``
+     no requester turns urgent                                              pass, ``arb_skewed`` fails
+                                                                            (DMA and host 11)
+B    A, and a fixed order among requesters that   DMA 8           1         ``dtcm_load`` and ``dma_load``
+     are not urgent                                                         pass
+C    The host is granted only after 12 cycles     DMA 15          7         ``dtcm_load`` and ``dma_load``
+     of waiting, and the counter output is                                  fail on the bound
+     halved
+D    The host port is also granted with every     none            none      ``dma_load`` fails on one
+     DMA grant                                                              owner a bank
+===  ===========================================  ==============  ========  ==============================
+
+With the earlier watch, which judged the arbiter counter, C passed
+``dtcm_load``. Bugs A and B show that the reset weights keep every wait of
+``dtcm_load`` and ``dma_load`` within 8 cycles even without urgency, so only
+``arb_skewed`` exercises the urgency path.
 
 7.2 Known weaknesses
 --------------------
