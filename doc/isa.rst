@@ -663,9 +663,10 @@ the fault state.
 
 RETT sets ``PC = EPC``, the mode from PPRIV, STATUS.IE from PIE and the domain
 from PDOMAIN. Its bundle's other syllables commit. If ``TRAP_CAUSE.INTERRUPT``
-is 1, as written by the other syllables of the bundle where they write it,
-RETT also pops the priority stack into the interrupt level. A RETT after a
-fault or TRAP leaves the level alone.
+is 1, RETT also pops the priority stack into the interrupt level. A RETT after
+a fault or TRAP leaves the level alone. The pop and the NEST_FAULT check use
+``TRAP_CAUSE`` as it stood before the bundle, so a write to it in the RETT
+bundle does not count.
 
 9.4 Interrupt sources
 ---------------------
