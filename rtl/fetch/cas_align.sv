@@ -13,8 +13,13 @@ module cas_align
     input  loop_set_t                     arch_loops,
     input  loop_count_t                   loop_count,
     input  logic                          resync,
+    input  logic                          zero_jump,
+    input  logic        [     ADDR_W-1:0] zero_from,
+    input  logic        [     ADDR_W-1:0] zero_to,
     input  logic        [            1:0] view_valid,
     input  fq_entry_t   [            1:0] view,
+    input  logic        [QUEUE_AHEAD-1:0] ahead_valid,
+    input  fq_span_t    [QUEUE_AHEAD-1:0] ahead,
     output logic        [            1:0] pop,
     output logic                          head_update,
     output logic        [  SYL_IDX_W-1:0] head_first,
@@ -26,6 +31,9 @@ module cas_align
     output logic                          trim,
     output logic        [QUEUE_CNT_W-1:0] trim_keep,
     output logic        [  SYL_CNT_W-1:0] trim_last,
+    output logic                          skip,
+    output logic        [AHEAD_IDX_W-1:0] skip_drop,
+    output logic        [  SYL_IDX_W-1:0] skip_first,
     output logic                          setup_valid,
     output logic                          setup_loop,
     output loop_reg_t                     setup_reg,
@@ -172,7 +180,7 @@ module cas_align
     pop         = '0;
     head_update = 1'b0;
     head_first  = '0;
-    if (!emit || replay) begin
+    if (!emit || replay || skip) begin
       pop = '0;
     end else if (used_follow == '0) begin
       if (WIN_IDX_W'(head.first) + WIN_IDX_W'(nsyl) == WIN_IDX_W'(head.last)) begin
@@ -240,10 +248,12 @@ module cas_align
       setup_reg.count   = 32'(scalar[19:10]);
       setup_reg.active  = scalar[19:10] != '0;
       setup_reg.pending = 1'b0;
+      setup_reg.skip    = scalar[19:10] == '0;
     end else begin
       setup_reg.count   = '0;
       setup_reg.active  = 1'b1;
       setup_reg.pending = 1'b1;
+      setup_reg.skip    = 1'b0;
     end
   end
 
@@ -256,7 +266,7 @@ module cas_align
   assign back = loop_back(loops_eff, fallthrough);
 
   logic unused_bits;
-  assign unused_bits = ^{back.back, back.cut_pc, scalar[31:28], redirect_pc[1:0]};
+  assign unused_bits = ^{back.back, back.skip, back.cut_pc, scalar[31:28], redirect_pc[1:0]};
 
   always_comb begin
     loops_next = loops_eff;
@@ -301,7 +311,9 @@ module cas_align
   logic         prefetch;
   loop_result_t exit_eval;
 
-  assign enter = emit && lbuf_hit && !jump_now;
+  // Replay is not entered from the fetched stream for a final pass, because the fetcher already
+  // holds the exit path and a parked fetcher could not read it in time after a short body.
+  assign enter = emit && lbuf_hit && !jump_now && (replay || exit_eval.next_pc == lbuf_start);
   assign proceed = replay && emit && !enter && !lbuf_entry.last && next_pc == fallthrough;
   assign leave = replay && emit && !enter && !proceed;
   assign exit_eval = loop_back(loops_next, lbuf_end);
@@ -317,50 +329,84 @@ module cas_align
   assign park = enter && (!replay || prefetched);
 
   logic unused_exit;
-  assign unused_exit = ^{exit_eval.back, exit_eval.cut_pc};
+  assign unused_exit = ^{exit_eval.back, exit_eval.skip, exit_eval.cut_pc};
 
   // --------------------------------------------------------------------------
   // First loop-back of a new loop
   // --------------------------------------------------------------------------
   // The line fetcher learns of a setup only when AL emits it, and may have fetched past END by
-  // then. When the line holding the last body syllable is in view, the queue is cut after it and
-  // the fetcher restarts where the first pass goes back to, with that loop-back already taken,
-  // so the first loop-back needs no refetch of the body.
+  // then. When the line holding the last body syllable is queued or arriving, the queue is cut
+  // after it and the fetcher restarts where the first pass goes back to, with that loop-back
+  // already taken. A loop of no trips skips to END inside the queue instead. The fetcher itself
+  // takes the new loop into account for the window it reads in this cycle.
   loop_result_t                   first_back;
   logic         [     ADDR_W-1:2] body_last;
   logic         [LINE_ADDR_W-1:0] end_line;
   logic         [  SYL_CNT_W-1:0] end_last;
-  logic                           end_in_head;
-  logic                           end_in_follow;
+  logic         [QUEUE_AHEAD-1:0] end_seen;
+  logic         [QUEUE_AHEAD-1:0] skip_seen;
+  logic                           setup_emit;
 
-  assign first_back    = loop_back(loops_next, setup_end);
-  assign body_last     = setup_end[ADDR_W-1:2] - (ADDR_W - 2)'(1);
-  assign end_line      = body_last[ADDR_W-1:5];
-  assign end_last      = SYL_CNT_W'(body_last[4:2]) + SYL_CNT_W'(1);
-  assign end_in_head   = head.line == end_line && head.last >= end_last;
-  assign end_in_follow = contiguous && follow.line == end_line && follow.last >= end_last;
+  assign first_back = loop_back(loops_next, setup_end);
+  assign body_last  = setup_end[ADDR_W-1:2] - (ADDR_W - 2)'(1);
+  assign end_line   = body_last[ADDR_W-1:5];
+  assign end_last   = SYL_CNT_W'(body_last[4:2]) + SYL_CNT_W'(1);
+  assign setup_emit = emit && !replay && (is_loopi || is_loopr);
+
+  // Spans left after this bundle; the span it ends in keeps its old first syllable
+  always_comb begin
+    for (int k = 0; k < QUEUE_AHEAD; k++) begin
+      logic kept;
+      kept = ahead_valid[k] && AHEAD_IDX_W'(k) >= AHEAD_IDX_W'(used_follow != '0);
+      end_seen[k] = kept && ahead[k].line == end_line && ahead[k].last >= end_last &&
+          SYL_CNT_W'(ahead[k].first) < end_last;
+      skip_seen[k] = kept && ahead[k].line == setup_end[ADDR_W-1:5] &&
+          ahead[k].first <= setup_end[4:2] && ahead[k].last > SYL_CNT_W'(setup_end[4:2]);
+    end
+  end
+
+  // The line fetcher already went on to the END of this loop of no trips
+  logic              followed_q;
+  logic [ADDR_W-1:0] followed_from_q;
+  logic [ADDR_W-1:0] followed_to_q;
+  logic              followed;
+
+  assign followed = setup_emit && jump_now && followed_q && followed_from_q == fallthrough &&
+      followed_to_q == setup_end;
 
   always_comb begin
     trim      = 1'b0;
     trim_keep = '0;
-    if (setup_valid && !enter && first_back.back) begin
-      if (pop == 2'd0 && end_in_head) begin
+    skip      = 1'b0;
+    skip_drop = '0;
+    if (setup_emit && !enter && !jump_now && first_back.back) begin
+      for (int k = QUEUE_AHEAD - 1; k >= 0; k--) begin
+        if (end_seen[k]) begin
+          trim      = 1'b1;
+          trim_keep = QUEUE_CNT_W'(k + 1 - int'(pop));
+        end
+      end
+    end
+    if (setup_emit && jump_now) begin
+      for (int k = QUEUE_AHEAD - 1; k >= 0; k--) begin
+        if (skip_seen[k]) begin
+          skip      = 1'b1;
+          skip_drop = AHEAD_IDX_W'(k);
+        end
+      end
+      // Every line queued after the setup bundle was read before the fetcher turned
+      if (!skip && followed) begin
         trim      = 1'b1;
-        trim_keep = QUEUE_CNT_W'(1);
-      end else if (pop == 2'd0 && end_in_follow) begin
-        trim      = 1'b1;
-        trim_keep = QUEUE_CNT_W'(2);
-      end else if (pop == 2'd1 && end_in_follow) begin
-        trim      = 1'b1;
-        trim_keep = QUEUE_CNT_W'(1);
+        trim_keep = '0;
       end
     end
   end
 
-  assign trim_last = end_last;
+  assign trim_last  = end_last;
+  assign skip_first = setup_end[4:2];
 
   logic unused_first;
-  assign unused_first = ^first_back.cut_pc;
+  assign unused_first = ^{first_back.skip, first_back.cut_pc};
 
   // --------------------------------------------------------------------------
   // Restarts of the line fetcher
@@ -388,11 +434,11 @@ module cas_align
       end else if (head_ok && straddle && !whole) begin
         restart          = 1'b1;
         restart_suppress = 1'b1;
-      end else if (emit && jump_now) begin
+      end else if (emit && jump_now && !skip && !followed) begin
         restart       = 1'b1;
         restart_pc    = next_pc;
         restart_loops = loops_next;
-      end else if (trim) begin
+      end else if (trim && !jump_now) begin
         restart       = 1'b1;
         restart_pc    = first_back.next_pc;
         restart_loops = first_back.loops;
@@ -400,7 +446,22 @@ module cas_align
     end
   end
 
-  assign setup_valid = emit && !replay && (is_loopi || is_loopr) && !jump_now;
+  assign setup_valid = setup_emit && (!jump_now || skip || followed);
+
+  always_ff @(posedge clk) begin
+    if (rst || redirect || park || restart) begin
+      followed_q <= 1'b0;
+    end else if (zero_jump) begin
+      followed_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (zero_jump) begin
+      followed_from_q <= zero_from;
+      followed_to_q   <= zero_to;
+    end
+  end
 
   // --------------------------------------------------------------------------
   // Register count from decode

@@ -50,6 +50,11 @@ module cas_fetch
   logic      [            1:0]                  view_valid;
   fq_entry_t [            1:0]                  view;
   logic      [QUEUE_CNT_W-1:0]                  queue_count;
+  logic      [QUEUE_AHEAD-1:0]                  ahead_valid;
+  fq_span_t  [QUEUE_AHEAD-1:0]                  ahead;
+  logic                                         skip;
+  logic      [AHEAD_IDX_W-1:0]                  skip_drop;
+  logic      [  SYL_IDX_W-1:0]                  skip_first;
   logic                                         park;
   logic                                         restart;
   logic      [     ADDR_W-1:0]                  restart_pc;
@@ -63,6 +68,9 @@ module cas_fetch
   loop_reg_t                                    setup_reg;
   logic                                         resync;
   logic                                         queue_flush;
+  logic                                         zero_jump;
+  logic      [     ADDR_W-1:0]                  zero_from;
+  logic      [     ADDR_W-1:0]                  zero_to;
 
   assign resync      = host_write || mpu_changed;
   assign queue_flush = redirect || (restart && !trim) || park;
@@ -143,7 +151,10 @@ module cas_fetch
       .domain          (domain),
       .mpu             (mpu_fetch),
       .push_valid      (push_valid),
-      .push_entry      (push_entry)
+      .push_entry      (push_entry),
+      .zero_jump       (zero_jump),
+      .zero_from       (zero_from),
+      .zero_to         (zero_to)
   );
 
   cas_fetch_queue u_queue (
@@ -158,8 +169,13 @@ module cas_fetch
       .trim       (trim),
       .trim_keep  (trim_keep),
       .trim_last  (trim_last),
+      .skip       (skip),
+      .skip_drop  (skip_drop),
+      .skip_first (skip_first),
       .view_valid (view_valid),
       .view       (view),
+      .ahead_valid(ahead_valid),
+      .ahead      (ahead),
       .count      (queue_count)
   );
 
@@ -172,8 +188,13 @@ module cas_fetch
       .arch_loops      (arch_loops),
       .loop_count      (loop_count),
       .resync          (resync),
+      .zero_jump       (zero_jump),
+      .zero_from       (zero_from),
+      .zero_to         (zero_to),
       .view_valid      (view_valid),
       .view            (view),
+      .ahead_valid     (ahead_valid),
+      .ahead           (ahead),
       .pop             (pop),
       .head_update     (head_update),
       .head_first      (head_first),
@@ -185,6 +206,9 @@ module cas_fetch
       .trim            (trim),
       .trim_keep       (trim_keep),
       .trim_last       (trim_last),
+      .skip            (skip),
+      .skip_drop       (skip_drop),
+      .skip_first      (skip_first),
       .setup_valid     (setup_valid),
       .setup_loop      (setup_loop),
       .setup_reg       (setup_reg),

@@ -16,6 +16,8 @@ package cas_fetch_pkg;
   localparam int QUEUE_DEPTH = 4;
   localparam int QUEUE_PTR_W = 2;
   localparam int QUEUE_CNT_W = 3;
+  localparam int QUEUE_AHEAD = QUEUE_DEPTH + 2;
+  localparam int AHEAD_IDX_W = 3;
   localparam int ITCM_MACROS = 8;
   localparam int MACRO_ROW_W = 8;
 
@@ -26,6 +28,12 @@ package cas_fetch_pkg;
     logic                           fault;
     logic [LINE_SYL-1:0][SYL_W-1:0] data;
   } fq_entry_t;
+
+  typedef struct packed {
+    logic [LINE_ADDR_W-1:0] line;
+    logic [SYL_IDX_W-1:0]   first;
+    logic [SYL_CNT_W-1:0]   last;
+  } fq_span_t;
 
   // --------------------------------------------------------------------------
   // Loop buffer
@@ -57,12 +65,14 @@ package cas_fetch_pkg;
     logic              active;
     logic              elem;
     logic              pending;
+    logic              skip;
   } loop_reg_t;
 
   typedef loop_reg_t [LOOPS-1:0] loop_set_t;
 
   typedef struct packed {
     logic              back;
+    logic              skip;
     logic [ADDR_W-1:0] next_pc;
     logic [ADDR_W-1:0] cut_pc;
     loop_set_t         loops;
@@ -146,6 +156,7 @@ package cas_fetch_pkg;
     logic         back0;
     result.loops   = loops;
     result.back    = 1'b0;
+    result.skip    = 1'b0;
     result.next_pc = fallthrough;
     result.cut_pc  = fallthrough;
     hit1           = loops[1].active && loops[1].end_pc == fallthrough;
@@ -168,50 +179,58 @@ package cas_fetch_pkg;
     return result;
   endfunction
 
-  // Loop-back of the line fetcher over the byte range (low, high]
+  // Loop-back of the line fetcher over the byte range (low, high]. Besides the END of an active
+  // loop, the START of a loop last set up with no trips is a transfer point, taken on to its END,
+  // because that setup is expected to skip its body again. At one address the skip comes first.
   function automatic loop_result_t loop_back_range(loop_set_t loops, logic [ADDR_W-1:0] low,
                                                    logic [ADDR_W-1:0] high);
-    loop_result_t result;
-    logic         in1;
-    logic         in0;
-    logic         one_first;
-    logic         back_a;
-    logic         back_b;
+    loop_result_t                         result;
+    logic         [LOOPS-1:0]             event_in;
+    logic         [LOOPS-1:0][ADDR_W-1:0] point;
+    logic                                 one_first;
+    logic                                 first;
+    logic                                 later;
+    logic                                 back_a;
+    logic                                 back_b;
     result.loops   = loops;
     result.back    = 1'b0;
+    result.skip    = 1'b0;
     result.next_pc = high;
     result.cut_pc  = high;
-    in1 = loops[1].active && loops[1].end_pc > low && loops[1].end_pc <= high;
-    in0 = loops[0].active && loops[0].end_pc > low && loops[0].end_pc <= high;
-    one_first = in1 && (!in0 || loops[1].end_pc <= loops[0].end_pc);
+    for (int n = 0; n < LOOPS; n++) begin
+      point[n]    = loops[n].active ? loops[n].end_pc : loops[n].start_pc;
+      event_in[n] = (loops[n].active || loops[n].skip) && point[n] > low && point[n] <= high;
+    end
+    one_first = event_in[1] && (!event_in[0] || point[1] < point[0] ||
+        (point[1] == point[0] && (loops[0].active || !loops[1].active)));
+    first = one_first;
+    later = !one_first;
     back_a = 1'b0;
     back_b = 1'b0;
-    if (one_first) begin
-      result.loops[1] = loop_advance(loops[1], back_a);
-      if (back_a) begin
+    if (event_in[first]) begin
+      if (!loops[first].active) begin
         result.back    = 1'b1;
-        result.next_pc = loops[1].start_pc;
-        result.cut_pc  = loops[1].end_pc;
-      end else if (in0) begin
-        result.loops[0] = loop_advance(loops[0], back_b);
-        if (back_b) begin
+        result.skip    = 1'b1;
+        result.next_pc = loops[first].end_pc;
+        result.cut_pc  = loops[first].start_pc;
+      end else begin
+        result.loops[first] = loop_advance(loops[first], back_a);
+        if (back_a) begin
           result.back    = 1'b1;
-          result.next_pc = loops[0].start_pc;
-          result.cut_pc  = loops[0].end_pc;
-        end
-      end
-    end else if (in0) begin
-      result.loops[0] = loop_advance(loops[0], back_a);
-      if (back_a) begin
-        result.back    = 1'b1;
-        result.next_pc = loops[0].start_pc;
-        result.cut_pc  = loops[0].end_pc;
-      end else if (in1) begin
-        result.loops[1] = loop_advance(loops[1], back_b);
-        if (back_b) begin
+          result.next_pc = loops[first].start_pc;
+          result.cut_pc  = loops[first].end_pc;
+        end else if (event_in[later] && !loops[later].active) begin
           result.back    = 1'b1;
-          result.next_pc = loops[1].start_pc;
-          result.cut_pc  = loops[1].end_pc;
+          result.skip    = 1'b1;
+          result.next_pc = loops[later].end_pc;
+          result.cut_pc  = loops[later].start_pc;
+        end else if (event_in[later]) begin
+          result.loops[later] = loop_advance(loops[later], back_b);
+          if (back_b) begin
+            result.back    = 1'b1;
+            result.next_pc = loops[later].start_pc;
+            result.cut_pc  = loops[later].end_pc;
+          end
         end
       end
     end

@@ -221,7 +221,7 @@ module cas_lbuf
 
   logic unused_bits;
   assign unused_bits = ^{ram_rdata[LBUF_RAM_W-1:LBUF_ENTRY_W], host_write_addr[1:0],
-      start_reg.count, start_reg.active, start_reg.elem, start_reg.pending};
+      start_reg.count, start_reg.active, start_reg.elem, start_reg.pending, start_reg.skip};
 
   // --------------------------------------------------------------------------
   // Replay read stage
