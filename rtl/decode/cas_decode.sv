@@ -19,6 +19,9 @@ module cas_decode
     input  loop_eval_t                       loop_eval,
     input  logic                             loop_sync,
     output loop_count_t                      loop_count,
+    input  logic         [ 4:0]              count_reg,
+    output logic         [31:0]              count_value,
+    output logic                             count_final,
     output s_issue_t                         s_issue,
     input  s_result_t                        s_result,
     output v_issue_t                         v0_issue,
@@ -79,10 +82,11 @@ module cas_decode
   // --------------------------------------------------------------------------
   // Register files
   // --------------------------------------------------------------------------
-  localparam int SRF_READS = 11;
+  localparam int SRF_READS = 12;
   localparam int VRF_READS = 9;
   localparam int PRF_READS = 7;
   localparam int SRF_DBG = 10;
+  localparam int SRF_COUNT = 11;
   localparam int VRF_DBG = 7;
   localparam int PRF_DBG = 6;
 
@@ -188,6 +192,7 @@ module cas_decode
     srf_raddr[8]            = de.slot[SLOT_V0].sr_addr[0];
     srf_raddr[9]            = de.slot[SLOT_V1].sr_addr[0];
     srf_raddr[SRF_DBG]      = dbg_reg.idx;
+    srf_raddr[SRF_COUNT]    = count_reg;
 
     vrf_raddr[3:0]          = de.slot[SLOT_V0].vr_addr;
     vrf_raddr[6:4]          = de.slot[SLOT_V1].vr_addr[2:0];
@@ -428,6 +433,44 @@ module cas_decode
     loop_count.loop = ex1_q.slot[SLOT_S].op[21];
     loop_count.count = s_opnd[SLOT_S][0];
   end
+
+  // --------------------------------------------------------------------------
+  // Register count read by fetch
+  // --------------------------------------------------------------------------
+  // AL reads the count of a LOOPR as it emits the setup. The register file holds the final value
+  // when no bundle in DE, EX1 or EX2 and no load in flight writes that register.
+  logic [NUM_SREGS-1:0] count_busy;
+
+  always_comb begin
+    count_busy = '0;
+    for (int s = 0; s < SLOTS; s++) begin
+      count_busy |= reg_bit(de.valid && de.slot[s].sw_en, de.slot[s].sw_addr);
+      count_busy |= reg_pair(
+          de.valid && de.slot[s].ld_en && !de.slot[s].ld_vec, de.slot[s].ld_pair, de.slot[s].ld_addr
+      );
+      count_busy |= reg_bit(ex1_q.valid && ex1_q.slot[s].sw_en, ex1_q.slot[s].sw_addr);
+      count_busy |= reg_pair(
+          ex1_q.valid && ex1_q.slot[s].ld_en && !ex1_q.slot[s].ld_vec,
+          ex1_q.slot[s].ld_pair,
+          ex1_q.slot[s].ld_addr
+      );
+      count_busy |= reg_bit(ex2_q.valid && ex2_q.slot[s].sw_en, ex2_q.slot[s].sw_addr);
+      count_busy |= reg_pair(
+          ex2_q.valid && ex2_q.slot[s].ld_en && !ex2_q.slot[s].ld_vec,
+          ex2_q.slot[s].ld_pair,
+          ex2_q.slot[s].ld_addr
+      );
+    end
+    for (int l = 0; l < 2; l++) begin
+      for (int t = 0; t < LD_TAGS; t++) begin
+        count_busy |= reg_pair(ld_tags[l][t].valid && !ld_tags[l][t].vec, ld_tags[l][t].pair,
+                               ld_tags[l][t].rd);
+      end
+    end
+  end
+
+  assign count_value = srf_rdata[SRF_COUNT];
+  assign count_final = !count_busy[count_reg];
 
   // ==========================================================================
   // EX2
