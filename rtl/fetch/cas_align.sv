@@ -12,6 +12,9 @@ module cas_align
     input  logic                          redirect_halt,
     input  loop_set_t                     arch_loops,
     input  loop_count_t                   loop_count,
+    output logic        [            4:0] count_reg,
+    input  logic        [           31:0] count_value,
+    input  logic                          count_final,
     input  logic                          resync,
     input  logic                          zero_jump,
     input  logic        [     ADDR_W-1:0] zero_from,
@@ -239,6 +242,10 @@ module cas_align
 
   assign setup_end = src_pc + ADDR_W'({scalar[9:0], 2'b00});
 
+  // Count register of a LOOPR, read from the register file as the setup is emitted. Decode marks
+  // it final when no bundle in flight writes it, and the loop is then set up as a LOOPI would be.
+  assign count_reg = scalar[16:12];
+
   always_comb begin
     setup_loop         = scalar[21];
     setup_reg.start_pc = fallthrough;
@@ -249,6 +256,11 @@ module cas_align
       setup_reg.active  = scalar[19:10] != '0;
       setup_reg.pending = 1'b0;
       setup_reg.skip    = scalar[19:10] == '0;
+    end else if (count_final) begin
+      setup_reg.count   = count_value;
+      setup_reg.active  = count_value != '0;
+      setup_reg.pending = 1'b0;
+      setup_reg.skip    = count_value == '0;
     end else begin
       setup_reg.count   = '0;
       setup_reg.active  = 1'b1;

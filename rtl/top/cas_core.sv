@@ -51,6 +51,9 @@ module cas_core
   loop_eval_t                     loop_eval;
   logic                           loop_sync;
   loop_count_t                    loop_count;
+  logic [4:0]                     count_reg;
+  logic [31:0]                    count_value;
+  logic                           count_final;
 
   // --------------------------------------------------------------------------
   // Slots
@@ -88,6 +91,9 @@ module cas_core
       .loop_eval    (loop_eval),
       .loop_sync    (loop_sync),
       .loop_count   (loop_count),
+      .count_reg    (count_reg),
+      .count_value  (count_value),
+      .count_final  (count_final),
       .priv         (trap_sts.priv),
       .domain       (trap_sts.domain),
       .mpu_changed  (mpu_changed),
@@ -111,6 +117,9 @@ module cas_core
       .loop_eval    (loop_eval),
       .loop_sync    (loop_sync),
       .loop_count   (loop_count),
+      .count_reg    (count_reg),
+      .count_value  (count_value),
+      .count_final  (count_final),
       .s_issue      (s_issue),
       .s_result     (s_result),
       .v0_issue     (v0_issue),
