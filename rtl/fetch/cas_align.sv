@@ -30,11 +30,13 @@ module cas_align
     output logic                          restart,
     output logic        [     ADDR_W-1:0] restart_pc,
     output logic                          restart_suppress,
+    output logic                          restart_aligned,
     output loop_set_t                     restart_loops,
     output logic                          trim,
     output logic        [QUEUE_CNT_W-1:0] trim_keep,
     output logic        [  SYL_CNT_W-1:0] trim_last,
     output logic                          skip,
+    output logic                          uncut,
     output logic        [AHEAD_IDX_W-1:0] skip_drop,
     output logic        [  SYL_IDX_W-1:0] skip_first,
     output logic                          setup_valid,
@@ -183,7 +185,7 @@ module cas_align
     pop         = '0;
     head_update = 1'b0;
     head_first  = '0;
-    if (!emit || replay || skip) begin
+    if (!emit || replay || skip || uncut) begin
       pop = '0;
     end else if (used_follow == '0) begin
       if (WIN_IDX_W'(head.first) + WIN_IDX_W'(nsyl) == WIN_IDX_W'(head.last)) begin
@@ -357,6 +359,7 @@ module cas_align
   logic         [  SYL_CNT_W-1:0] end_last;
   logic         [QUEUE_AHEAD-1:0] end_seen;
   logic         [QUEUE_AHEAD-1:0] skip_seen;
+  logic         [QUEUE_AHEAD-1:0] uncut_seen;
   logic                           setup_emit;
 
   assign first_back = loop_back(loops_next, setup_end);
@@ -374,6 +377,9 @@ module cas_align
           SYL_CNT_W'(ahead[k].first) < end_last;
       skip_seen[k] = kept && ahead[k].line == setup_end[ADDR_W-1:5] &&
           ahead[k].first <= setup_end[4:2] && ahead[k].last > SYL_CNT_W'(setup_end[4:2]);
+      uncut_seen[k] = kept && ahead[k].line == setup_end[ADDR_W-1:5] &&
+          ahead[k].first <= setup_end[4:2] && ahead[k].last == SYL_CNT_W'(setup_end[4:2]) &&
+          setup_end[4:2] != '0;
     end
   end
 
@@ -391,6 +397,7 @@ module cas_align
     trim_keep = '0;
     skip      = 1'b0;
     skip_drop = '0;
+    uncut     = 1'b0;
     if (setup_emit && !enter && !jump_now && first_back.back) begin
       for (int k = QUEUE_AHEAD - 1; k >= 0; k--) begin
         if (end_seen[k]) begin
@@ -411,6 +418,16 @@ module cas_align
         trim      = 1'b1;
         trim_keep = '0;
       end
+      // The cut for an enclosing loop that ends at the same END left the END bundle in the queued
+      // line, so that line is restored and the fetcher goes on after it
+      if (!skip && !followed) begin
+        for (int k = QUEUE_AHEAD - 1; k >= 0; k--) begin
+          if (uncut_seen[k]) begin
+            uncut     = 1'b1;
+            skip_drop = AHEAD_IDX_W'(k);
+          end
+        end
+      end
     end
   end
 
@@ -427,6 +444,7 @@ module cas_align
     restart          = 1'b0;
     restart_pc       = expect_pc;
     restart_suppress = 1'b0;
+    restart_aligned  = 1'b1;
     restart_loops    = loops_eff;
     if (active && !redirect) begin
       if (resync) begin
@@ -446,6 +464,11 @@ module cas_align
       end else if (head_ok && straddle && !whole) begin
         restart          = 1'b1;
         restart_suppress = 1'b1;
+      end else if (emit && jump_now && uncut) begin
+        restart         = 1'b1;
+        restart_pc      = {setup_end[ADDR_W-1:5] + (ADDR_W - 5)'(1), 5'b0};
+        restart_aligned = 1'b0;
+        restart_loops   = loops_next;
       end else if (emit && jump_now && !skip && !followed) begin
         restart       = 1'b1;
         restart_pc    = next_pc;
@@ -458,7 +481,7 @@ module cas_align
     end
   end
 
-  assign setup_valid = setup_emit && (!jump_now || skip || followed);
+  assign setup_valid = setup_emit && (!jump_now || skip || followed || uncut);
 
   always_ff @(posedge clk) begin
     if (rst || redirect || park || restart) begin

@@ -62,6 +62,8 @@ module cas_fetch
   logic                                         restart;
   logic      [     ADDR_W-1:0]                  restart_pc;
   logic                                         restart_suppress;
+  logic                                         restart_aligned;
+  logic                                         uncut;
   logic                                         trim;
   logic      [QUEUE_CNT_W-1:0]                  trim_keep;
   logic      [  SYL_CNT_W-1:0]                  trim_last;
@@ -76,7 +78,7 @@ module cas_fetch
   logic      [     ADDR_W-1:0]                  zero_to;
 
   assign resync      = host_write || mpu_changed;
-  assign queue_flush = redirect || (restart && !trim) || park;
+  assign queue_flush = redirect || (restart && !trim && !uncut) || park;
 
   // --------------------------------------------------------------------------
   // Loop buffer connections
@@ -140,6 +142,7 @@ module cas_fetch
       .restart         (restart),
       .restart_pc      (restart_pc),
       .restart_suppress(restart_suppress),
+      .restart_aligned (restart_aligned),
       .restart_loops   (restart_loops),
       .setup_valid     (setup_valid),
       .setup_loop      (setup_loop),
@@ -173,6 +176,7 @@ module cas_fetch
       .trim_keep  (trim_keep),
       .trim_last  (trim_last),
       .skip       (skip),
+      .uncut      (uncut),
       .skip_drop  (skip_drop),
       .skip_first (skip_first),
       .view_valid (view_valid),
@@ -208,11 +212,13 @@ module cas_fetch
       .restart         (restart),
       .restart_pc      (restart_pc),
       .restart_suppress(restart_suppress),
+      .restart_aligned (restart_aligned),
       .restart_loops   (restart_loops),
       .trim            (trim),
       .trim_keep       (trim_keep),
       .trim_last       (trim_last),
       .skip            (skip),
+      .uncut           (uncut),
       .skip_drop       (skip_drop),
       .skip_first      (skip_first),
       .setup_valid     (setup_valid),

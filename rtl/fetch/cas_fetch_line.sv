@@ -16,6 +16,7 @@ module cas_fetch_line
     input  logic                                                   restart,
     input  logic                [     ADDR_W-1:0]                  restart_pc,
     input  logic                                                   restart_suppress,
+    input  logic                                                   restart_aligned,
     input  loop_set_t                                              restart_loops,
     input  logic                                                   setup_valid,
     input  logic                                                   setup_loop,
@@ -198,7 +199,7 @@ module cas_fetch_line
       window   <= 1'b1;
       suppress <= restart_suppress;
       reload   <= 1'b0;
-      target   <= 1'b1;
+      target   <= restart_aligned;
       loops_q  <= loop_resolve(restart_loops, restart_loops, loop_count, 1'b1);
     end else if (f2_retry) begin
       pc       <= f2_pc;

@@ -17,6 +17,7 @@ module cas_fetch_queue
     input  logic      [QUEUE_CNT_W-1:0] trim_keep,
     input  logic      [  SYL_CNT_W-1:0] trim_last,
     input  logic                        skip,
+    input  logic                        uncut,
     input  logic      [AHEAD_IDX_W-1:0] skip_drop,
     input  logic      [  SYL_IDX_W-1:0] skip_first,
     output logic      [            1:0] view_valid,
@@ -101,8 +102,11 @@ module cas_fetch_queue
       if (head_update) begin
         entries[head_next].first <= head_first;
       end
-      if (skip) begin
+      if (skip || uncut) begin
         entries[skip_index].first <= skip_first;
+      end
+      if (uncut) begin
+        entries[skip_index].last <= SYL_CNT_W'(LINE_SYL);
       end
       // Written after the pushes, so that it also cuts a line pushed in this cycle
       if (trim) begin
@@ -121,6 +125,9 @@ module cas_fetch_queue
     end else if (skip) begin
       head  <= skip_index;
       count <= count + QUEUE_CNT_W'(pushes) - QUEUE_CNT_W'(skip_drop);
+    end else if (uncut) begin
+      head  <= skip_index;
+      count <= QUEUE_CNT_W'(1);
     end else begin
       head  <= head_next;
       count <= count + QUEUE_CNT_W'(pushes) - QUEUE_CNT_W'(pop);
