@@ -356,9 +356,10 @@ class cas_loop_tests extends cas_irq_tests;
   // Loop-buffer tags
   // --------------------------------------------------------------------------
   // Routine at a granule boundary: its setup bundle closes the first granule,
-  // the body fills the second and the exit with a TRAP back to the handler
-  // sits in the third, so each can carry its own execute rights.
-  function void emit_routine(cas_prog prog, string name, logic [31:0] base);
+  // the body fills the second and the exit sits in the third, so each can
+  // carry its own execute rights. The exit goes back through the handler with
+  // a TRAP, or straight to r26.
+  function void emit_routine(cas_prog prog, string name, logic [31:0] base, bit trap_exit = 1);
     while (prog.here() < base + 32'd60) prog.one(cas_enc::nop());
     prog.label(name);
     prog.add_ref(cas_enc::loopi(0, 0, 5, 0), {name, "_end"}, FIX_END);
@@ -371,7 +372,8 @@ class cas_loop_tests extends cas_irq_tests;
     end
     prog.label({name, "_end"});
     prog.one(cas_enc::i("ADDI", 16, 16, 1));
-    prog.one(cas_enc::trap(0));
+    if (trap_exit) prog.one(cas_enc::trap(0));
+    else prog.one(cas_enc::r("JR", 0, R_RETURN, 0));
   endfunction
 
   // Drops to user mode in a domain at a routine, and comes back to the label
@@ -439,11 +441,16 @@ class cas_loop_tests extends cas_irq_tests;
     cas_prog prog = frame();
     logic [31:0] first = cas_pkg::ITCM_BASE + 32'h2000;
     logic [31:0] second = first + 32'h100;
+    logic [31:0] third = first + 32'h200;
     logic [31:0] dtcm_last = env.model.dtcm_size - 32'd64;
     logic [31:0] patch_body;
     logic [31:0] patch_exit;
     logic [31:0] new_body;
     logic [31:0] new_exit;
+    logic [31:0] third_body;
+    logic [31:0] third_exit;
+    logic [31:0] third_new;
+    logic [31:0] third_next;
     bit reached;
 
     // Regions: the main code for the supervisor only, then each routine's
@@ -459,6 +466,7 @@ class cas_loop_tests extends cas_irq_tests;
     mpu_region(prog, 5, second + 32'd64, second + 32'd64, 3'b000, 24'o00000040);
     mpu_region(prog, 6, second + 32'd128, second + 32'd128, 3'b100, 24'o00000040);
     mpu_region(prog, 7, 32'h0, dtcm_last, 3'b011, 24'o00000003);
+    mpu_region(prog, 8, third, third + 32'd128, 3'b100, 24'o00000003);
     prog.li(R_ADDR, env.MPU);
     prog.one(cas_enc::u("MOVI", 21, 1));
     prog.one(cas_enc::m_imm("SW", 21, R_ADDR, 0));
@@ -470,13 +478,18 @@ class cas_loop_tests extends cas_irq_tests;
     read_trap(prog, 18, 19);
     call_user(prog, 1, "first", "back_4");
 
-    // Wait for the host to patch the first routine, then run it with the
-    // tags of its last capture
+    // The third routine is left in the buffer by a plain call, with no trap,
+    // RETT or synchronizing write before its next run
+    call_supervisor(prog, "third", "back_t1");
+
+    // Wait for the host to patch the first and third routines, then run
+    // each with the tags of its last capture
     prog.li(R_ADDR, HOST_WEIGHT);
     prog.label("spin");
     prog.one(cas_enc::m_imm("LW", R_FLAG, R_ADDR, 0));
     prog.add_ref(cas_enc::b("BEQ.T", R_FLAG, R_ONE, 0), "spin", FIX_B);
     prog.stop();
+    call_supervisor(prog, "third", "back_t2");
     call_user(prog, 1, "first", "back_5");
 
     // Second routine: user domain 1, then the supervisor in domain 1, denied
@@ -495,6 +508,7 @@ class cas_loop_tests extends cas_irq_tests;
     end
     emit_routine(prog, "first", first);
     emit_routine(prog, "second", second);
+    emit_routine(prog, "third", third, 0);
     resolve_addresses(prog);
     prog.finish();
     spin_pc    = prog.addr_of("spin");
@@ -503,6 +517,11 @@ class cas_loop_tests extends cas_irq_tests;
     new_body   = body_add(3, 100);
     new_exit   = cas_enc::i("ADDI", 16, 16, 64);
     new_exit[31] = 1'b1;
+    third_body = prog.addr_of("third_start") + 32'd40;
+    third_exit = prog.addr_of("third_end");
+    third_new  = body_add(5, 200);
+    third_next = cas_enc::i("ADDI", 16, 16, 512);
+    third_next[31] = 1'b1;
 
     fork
       watch_commits();
@@ -512,8 +531,8 @@ class cas_loop_tests extends cas_irq_tests;
     stamps.delete();
     spin_seen = 0;
 
-    // Host patch while the core spins: one body bundle inside the captured
-    // range and the exit bundle outside it
+    // Host patch while the core spins: in each routine one body bundle inside
+    // the captured range and the exit bundle outside it
     fork
       begin
         while (!spin_seen) @(negedge env.ctl.clk);
@@ -521,6 +540,10 @@ class cas_loop_tests extends cas_irq_tests;
         env.model.itcm[(patch_body-cas_pkg::ITCM_BASE)>>2] = new_body;
         env.host.write_words(patch_exit, '{new_exit});
         env.model.itcm[(patch_exit-cas_pkg::ITCM_BASE)>>2] = new_exit;
+        env.host.write_words(third_body, '{third_new});
+        env.model.itcm[(third_body-cas_pkg::ITCM_BASE)>>2] = third_new;
+        env.host.write_words(third_exit, '{third_next});
+        env.model.itcm[(third_exit-cas_pkg::ITCM_BASE)>>2] = third_next;
         env.host.poke(HOST_WEIGHT, 32'd2);
       end
     join_none
@@ -533,6 +556,7 @@ class cas_loop_tests extends cas_irq_tests;
                   0, 0, 1, 0, 0});
     check_entries("second routine", prog.addr_of("second"), prog.addr_of("second_start"), '{
                   0, 1, 0});
+    check_entries("third routine", prog.addr_of("third"), prog.addr_of("third_start"), '{0, 0});
     expect_causes('{3, 8});
     env.checks++;
     if (env.sb.cause_count[3] != 2)
