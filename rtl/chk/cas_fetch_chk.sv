@@ -45,7 +45,25 @@ module cas_fetch_chk
     input logic      [   DOMAIN_W-1:0] lbuf_domain,
     input logic                        lbuf_write_inside,
     input logic                        ram_we,
-    input logic                        ram_read
+    input logic                        ram_read,
+    input logic                        trim,
+    input logic      [QUEUE_CNT_W-1:0] trim_keep,
+    input logic                        skip,
+    input logic      [AHEAD_IDX_W-1:0] skip_drop,
+    input logic                        uncut,
+    input logic                        head_update,
+    input logic      [QUEUE_AHEAD-1:0] ahead_valid,
+    input logic                        restart,
+    input logic                        setup_valid,
+    input loop_reg_t                   setup_reg,
+    input logic                        setup_loopr,
+    input logic                        count_final,
+    input logic                        followed,
+    input logic                        followed_q,
+    input logic                        zero_go,
+    input logic                        f2_valid,
+    input logic                        f2_retry,
+    input loop_set_t                   line_loops
 );
 
   logic rb_write;
@@ -72,6 +90,61 @@ module cas_fetch_chk
 
   a_queue_flush_empty :
   assert property (@(posedge clk) disable iff (core_rst) queue_flush |=> queue_count == '0);
+
+  // --------------------------------------------------------------------------
+  // Queue cuts, skips and restored lines for new loops
+  // --------------------------------------------------------------------------
+  a_queue_one_edit :
+  assert property (@(posedge clk) disable iff (core_rst) $onehot0({trim, skip, uncut}));
+
+  a_queue_skip_no_pop :
+  assert property (@(posedge clk) disable iff (core_rst)
+      skip || uncut |-> pop == 2'd0 && !head_update);
+
+  a_queue_skip_target :
+  assert property (@(posedge clk) disable iff (core_rst) skip || uncut |-> ahead_valid[skip_drop]);
+
+  a_queue_trim_keep :
+  assert property (@(posedge clk) disable iff (core_rst)
+      trim |-> trim_keep <= QUEUE_CNT_W'(QUEUE_DEPTH));
+
+  a_queue_uncut_restart :
+  assert property (@(posedge clk) disable iff (core_rst) uncut |-> restart && !queue_flush);
+
+  a_queue_uncut_one :
+  assert property (@(posedge clk) disable iff (core_rst) uncut && !redirect |=> queue_count == 1);
+
+  // --------------------------------------------------------------------------
+  // Loops of no trips
+  // --------------------------------------------------------------------------
+  a_zero_window :
+  assert property (@(posedge clk) disable iff (core_rst) zero_go |-> f2_valid && !f2_retry);
+
+  a_zero_drop_read :
+  assert property (@(posedge clk) disable iff (core_rst) zero_go |=> !f2_valid);
+
+  a_followed_no_restart :
+  assert property (@(posedge clk) disable iff (core_rst) followed |-> !restart && followed_q);
+
+  a_followed_cleared :
+  assert property (@(posedge clk) disable iff (core_rst) redirect |=> !followed_q);
+
+  a_skip_inactive :
+  assert property (@(posedge clk) disable iff (core_rst)
+      !(loops_eff[0].skip && loops_eff[0].active) && !(loops_eff[1].skip && loops_eff[1].active) &&
+      !(line_loops[0].skip && line_loops[0].active) &&
+      !(line_loops[1].skip && line_loops[1].active));
+
+  a_skip_known :
+  assert property (@(posedge clk) disable iff (core_rst)
+      !(loops_eff[0].skip && loops_eff[0].pending) && !(loops_eff[1].skip && loops_eff[1].pending));
+
+  // --------------------------------------------------------------------------
+  // Register counts read in AL
+  // --------------------------------------------------------------------------
+  a_final_count_known :
+  assert property (@(posedge clk) disable iff (core_rst)
+      setup_valid && setup_loopr |-> setup_reg.pending == !count_final);
 
   // --------------------------------------------------------------------------
   // Bundle handshake
