@@ -40,6 +40,7 @@ package cas_fetch_tb_pkg;
     int unsigned        setup_count;
     bit                 loop_back;
     bit                 first_back;
+    bit                 pending_back;
     bit                 short_exit;
     bit                 rett;
     bit                 fault;
@@ -58,11 +59,13 @@ package cas_fetch_tb_pkg;
     bit                 elem                 [          2];
     bit                 by_register          [          2];
     bit                 short_exit;
+    bit                 pending_back;
     int unsigned        pc;
     int unsigned        epc;
     bit                 in_isr;
     int unsigned        sreg                 [SREG_VALUES];
     int unsigned        visits[int unsigned];
+    int unsigned        repeats[int unsigned];
     int unsigned        seed;
     bit                 deny;
 
@@ -100,9 +103,11 @@ package cas_fetch_tb_pkg;
     endfunction
 
     // Branch outcome of the stand-in scalar slot, a hash of address and visit
+    // A branch listed in repeats is taken on that many first visits and falls through after
     function bit outcome(int unsigned a, bit hint);
       int unsigned v = visits.exists(a) ? visits[a] : 0;
       int unsigned h = (a * 32'h9E37_79B1) ^ (v * 32'h85EB_CA6B) ^ seed;
+      if (repeats.exists(a)) return v < repeats[a];
       h = h ^ (h >> 15);
       h = h * 32'h2C1B_3C6D;
       h = h ^ (h >> 12);
@@ -119,6 +124,7 @@ package cas_fetch_tb_pkg;
           int unsigned step = elem[n] ? 8 : 1;
           if (count[n] > step) begin
             first = (count[n] == setup_count[n]);
+            pending_back = first && by_register[n];
             count[n] -= step;
             next = start[n];
             back = 1;
@@ -153,6 +159,7 @@ package cas_fetch_tb_pkg;
       saved_setup = setup_count;
       saved_by_register = by_register;
       short_exit = 0;
+      pending_back = 0;
       r.pc = pc;
       r.nsyl = MAX_SYL;
       r.no_stop = 1;
@@ -216,6 +223,7 @@ package cas_fetch_tb_pkg;
         r.next_pc = evaluate(r.fallthrough, r.loop_back, r.first_back);
       end
       r.short_exit = short_exit;
+      r.pending_back = pending_back;
       if (commit) begin
         pc = r.next_pc;
       end else begin
@@ -412,6 +420,36 @@ package cas_fetch_tb_pkg;
       finish = addr;
       addr   = at;
       bundle(1, 1, scalar_syl(S_LOOPI, {1'b1, 1'b0, 10'(outer), 10'((finish - at) / 4)}));
+      addr = finish;
+    endfunction
+
+    // Loop of straight bundles behind a setup bundle of random size; count is in trips or elements
+    function void grid_loop(bit loop_id, bit el, int unsigned cnt, int body);
+      int unsigned at = addr;
+      int unsigned finish;
+      int n = length();
+      addr += 4 * n;
+      for (int i = 0; i < body; i++) straight();
+      finish = addr;
+      addr   = at;
+      bundle(n, 1, scalar_syl(S_LOOPI, {loop_id, el, 10'(cnt), 10'((finish - at) / 4)}));
+      addr = finish;
+    endfunction
+
+    // Outer loop 0 around an inner loop 1, with a bundle before and after the inner loop when asked;
+    // without the bundle after it both loops end on the same bundle
+    function void grid_nest(int unsigned outer, bit el, int unsigned cnt, int body, bit leading,
+                            bit trailing);
+      int unsigned at = addr;
+      int unsigned finish;
+      int n = length();
+      addr += 4 * n;
+      if (leading) straight();
+      grid_loop(1'b1, el, cnt, body);
+      if (trailing) straight();
+      finish = addr;
+      addr   = at;
+      bundle(n, 1, scalar_syl(S_LOOPI, {1'b0, 1'b0, 10'(outer), 10'((finish - at) / 4)}));
       addr = finish;
     endfunction
 

@@ -6,6 +6,7 @@ module tb_fetch;
   import cas_fetch_tb_pkg::*;
 
   localparam int WATCHDOG_CYCLES = 400000;
+  // Bubbles allowed on the first loop-back of a register-count loop whose count is not yet final
   localparam int FIRST_BACK_MAX = 2;
 
   // --------------------------------------------------------------------------
@@ -28,6 +29,15 @@ module tb_fetch;
   logic                      loop_sync;
   loop_count_t               loop_count;
   logic                      mpu_changed;
+  logic         [       4:0] count_reg;
+  logic         [      31:0] count_value;
+  logic                      count_final;
+
+  // Register file seen by the count read of AL; the program never writes it, so a count is final
+  // whenever the bench says so (+final=percent of cycles)
+  logic         [      31:0] bench_sreg  [SREG_VALUES];
+  int                        final_pct;
+  assign count_value = bench_sreg[count_reg];
 
   cas_mpu_if mpu ();
   cas_regbus_if rb ();
@@ -87,6 +97,19 @@ module tb_fetch;
     end
   end
 
+  // Cycle trace of the fetch pipeline, with +fetch_trace
+  bit fetch_trace;
+  initial fetch_trace = $test$plusargs("fetch_trace");
+  always @(posedge clk) begin
+    if (fetch_trace && !core_rst) begin
+      $display("%0d: F1 %b %h w%b | F2 %b %h | q %0d | AL %b %h -> %h restart %b %h trim %b skip %b | zero %b %h",
+               cycle, u_dut.u_line.fetch_go, u_dut.u_line.pc, u_dut.u_line.window, u_dut.u_line.f2_valid,
+               u_dut.u_line.f2_pc, u_dut.queue_count, u_dut.emit, u_dut.src_pc, u_dut.next_pc,
+               u_dut.restart, u_dut.restart_pc, u_dut.trim, u_dut.skip, u_dut.zero_jump,
+               u_dut.zero_to);
+    end
+  end
+
   cas_fetch u_dut (
       .clk          (clk),
       .rst          (rst),
@@ -101,6 +124,9 @@ module tb_fetch;
       .loop_eval    (loop_eval),
       .loop_sync    (loop_sync),
       .loop_count   (loop_count),
+      .count_reg    (count_reg),
+      .count_value  (count_value),
+      .count_final  (count_final),
       .priv         (1'b1),
       .domain       (3'd0),
       .mpu_changed  (mpu_changed),
@@ -159,6 +185,35 @@ module tb_fetch;
   int unsigned fit_start;
   int unsigned over_start;
   int unsigned fault_recover      [int unsigned];
+
+  // Loop cost grid: each case runs from its setup bundle to the first bundle after the loop
+  localparam int GRID_COUNTS = 8;
+  localparam int GRID_BODIES = 10;
+  localparam int GRID_LARGE = 40;
+  localparam int GRID_LATE_MAX = 6;
+  localparam int GRID_TRIPS[GRID_COUNTS] = '{0, 1, 2, 3, 4, 8, 9, GRID_LARGE};
+  localparam int GRID_LENGTHS[GRID_BODIES] = '{1, 2, 3, 4, 7, 8, 9, 31, 63, 64};
+
+  typedef struct {
+    int unsigned setup_pc;
+    int unsigned after_pc;
+    int          trips;
+    int          body;
+    int          variant;
+    string       label;
+  } grid_case_t;
+
+  grid_case_t grid_cases[$];
+  string      grid_shape;
+  bit         grid_itcm;
+  bit         grid_trace;
+  int         grid_index;
+  int         grid_pass;
+  bit         grid_open;
+  int         grid_from;
+  int         grid_commits;
+  int         grid_failed;
+  int         grid_cost[int][GRID_COUNTS][GRID_BODIES];
 
   // Committed stream of the first pass of the ab test
   typedef struct {
@@ -435,6 +490,44 @@ module tb_fetch;
     last_accept = pipe[2].accepted;
     commits++;
 
+    // Loop cost, cycles from the setup to the first bundle after the loop less the bundles
+    if (grid_index < grid_cases.size()) begin
+      grid_case_t g = grid_cases[grid_index];
+      if (!grid_open && b.pc == g.setup_pc) begin
+        grid_open    = 1;
+        grid_from    = pipe[2].accepted;
+        grid_commits = commits;
+      end else if (grid_open && b.pc == g.after_pc) begin
+        int cycles = pipe[2].accepted - grid_from;
+        int bundles = commits - grid_commits;
+        int cost = cycles - bundles;
+        int allowed = 0;
+        int row = -1;
+        int column = -1;
+        foreach (GRID_TRIPS[i]) if (GRID_TRIPS[i] == g.trips) row = i;
+        foreach (GRID_LENGTHS[i]) if (GRID_LENGTHS[i] == g.body) column = i;
+        if (grid_pass == 0 || cost > grid_cost[g.variant][row][column]) begin
+          grid_cost[g.variant][row][column] = cost;
+        end
+        $display("grid %s %s: trips %0d body %0d, pass %0d, %0d bundles in %0d cycles, overhead %0d",
+                 grid_shape, g.label, g.trips, g.body, grid_pass + 1, bundles, cycles, cost);
+        // A count held back from AL is known two cycles late, which may cost a loop of three trips
+        // or fewer a misprediction or a tail-mask refetch
+        if (final_pct == 0 && grid_shape == "register" && g.trips < 4) allowed = GRID_LATE_MAX;
+        if (cost > allowed || cost < 0) begin
+          grid_failed++;
+          fail($sformatf("grid %s %s trips %0d body %0d pass %0d: overhead %0d cycles", grid_shape,
+                         g.label, g.trips, g.body, grid_pass + 1, cost));
+        end
+        grid_open = 0;
+        grid_pass++;
+        if (grid_pass == 2) begin
+          grid_pass = 0;
+          grid_index++;
+        end
+      end
+    end
+
     // Stream of the first ab pass, compared in the second
     if (test == "ab") begin
       stream_t e;
@@ -482,7 +575,7 @@ module tb_fetch;
       if (prev_ref.first_back) begin
         first_back_edges++;
         first_back_bubbles += gap;
-        if (check_cycles && gap > FIRST_BACK_MAX) begin
+        if (check_cycles && gap > (prev_ref.pending_back ? FIRST_BACK_MAX : 0)) begin
           fail($sformatf("first loop-back to %h took %0d bubbles", b.pc, gap));
         end
       end else begin
@@ -498,6 +591,11 @@ module tb_fetch;
         exit_bubbles += gap;
       end
       if (check_straight && gap != 0) fail($sformatf("bundle %h came %0d cycles late", b.pc, gap));
+    end
+    if (grid_trace && prev_valid && pipe[2].accepted - prev_accept > 1) begin
+      $display("gap %0d before %h after %h (back %b first %b redirect %b setup %b lbuf %b)",
+               pipe[2].accepted - prev_accept - 1, b.pc, prev_ref.pc, prev_ref.loop_back,
+               prev_ref.first_back, prev_ref.redirect, prev_ref.setup, pipe[2].from_lbuf);
     end
     prev_valid     = 1;
     prev_accept    = pipe[2].accepted;
@@ -532,6 +630,7 @@ module tb_fetch;
       fb_ready      = 1'b0;
       rb.req        = 1'b0;
       loop_count    = '0;
+      count_final   = $urandom_range(99, 0) < final_pct;
 
       // Halt in mid-run: nothing delivered and no ITCM read until the resume
       if (halt_left > 0) begin
@@ -759,6 +858,71 @@ module tb_fetch;
           gen.loop_nest(0, 1, 6, $urandom_range(2, 0) == 0);
         end
       end
+      "grid": begin
+        // Variants: 0 and 1 differ by shape, a straight bundle or two separates the cases
+        int variants = (grid_shape == "single") ? 1 : 2;
+        for (int v = 0; v < variants; v++) begin
+          foreach (GRID_TRIPS[i]) begin
+            foreach (GRID_LENGTHS[k]) begin
+              grid_case_t g;
+              int trips = GRID_TRIPS[i];
+              int body = GRID_LENGTHS[k];
+              int unsigned elements = 8 * trips;
+              bit leading = 1'($urandom_range(1, 0));
+              repeat ($urandom_range(2, 1)) gen.straight();
+              g.setup_pc = gen.addr;
+              g.trips    = trips;
+              g.body     = body;
+              g.variant  = v;
+              case (grid_shape)
+                "single": begin
+                  bit loop_id = 1'($urandom_range(1, 0));
+                  g.label = $sformatf("loop %0d", loop_id);
+                  gen.grid_loop(loop_id, 1'b0, trips, body);
+                end
+                "register": begin
+                  bit loop_id = 1'($urandom_range(1, 0));
+                  int unsigned count = trips;
+                  if (v == 1) count = (trips != 0) ? elements - i % 7 - 1 : 0;
+                  g.label = $sformatf("loop %0d, register %0d, count %0d%s", loop_id, i + 1, count,
+                                      (v == 1) ? " elements" : "");
+                  gen.register_loop(loop_id, 1'(v), i + 1 + 8 * v, count, body);
+                end
+                "elem": begin
+                  if (v == 1 && trips != 0) elements -= $urandom_range(7, 1);
+                  g.label = $sformatf("%0d elements", elements);
+                  gen.grid_loop(1'($urandom_range(1, 0)), 1'b1, elements, body);
+                end
+                "nest": begin
+                  int unsigned outer = $urandom_range(3, 2);
+                  g.label = $sformatf("%s, outer %0d%s", (v == 0) ? "same end" : "apart", outer,
+                                      leading ? ", bundle before" : "");
+                  gen.grid_nest(outer, 1'b0, trips, body, leading, v == 1);
+                end
+                default: begin
+                  int unsigned outer = $urandom_range(3, 2);
+                  g.label = $sformatf("%s, outer %0d, %0d elements", (v == 0) ? "same end" : "apart",
+                                      outer, elements - ((trips != 0) ? 3 : 0));
+                  gen.grid_nest(outer, 1'b1, elements - ((trips != 0) ? 3 : 0), body, leading,
+                                v == 1);
+                end
+              endcase
+              // A hinted branch runs the case a second time, straight after a restart at the setup
+              g.after_pc = gen.addr;
+              gen.straight();
+              begin
+                int unsigned at = gen.addr;
+                gen.bundle(gen.length(), 1, scalar_syl(S_BEQ | S_BR_HINT,
+                                                       {10'($urandom), 12'((g.setup_pc - at) / 4)}));
+                model.repeats[at] = 1;
+              end
+              grid_cases.push_back(g);
+            end
+          end
+        end
+        gen.straight();
+        if (gen.addr >= DENY_BASE) $display("[ERROR] grid program reaches %h", gen.addr);
+      end
       "lbuf_irq": begin
         for (int i = 0; i < 12; i++) begin
           gen.straight();
@@ -865,6 +1029,11 @@ module tb_fetch;
         ready_pct      = 90;
         core_reset_max = 3;
       end
+      "grid": begin
+        if (!$value$plusargs("shape=%s", grid_shape)) grid_shape = "single";
+        grid_itcm = $test$plusargs("itcm");
+        grid_trace = $test$plusargs("grid_trace");
+      end
       "loops":          check_cycles = 1;
       "random": begin
         ready_pct = 70;
@@ -903,6 +1072,8 @@ module tb_fetch;
       end
     endcase
 
+    if (!$value$plusargs("final=%d", final_pct)) final_pct = 0;
+    count_final = 1'b0;
     rst = 1'b1;
     core_rst = 1'b1;
     fb_ready = 1'b0;
@@ -929,6 +1100,7 @@ module tb_fetch;
 
     build_program();
     foreach (gen.sreg[i]) model.sreg[i] = gen.sreg[i];
+    foreach (gen.sreg[i]) bench_sreg[i] = gen.sreg[i];
     load_program();
     @(negedge clk);
     core_rst = 1'b0;
@@ -940,7 +1112,7 @@ module tb_fetch;
     redirect = 1'b0;
 
     // The reverse nest is fetched from the ITCM only, so every loop-back is the line fetcher's
-    if (test == "ab" || test == "reverse_nest") begin
+    if (test == "ab" || test == "reverse_nest" || (test == "grid" && grid_itcm)) begin
       force u_dut.u_lbuf.start = 1'b0;
     end
     fork
@@ -1023,6 +1195,25 @@ module tb_fetch;
     if (test == "regcount_one" && last_accept - first_accept != commits - 1) begin
       fail($sformatf("%0d bundles accepted over %0d cycles", commits, last_accept - first_accept + 1
            ));
+    end
+    if (test == "grid") begin
+      $display("grid %s from %s: overhead by trip count (rows %p) and body (columns %p)",
+               grid_shape, grid_itcm ? "ITCM" : "ITCM and loop buffer", GRID_TRIPS, GRID_LENGTHS);
+      foreach (grid_cost[v]) begin
+        foreach (GRID_TRIPS[i]) begin
+          string line;
+          line = $sformatf("grid variant %0d trips %3d:", v, GRID_TRIPS[i]);
+          foreach (GRID_LENGTHS[k]) line = {line, $sformatf(" %3d", grid_cost[v][i][k])};
+          $display("%s", line);
+        end
+      end
+      $display("grid %s: %0d of %0d passes over their bound, %0d mispredicts, %0d mask refetches",
+               grid_shape, grid_failed, 2 * grid_cases.size(), mispredicts, mask_refetches);
+      if (grid_index != grid_cases.size()) begin
+        fail($sformatf("grid: %0d of %0d cases measured", grid_index, grid_cases.size()));
+      end
+      if (!grid_itcm && lbuf_backs == 0) fail("grid: no loop-back from the buffer");
+      if (grid_itcm && replayed != 0) fail("grid: buffer used with the buffer off");
     end
     if (test == "outside" && faults != 3) fail($sformatf("%0d fetch faults, 3 planned", faults));
     if (test == "fault" && faults != 4) fail($sformatf("%0d fetch faults, 4 planned", faults));
