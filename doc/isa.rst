@@ -566,6 +566,13 @@ may share its bundle with syllables of the other slots. An ``end10`` that
 makes END not greater than START is illegal. A setup bundle never ends a
 loop body itself.
 
+A LOOPR runs with the timing of a LOOPI (section 10.1) when at least three
+bundles lie between the bundle that writes its count register and the setup
+bundle, or at least five when a load writes it and the load is not held by a
+DTCM wait. Fetch then reads the count from the register file as the setup is
+aligned. At a shorter distance the result is the same, and only the timing
+differs.
+
 7.2 Loop-back
 -------------
 
@@ -783,7 +790,47 @@ Loads (DTCM and control registers)                         4
 
 A branch predicted correctly costs no cycle after a taken prediction in the
 align stage beyond one fetch bubble. A mispredicted branch costs five cycles.
-Loop-backs cost no cycle.
+
+A hardware loop costs no cycle. From the setup bundle to the first bundle
+after the loop, one bundle issues every cycle, whether the body is fetched from
+the ITCM or replayed from the loop buffer, for any trip count, including 0 and
+1, for nested loops that end on the same bundle, and for a masked tail. The
+exceptions are listed below, with the cost added to the loop.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 70 30
+
+   * - Case
+     - Cost (cycles)
+   * - A LOOPR with fewer bundles after the write of its count than section 7.1
+       requires, and a count of 0
+     - 4
+   * - The same, with the exit in one of the first two bundles after the setup
+     - 4
+   * - The same, with a masked tail in one of the first two bundles after the
+       setup
+     - 5
+   * - The same, with three trips or fewer otherwise
+     - up to 2
+   * - A LOOPR of count 0 whose END has not been fetched, on the first run of
+       that setup since a redirect
+     - 1
+   * - A LOOPI of count 0 whose END has not been fetched, when its setup
+       bundle reaches the align stage in the cycle its last line is read,
+       which can happen only in the first bundles after a redirect, a taken
+       branch or a restart of the line fetcher
+     - 1
+   * - A LOOPI of count 0 that shares its END with the loop set up in the
+       bundle before it, when END is the first word of a 32-byte line and the
+       body of the enclosing loop is already fetched
+     - 1
+
+A LOOPR at a shorter distance than section 7.1 requires costs nothing when it
+has four trips or more. The figures were measured by ``make test``, with the
+top-level loop sweep (``top_loop_sweep``), whose register counts are written
+in the bundle before the setup, and for a LOOPR with a final count with the
+fetch unit bench (``fetch_grid_register``).
 
 10.2 Turbo half-iteration schedule
 ----------------------------------

@@ -128,15 +128,37 @@ Unconditional direct branches and conditional branches with the taken hint are
 redirected from the align stage. The line fetcher follows loop-backs from its
 copy of the loop state, so a loop runs from the ITCM without a bubble.
 
-A LOOPR count is known only when its register is read. Fetch marks such a
+The line fetcher learns of a loop setup when the align stage emits it, and may
+have read past END by then. The align stage therefore looks for the line that
+holds the last body syllable among the queued lines and the lines arriving
+from F2. If it is there, the queue is cut after it and the line fetcher
+restarts at the loop start with the first loop-back already taken. A window
+read by F1 in the same cycle is evaluated with the new loop included, so the
+first loop-back costs no bubble wherever END lies.
+
+A loop of no trips goes straight to END. The align stage skips to an END that
+is already queued by dropping the lines before it. F2 also predecodes every
+arriving window for a LOOPI of count 0 whose bundle starts and stops in the
+stream and whose END lies past the window. It then sends F1 to END at once,
+drops the read F1 issued in that cycle and tells the align stage, which drops
+the rest of the queue when it emits that setup instead of restarting the line
+fetcher. The bundle boundaries for this predecode follow the stop bits from a
+known bundle start, carried from one window to the next. Both loop copies keep
+a loop of no trips as a skip from its START to its END, which the line fetcher
+takes like a loop-back, so the next run of the same setup costs nothing either.
+When such a setup shares its END with the loop set up just before it, the cut
+made for that loop has left END in a queued line, and the align stage restores
+that line and restarts the line fetcher after it.
+
+The align stage reads the count register of a LOOPR through a read port of
+the scalar register file as it emits the setup. Decode marks the value final
+when no bundle in DE, EX1 or EX2 and no load in flight writes that register,
+and the loop is then set up exactly as a LOOPI is. Otherwise fetch marks the
 loop pending in both of its loop copies and counts the loop-backs it takes
 meanwhile. Decode forwards the count from the EX1 operand as the LOOPR enters
 EX2, and fetch subtracts the loop-backs already taken, so the exit and the
-tail mask are predicted exactly. The line fetcher goes round a pending loop at
-most three times before it waits for the count. When the align stage emits a
-loop setup whose last body line is already queued, the queue is cut after
-that line and the line fetcher restarts at the loop start, so the first
-loop-back costs no bubble in that case either.
+tail mask are predicted exactly from then on. The line fetcher goes round a
+pending loop at most three times before it waits for the count.
 
 The loop buffer holds 64 bundles in one 64x256 macro. Each entry holds the
 syllables, the syllable count and a last-entry bit. The first bundle of the
@@ -147,9 +169,11 @@ start together. A capture is abandoned, and the loop remembered in a one-entry
 reject tag, when the body holds a predicted-taken transfer, a loop setup or a
 fetch fault, runs past END, or exceeds 64 bundles. While the buffer replays,
 the line fetcher is parked, and it fetches the exit path during the
-second-to-last bundle of the final iteration. It captures a loop nest
-from a loop start, is tagged with the start and end addresses, privilege,
-domain and a complete bit, and replays only on a tag match. A capture cut by a
+second-to-last bundle of the final iteration. Replay is not entered from the
+fetched stream for a final pass, because the line fetcher already holds the
+exit path then. The buffer captures a loop nest from a loop start, is tagged
+with the start and end addresses, privilege, domain and a complete bit, and
+replays only on a tag match. A capture cut by a
 flush is dropped. An ITCM write inside the captured range or an MPU write
 invalidates the buffer and also flushes the fetch queue, so old code is never
 captured or replayed after a write.

@@ -99,6 +99,7 @@ the customer's targets.
 |---|---|---|---|
 | Turbo half-iteration, K = 1,024 | at most 2.5 cycles a bit | 2.473 cycles a bit, extrinsics bit-exact with the fixed-point model | `test` (`turbo_kernel_nominal`, `turbo_kernel_saturated`) |
 | Loop overhead, nested inner loops of 1, 8 and 64 bundles with a masked tail | 0 cycles | 0, 0 and 0 cycles | `test` (`top_loop_overhead`) |
+| Loop overhead, LOOPI with 0 to 300 trips and bodies of 1 to 64 bundles, single and nested, plain, element and tail, two runs each | 0 cycles | 0 in 1,438 of 1,440 runs, 1 in 2 (both builds) | `test` (`top_loop_sweep`, `top_n_loop_sweep`) |
 | Longest DTCM wait, both load-store slots, the host and all four DMA channels loading the TCM | at most 8 cycles | LS0 4, LS1 5, DMA 5, host 6 (build M) | `test` (`top_dma_load`) |
 | Longest DTCM wait, both load-store slots and the host saturating the TCM | at most 8 cycles | LS0 2, LS1 3, host 3 (build M) | `test` (`top_dtcm_load`) |
 | Longest DTCM wait, four random requesters at full load, unit bench | at most 8 cycles | 7 | `test` (`dtcm_stress`, `dtcm_bounds`) |
@@ -136,11 +137,12 @@ The known issues are listed below, one line each with its reason.
   of bank cycles is measured in the DMA unit bench.
 - In the commit cycle of a core control-register write, the EX2 hold depends
   on the register bus's ready combinationally, not on a registered condition.
-- Register-count loops whose tail or exit falls within the first two bundles
-  after the setup get a stale tail mask or a misprediction, corrected at
-  commit at a cost of cycles. Loops of three trips or fewer with short bodies
-  exit with up to 2 bubbles, and a first loop-back whose end line is not yet
-  queued costs up to 2 bubbles.
+- A register-count loop whose count register is written closer to the setup
+  than ISA section 7.1 allows costs up to 6 cycles when it has three trips or
+  fewer. A loop of no trips costs one cycle in the three cases listed in ISA
+  section 10.1: a LOOPR whose END is not yet fetched, on its first run, a
+  LOOPI whose setup reaches the align stage in the cycle its line is read,
+  and a LOOPI sharing a line-aligned END with the loop set up just before it.
 - The loop buffer's privilege and domain tags are never mismatched by a test.
 - The DMA engine holds new accesses after 64 cycles of `pending` so that an
   MPU write can proceed, but `pending` never falls if the system slave never
