@@ -57,7 +57,8 @@ The findings and their dispositions are listed below.
      - High
      - The buffer is tagged with start, end, privilege, domain and a complete
        bit, replays only on a tag match, and drops a capture cut by a flush.
-     - ``fetch_lbuf_irq``; a tag mismatch on privilege or domain is not exercised
+     - ``fetch_lbuf_irq``, and ``top_lbuf_tags`` and ``top_n_lbuf_tags`` for a
+       tag mismatch on privilege or domain
    * - 5
      - Invalidating the loop buffer on every trap defeats the zero-overhead
        target whenever interrupts occur.

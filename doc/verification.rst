@@ -39,6 +39,8 @@ File                               Contents
 ``dv/tb/cas_tb_tests.svh``         Scenarios selected by ``+test=NAME``
 ``dv/tb/cas_tb_tests_mem.svh``     Scenarios of the memory path, the MPU and the register
                                    bus, with the host load and the arbiter watch
+``dv/tb/cas_tb_tests_loop.svh``    Loop overhead sweep and loop-buffer tag scenarios, timed
+                                   from the commit trace
 ``dv/tb/tb_cas_top.sv``            Top, clock, port monitors, cycle watchdog
 ``dv/tb/bench.vlt``                Lint waivers of the bench, each with its reason
 ``dv/tb/n/bench.f``                The same bench compiled for build N
@@ -160,6 +162,10 @@ top_n_dtcm_load         tb/n      207   ``+test=dtcm_load +seed=207``
 top_n_mpu_sync          tb/n      208   ``+test=mpu_sync +seed=208``
 top_n_host_mpu          tb/n      209   ``+test=host_mpu +seed=209``
 top_n_random_mpu        tb/n      210   ``+test=random_mpu +seed=210``
+top_loop_sweep          tb        41    ``+test=loop_sweep +seed=41``
+top_lbuf_tags           tb        42    ``+test=lbuf_tags +seed=42``
+top_n_loop_sweep        tb/n      241   ``+test=loop_sweep +seed=241``
+top_n_lbuf_tags         tb/n      242   ``+test=lbuf_tags +seed=242``
 ======================  ========  ====  ==========================================
 
 The bench ``tb/n`` is the same bench compiled with ``CAS_TB_BUILD_N`` against
@@ -216,6 +222,26 @@ loops_host              Element loop of 13 set up through the host port before R
 loop_overhead           Nested loops with inner bodies of 1, 8 and 64 bundles and a masked
                         tail, CYCLE read before and after, cycles against the model's bundle
                         count, target 0 overhead cycles
+loop_sweep              LOOPI loops with trip counts 0, 1, 2, 3, 4, 8, 9 and 300 and bodies
+                        of 1, 2, 3, 4, 7, 8, 9, 31, 63 and 64 bundles, alone and as the inner
+                        loop of a two-trip outer loop that ends on the same bundle or one
+                        bundle later, in plain mode and in element mode with 8 elements a
+                        trip (up to 1,016) or with a 5-lane last trip (up to 1,023). LOOPR
+                        loops with trip counts 0 to 5, 8 and 9 and bodies of 1 to 5, 7, 8 and
+                        31 bundles, whose count is written by a MOVI 0, 2, 3 or 6 bundles or
+                        by a load 4 or 5 bundles ahead of the setup. Each nest runs twice in
+                        a row. The cycles from the setup commit to the commit of the first
+                        bundle after the loop must equal the bundles committed in between,
+                        counted from the shape, plus the cost allowed in section 6
+                        (results in section 7.3)
+lbuf_tags               One loop in its own MPU granules run by the supervisor, by user
+                        domain 1 and by user domain 2, which may not execute the body and
+                        must take FETCH_FAULT at the loop start. A second loop run by user
+                        domain 1 and then by the supervisor in domain 1, which may not
+                        execute its body. While the core waits, the host patches a body
+                        bundle and the bundle after the loop of the first loop and of a
+                        third loop that the supervisor calls and leaves with a jump, and
+                        the next run of each with matching tags must execute the new code
 reset_first_access      A read and a write in the first cycle after a block reset, a read in
                         the first cycle after a core reset, ready outputs low during reset
 reset_block_traffic     Block reset during host read bursts and a random program, then a
@@ -310,7 +336,7 @@ mapped to tests below.
 ======================================================  ===========================================
 Case                                                    Test
 ======================================================  ===========================================
-Trip counts 0 and 1, nested loops ending on one bundle  loops
+Trip counts 0 and 1, nested loops ending on one bundle  loops, loop_sweep (M and N)
 Interrupt inside a masked tail iteration                Not covered: no interrupt controller yet
 MPU reprogramming while a DMA channel is in flight      dma_mpu_reprogram (M and N)
 Unaligned load crossing into a denied region            mpu, mpu_sync (every 2-byte offset)
@@ -336,7 +362,10 @@ Review 13, control write behind an older store          dma_store_order (M and N
 Review 14, DMA descriptor completion                    dma_done_irq, status and interrupt only
 Review 15, host access with the core on the bus         regbus_starve
 Review 16, MPU write and DTCM access in one bundle      traps, random, random_mpu, mpu_sync
-Review 17, host ITCM write and the loop buffer          Not covered
+Review 4, loop-buffer tags on privilege and domain      lbuf_tags (M and N)
+Review 17, host ITCM write and the loop buffer          lbuf_tags (M and N), a body bundle and the
+                                                        bundle after the loop patched while the
+                                                        core waits between two runs
 ======================================================  ===========================================
 
 6 Readings of the specification
@@ -359,6 +388,15 @@ goes to the specification's owner before it is called a design fault.
    generator leaves every other unused field at zero.
 #. A bundle that holds TRAP is traced with both commit and trap set.
 #. ``DBG_PC`` reads ``SYS_START_PC`` after a core reset.
+#. Every LOOPI loop, and every LOOPR whose count is written at the distance
+   of the ISA specification (section Setup of Hardware loops) or further, must
+   cost no cycle. The one-cycle costs that the ISA specification (section
+   Timing) lists for loops of no trips are not allowed, because the
+   requirements give zero cycles of loop overhead for nested inner loops with
+   no exception. A LOOPR whose count is written closer may cost exactly the
+   figure listed there for a count of 0 (4 cycles), a masked tail in the first
+   two bundles after the setup (5) or an exit there (4), and otherwise up to 2
+   cycles when it has three trips or fewer.
 
 7 Status
 ========
@@ -372,7 +410,8 @@ trace was caught by the scoreboard.
 
 Every top-level test runs in ``make test`` against ``cas_top_m`` and
 ``cas_top_n``. In the last run every test of sections 2 and 3 passed on both
-builds except ``loop_overhead``, which is listed as a known failure. Its nest
+builds except ``loop_overhead``, which is listed as a known failure, and
+``loop_sweep`` (section 7.3). The nest of ``loop_overhead``
 with an inner body of 1 bundle took 33 cycles for 23 bundles, against the
 target of 0 overhead cycles, while the bodies of 8 and 64 bundles took no extra
 cycle. Each failure has been handed over as a short case.
@@ -437,9 +476,57 @@ The following limits of the bench are known:
   seen.
 * The system memory answers within 2 to 12 cycles in ``dma_load``, so at most
   3 DMA writes were outstanding. No AXI or AHB error response is given.
+* The bench cannot see which bundles come from the loop buffer. The second
+  pass of each ``loop_sweep`` nest and the runs of ``lbuf_tags`` rely on the
+  capture rule of the Microarchitecture (section Fetch), under which a loop
+  whose tags are not held is captured in its first trip. A second pass that
+  was fetched from the ITCM at no cost would pass as well.
+* Every change of privilege or domain goes through a trap, a RETT or a
+  synchronizing write, so ``lbuf_tags`` would also pass on a design that drops
+  the loop buffer on any of them. Only the third loop's patch is run with no
+  such event between its capture and its patched run. The rule that only ITCM
+  writes inside the captured range and MPU writes invalidate the buffer is not
+  checked.
+* The sweep bodies hold no load, branch or dependent vector operation, so its
+  figures hold for bodies free of data hazards only.
 
 The following are not built yet: the host interrupt and doorbell, interrupts,
 and arbiter wait bounds under DMA load.
+
+7.3 Loops and the loop buffer
+-----------------------------
+
+``loop_sweep`` times 720 LOOPI cases and 1,152 LOOPR cases on each build, each
+on two passes, from the commit trace. The second pass of a nest starts just
+after the first has ended, so by the capture rule of the Microarchitecture
+(section Fetch) its loop replays from the loop buffer, although the bench
+cannot see which path was taken.
+
+In the last run (``make test``, tests ``top_loop_sweep`` and
+``top_n_loop_sweep``) both builds gave the same figures. Every LOOPR case
+whose count was written closer than the distance of the ISA specification
+stayed within the cost allowed in section 6. The cases outside their allowed
+overhead are listed below, with the cycles of the first and second pass. The
+LOOPR rows hold for plain, element and tail mode. Every other case took
+exactly its bundle count. Both tests are listed as known failures.
+
+===================================  =====  ====  =======  =====  ======
+Shape                                Count  Body  Bundles  First  Second
+===================================  =====  ====  =======  =====  ======
+Shared-end nest, element inner       0      4     2        3      2
+Shared-end nest, tail inner          0      4     2        3      2
+LOOPR, counted by MOVI 3 or 6 ahead  0      31    1        2      1
+LOOPR, counted by a load 5 ahead     0      31    1        2      1
+===================================  =====  ====  =======  =====  ======
+
+These are cases that the ISA specification (section Timing) lists with a cost
+of one cycle. ``loop_sweep`` ran in 97 s (build M) and 93 s (build N).
+
+``lbuf_tags`` passes on both builds. Its failing side was seen to fire in one
+probe run of an earlier version of the test, not kept, in which the model
+alone granted execute in every region. The scoreboard then reported the loop
+start of the run in user domain 2 as a fetch fault in the design where the
+model committed the bundle.
 
 8 Coverage
 ==========

@@ -4,6 +4,7 @@
 class cas_loop_tests extends cas_irq_tests;
   localparam int R_POINTER = 1;
   localparam int R_PASS = 9;
+  localparam int R_COUNT_ADDR = 5;
   localparam int R_COUNT_REG = 7;
   localparam int R_FLAG = 20;
   localparam int R_ONE = 23;
@@ -13,6 +14,7 @@ class cas_loop_tests extends cas_irq_tests;
   localparam int LARGE_ELEMENTS = 1016;
   localparam int LARGE_TAIL_ELEMENTS = 1023;
   localparam logic [31:0] STORE_AREA = 32'h0000_2000;
+  localparam logic [31:0] COUNT_TABLE = 32'h0000_6000;
   localparam logic [31:0] HOST_WEIGHT = cas_pkg::CTRL_BASE + 32'(cas_pkg::SYS_ARB_WEIGHT) + 32'h0C;
 
   typedef enum int {
@@ -41,6 +43,8 @@ class cas_loop_tests extends cas_irq_tests;
     int          count;
     int          trips;
     int          body;
+    int          distance;
+    bit          from_load;
     logic [31:0] setup_pc;
     logic [31:0] after_pc;
     int          bundles;
@@ -176,12 +180,37 @@ class cas_loop_tests extends cas_irq_tests;
     endcase
   endfunction
 
-  function string shape_name(shape_e shape);
-    case (shape)
+  // Cycles a register-count loop may add, from the distance rule of the ISA
+  // (sections 7.1 and 10.1). The bundle after the setup is bundle 1.
+  function void register_cost(sweep_case_t item, output int low, output int high);
+    int needed = item.from_load ? 5 : 3;
+    bit masked = (item.mode != MODE_PLAIN) && (item.count % 8 != 0);
+    low  = 0;
+    high = 0;
+    if (item.distance >= needed) return;
+    if (item.count == 0) begin
+      low  = 4;
+      high = 4;
+    end else if (masked && (item.trips - 1) * item.body + 1 <= 2) begin
+      low  = 5;
+      high = 5;
+    end else if (item.trips * item.body <= 2) begin
+      low  = 4;
+      high = 4;
+    end else if (item.trips <= 3) begin
+      high = 2;
+    end
+  endfunction
+
+  function string shape_name(sweep_case_t item);
+    case (item.shape)
       SHAPE_SINGLE:    return "single";
       SHAPE_NEST_SAME: return "nest_same";
       SHAPE_NEST_DIFF: return "nest_diff";
-      default:         return "register";
+      default: begin
+        if (item.from_load) return $sformatf("LW+%0d", item.distance);
+        return $sformatf("MOVI+%0d", item.distance);
+      end
     endcase
   endfunction
 
@@ -193,13 +222,25 @@ class cas_loop_tests extends cas_irq_tests;
     endcase
   endfunction
 
+  // The count register of a LOOPR is written by a MOVI or by a load, with a
+  // number of independent bundles before the setup
+  function void emit_count(cas_prog prog, sweep_case_t item);
+    if (item.from_load) begin
+      prog.one(cas_enc::u("MOVI", R_COUNT_ADDR, int'(COUNT_TABLE) + 4 * item.count));
+      prog.one(cas_enc::m_imm("LW", R_COUNT_REG, R_COUNT_ADDR, 0));
+    end else begin
+      prog.one(cas_enc::u("MOVI", R_COUNT_REG, item.count));
+    end
+    repeat (item.distance) prog.one(cas_enc::i("ADDI", 19, 19, 1));
+  endfunction
+
   function void emit_case(cas_prog prog, ref sweep_case_t item, input int number);
     string tag = $sformatf("sweep_%0d", number);
     bit element = (item.mode != MODE_PLAIN);
     prog.li(R_POINTER, STORE_AREA);
     prog.one(cas_enc::u("MOVI", R_PASS, PASSES));
     prog.label({tag, "_pass"});
-    if (item.shape == SHAPE_REGISTER) prog.one(cas_enc::u("MOVI", R_COUNT_REG, item.count));
+    if (item.shape == SHAPE_REGISTER) emit_count(prog, item);
     item.setup_pc = prog.here();
     case (item.shape)
       SHAPE_SINGLE: begin
@@ -239,41 +280,51 @@ class cas_loop_tests extends cas_irq_tests;
     prog.stop();
   endfunction
 
-  // One program holds every trip count and body length of a shape and mode.
-  // Register counts are swept over the short loops whose exit comes before
-  // the count can reach fetch.
-  task automatic sweep_program(shape_e shape, mode_e mode);
+  // One program holds every trip count and body length of a LOOPI shape and
+  // mode, or every mode of one register-count source and distance. Register
+  // counts are swept over the short loops whose exit can come before the
+  // count reaches fetch.
+  task automatic sweep_program(shape_e shape, mode_e modes[$], int distance = 0,
+                               bit from_load = 0);
     int trip_grid[$] = '{0, 1, 2, 3, 4, 8, 9, -1};
     int body_grid[$] = '{1, 2, 3, 4, 7, 8, 9, 31, 63, 64};
     sweep_case_t cases[$];
     cas_prog prog = new();
     longint budget = 0;
+    bit stores = 0;
     bit reached;
+    string title;
     if (shape == SHAPE_REGISTER) begin
       trip_grid = '{0, 1, 2, 3, 4, 5, 8, 9};
       body_grid = '{1, 2, 3, 4, 5, 7, 8, 31};
     end
     vector_constants(prog);
-    foreach (trip_grid[trip_index]) begin
-      foreach (body_grid[body_index]) begin
-        sweep_case_t item;
-        bit largest = (trip_grid[trip_index] < 0);
-        item.shape   = shape;
-        item.mode    = mode;
-        item.count   = count_of(mode, trip_grid[trip_index], largest);
-        item.trips   = (mode == MODE_PLAIN) ? item.count : (item.count + 7) / 8;
-        item.body    = body_grid[body_index];
-        item.bundles = shape_bundles(shape, item.trips, item.body);
-        emit_case(prog, item, cases.size());
-        cases.push_back(item);
-        budget += 3 * PASSES * item.bundles + 40;
+    foreach (modes[mode_index]) begin
+      foreach (trip_grid[trip_index]) begin
+        foreach (body_grid[body_index]) begin
+          sweep_case_t item;
+          bit largest = (trip_grid[trip_index] < 0);
+          item.shape     = shape;
+          item.mode      = modes[mode_index];
+          item.distance  = distance;
+          item.from_load = from_load;
+          item.count     = count_of(item.mode, trip_grid[trip_index], largest);
+          item.trips     = (item.mode == MODE_PLAIN) ? item.count : (item.count + 7) / 8;
+          item.body      = body_grid[body_index];
+          item.bundles   = shape_bundles(shape, item.trips, item.body);
+          emit_case(prog, item, cases.size());
+          cases.push_back(item);
+          budget += 3 * PASSES * item.bundles + 40;
+        end
       end
+      if (modes[mode_index] != MODE_PLAIN) stores = 1;
     end
     clear_loops(prog);
     finish(prog);
+    title = $sformatf("sweep %s %s", shape_name(cases[0]), mode_name(modes[0]));
     if (prog.words.size() * 4 > int'(cas_pkg::ITCM_SIZE)) begin
-      env.error($sformatf("sweep %s %s: program of %0d words does not fit the ITCM",
-                          shape_name(shape), mode_name(mode), prog.words.size()));
+      env.error($sformatf("%s: program of %0d words does not fit the ITCM", title,
+                          prog.words.size()));
       return;
     end
 
@@ -281,11 +332,10 @@ class cas_loop_tests extends cas_irq_tests;
     env.load_program(prog);
     env.run(prog, int'(budget) + 20000, reached);
     if (!reached) begin
-      env.error($sformatf("sweep %s %s: the program did not reach its end, no cycles judged",
-                          shape_name(shape), mode_name(mode)));
+      env.error($sformatf("%s: the program did not reach its end, no cycles judged", title));
       return;
     end
-    env.compare_state(32'h0, 32'(4 * env.DATA_WORDS), mode != MODE_PLAIN);
+    env.compare_state(32'h0, 32'(4 * env.DATA_WORDS), stores);
     judge_cases(cases);
   endtask
 
@@ -302,9 +352,12 @@ class cas_loop_tests extends cas_irq_tests;
     end
     foreach (cases[index]) begin
       sweep_case_t item = cases[index];
-      string shape = $sformatf("%-9s %-7s count %4d trips %4d body %2d", shape_name(item.shape),
+      string shape = $sformatf("%-9s %-7s count %4d trips %4d body %2d", shape_name(item),
                                mode_name(item.mode), item.count, item.trips, item.body);
+      int low = 0;
+      int high = 0;
       bit failed = 0;
+      if (item.shape == SHAPE_REGISTER) register_cost(item, low, high);
       env.checks++;
       if (where[item.setup_pc].size() != PASSES || where[item.after_pc].size() != PASSES) begin
         env.error($sformatf("%s: setup committed %0d times and the exit %0d times, expected %0d",
@@ -316,6 +369,7 @@ class cas_loop_tests extends cas_irq_tests;
       for (int pass = 0; pass < PASSES; pass++) begin
         int first = where[item.setup_pc][pass];
         int last = where[item.after_pc][pass];
+        longint overhead;
         env.checks++;
         if (last - first != item.bundles) begin
           env.error($sformatf("%s pass %0d: the model committed %0d bundles, the shape %0d",
@@ -323,33 +377,44 @@ class cas_loop_tests extends cas_irq_tests;
           failed = 1;
         end
         item.seen[pass] = stamps[last].cycle - stamps[first].cycle;
-        if (item.seen[pass] != longint'(item.bundles)) failed = 1;
+        overhead = item.seen[pass] - longint'(item.bundles);
+        if (overhead < low || overhead > high) failed = 1;
       end
       if (failed)
-        $display("loop_sweep: %s expected %6d seen %6d %6d  OVERHEAD", shape, item.bundles,
-                 item.seen[0], item.seen[1]);
+        $display("loop_sweep: %s expected %6d+%0d..%0d seen %6d %6d  OVERHEAD", shape,
+                 item.bundles, low, high, item.seen[0], item.seen[1]);
       else
-        $display("loop_sweep: %s expected %6d seen %6d %6d", shape, item.bundles, item.seen[0],
-                 item.seen[1]);
+        $display("loop_sweep: %s expected %6d+%0d..%0d seen %6d %6d", shape, item.bundles, low,
+                 high, item.seen[0], item.seen[1]);
       if (failed) begin
         sweep_failures++;
-        failed_cases.push_back($sformatf("%s expected %0d seen %0d and %0d", shape, item.bundles,
-                                         item.seen[0], item.seen[1]));
+        failed_cases.push_back($sformatf("%s expected %0d plus %0d to %0d, seen %0d and %0d",
+                                         shape, item.bundles, low, high, item.seen[0],
+                                         item.seen[1]));
       end
     end
   endfunction
 
   task automatic loop_sweep();
+    mode_e all_modes[$] = '{MODE_PLAIN, MODE_ELEMENT, MODE_TAIL};
+    int distances[4] = '{0, 2, 3, 6};
+    int load_distances[2] = '{4, 5};
+    logic [31:0] counts[$];
     fork
       watch_commits();
     join_none
     env.load_random_data(gen);
+    for (int count = 0; count < 128; count++) counts.push_back(32'(count));
+    env.load_data(COUNT_TABLE, counts);
     $display("loop_sweep: cycles from the setup commit to the exit commit, first and second pass");
-    for (int shape = 0; shape < 4; shape++) begin
-      for (int mode = 0; mode < 3; mode++) sweep_program(shape_e'(shape), mode_e'(mode));
+    for (int shape = 0; shape < 3; shape++) begin
+      foreach (all_modes[mode]) sweep_program(shape_e'(shape), '{all_modes[mode]});
     end
+    foreach (distances[index]) sweep_program(SHAPE_REGISTER, all_modes, distances[index], 0);
+    foreach (load_distances[index])
+    sweep_program(SHAPE_REGISTER, all_modes, load_distances[index], 1);
     foreach (failed_cases[index]) env.error($sformatf("loop overhead: %s", failed_cases[index]));
-    $display("loop_sweep: %0d cases with overhead", sweep_failures);
+    $display("loop_sweep: %0d cases outside their allowed overhead", sweep_failures);
   endtask
 
   // --------------------------------------------------------------------------

@@ -143,7 +143,6 @@ The known issues are listed below, one line each with its reason.
   section 10.1: a LOOPR whose END is not yet fetched, on its first run, a
   LOOPI whose setup reaches the align stage in the cycle its line is read,
   and a LOOPI sharing a line-aligned END with the loop set up just before it.
-- The loop buffer's privilege and domain tags are never mismatched by a test.
 - The DMA engine holds new accesses after 64 cycles of `pending` so that an
   MPU write can proceed, but `pending` never falls if the system slave never
   accepts a request. The AHB5 bridge does not cut a burst short on an error
