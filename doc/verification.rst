@@ -226,7 +226,8 @@ loop_sweep              LOOPI loops with trip counts 0, 1, 2, 3, 4, 8, 9 and 300
                         of 1, 2, 3, 4, 7, 8, 9, 31, 63 and 64 bundles, alone and as the inner
                         loop of a two-trip outer loop that ends on the same bundle or one
                         bundle later, in plain mode and in element mode with 8 elements a
-                        trip (up to 1,016) or with a 5-lane last trip (up to 1,023). LOOPR
+                        trip (up to 1,016) or with a masked last trip of 5 lanes (7 lanes at
+                        the largest count, 1,023). LOOPR
                         loops with trip counts 0 to 5, 8 and 9 and bodies of 1 to 5, 7, 8 and
                         31 bundles, whose count is written by a MOVI 0, 2, 3 or 6 bundles or
                         by a load 4 or 5 bundles ahead of the setup. Each nest runs twice in
