@@ -227,11 +227,10 @@ loop_sweep              LOOPI loops with trip counts 0, 1, 2, 3, 4, 8, 9 and 300
                         loop of a two-trip outer loop that ends on the same bundle or one
                         bundle later, in plain mode and in element mode with 8 elements a
                         trip (up to 1,016) or with a masked last trip of 5 lanes (7 lanes at
-                        the largest count, 1,023). LOOPR
-                        loops with trip counts 0 to 5, 8 and 9 and bodies of 1 to 5, 7, 8 and
-                        31 bundles, whose count is written by a MOVI 0, 2, 3 or 6 bundles or
-                        by a load 4 or 5 bundles ahead of the setup. Each nest runs twice in
-                        a row. The cycles from the setup commit to the commit of the first
+                        the largest count, 1,023). LOOPR loops with trip counts 0 to 5, 8
+                        and 9 and bodies of 1 to 5, 7, 8 and 31 bundles, whose count is
+                        written by a MOVI 0, 2, 3 or 6 bundles or by a load 4 or 5 bundles
+                        ahead of the setup. Each nest runs twice in a row. The cycles from the setup commit to the commit of the first
                         bundle after the loop must equal the bundles committed in between,
                         counted from the shape, plus the cost allowed in section 6
                         (results in section 7.3)
@@ -351,6 +350,7 @@ Review 3, MPU shrink and loop-register read             mpu, loops, mpu_sync (sh
                                                         write followed by an interrupt is not
                                                         covered
 Review 4 and 5, interrupts in buffered loops            Not covered: no interrupt controller yet
+Review 4, loop-buffer tags on privilege and domain      lbuf_tags (M and N)
 Review 6, MPU write with DMA in flight                  dma_mpu_reprogram (M and N)
 Review 7, masked tail store at a region limit           mpu, mpu_sync (1 to 7 lanes)
 Review 8, turbo kernel cycles per bit                   Not covered here
@@ -363,7 +363,6 @@ Review 13, control write behind an older store          dma_store_order (M and N
 Review 14, DMA descriptor completion                    dma_done_irq, status and interrupt only
 Review 15, host access with the core on the bus         regbus_starve
 Review 16, MPU write and DTCM access in one bundle      traps, random, random_mpu, mpu_sync
-Review 4, loop-buffer tags on privilege and domain      lbuf_tags (M and N)
 Review 17, host ITCM write and the loop buffer          lbuf_tags (M and N), a body bundle and the
                                                         bundle after the loop patched while the
                                                         core waits between two runs
