@@ -282,8 +282,11 @@ module cas_align
   logic unused_bits;
   assign unused_bits = ^{back.back, back.skip, back.cut_pc, scalar[31:28], redirect_pc[1:0]};
 
+  logic [LOOPS-1:0] next_moved;
+
   always_comb begin
     loops_next = loops_eff;
+    next_moved = '0;
     jump_now   = 1'b0;
     if (is_jump || is_hint) begin
       next_pc  = target;
@@ -294,6 +297,7 @@ module cas_align
       jump_now               = !setup_reg.active;
     end else begin
       loops_next = back.loops;
+      next_moved = back.moved;
       next_pc    = back.next_pc;
     end
   end
@@ -343,7 +347,7 @@ module cas_align
   assign park = enter && (!replay || prefetched);
 
   logic unused_exit;
-  assign unused_exit = ^{exit_eval.back, exit_eval.skip, exit_eval.cut_pc};
+  assign unused_exit = ^{exit_eval.back, exit_eval.skip, exit_eval.moved, exit_eval.cut_pc};
 
   // --------------------------------------------------------------------------
   // First loop-back of a new loop
@@ -435,7 +439,7 @@ module cas_align
   assign skip_first = setup_end[4:2];
 
   logic unused_first;
-  assign unused_first = ^{first_back.skip, first_back.cut_pc};
+  assign unused_first = ^{first_back.skip, first_back.moved, first_back.cut_pc};
 
   // --------------------------------------------------------------------------
   // Restarts of the line fetcher
@@ -527,10 +531,10 @@ module cas_align
       prefetched <= 1'b0;
     end else begin
       reload  <= 1'b0;
-      loops_q <= loop_resolve(loops_eff, loops_eff, count_fwd, 1'b0);
+      loops_q <= loop_resolve(loops_eff, loops_eff, '0, count_fwd, 1'b0);
       if (emit) begin
         expect_pc <= next_pc;
-        loops_q   <= loop_resolve(loops_eff, loops_next, count_fwd, 1'b0);
+        loops_q   <= loop_resolve(loops_eff, loops_next, next_moved, count_fwd, 1'b0);
       end
       if (resync || leave) begin
         prefetched <= 1'b0;

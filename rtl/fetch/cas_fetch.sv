@@ -144,6 +144,7 @@ module cas_fetch
       .restart_suppress(restart_suppress),
       .restart_aligned (restart_aligned),
       .restart_loops   (restart_loops),
+      .restart_base    (loops_eff),
       .setup_valid     (setup_valid),
       .setup_loop      (setup_loop),
       .setup_reg       (setup_reg),

@@ -18,6 +18,7 @@ module cas_fetch_line
     input  logic                                                   restart_suppress,
     input  logic                                                   restart_aligned,
     input  loop_set_t                                              restart_loops,
+    input  loop_set_t                                              restart_base,
     input  logic                                                   setup_valid,
     input  logic                                                   setup_loop,
     input  loop_reg_t                                              setup_reg,
@@ -68,6 +69,19 @@ module cas_fetch_line
   logic                         f2_retry;
   logic                         f2_target;
   logic                         f2_skip;
+  logic                         f2_held;
+  logic         [   ADDR_W-1:0] f2_base;
+  logic         [   ADDR_W-1:0] pushed_end;
+
+  // --------------------------------------------------------------------------
+  // Corrections one cycle late
+  // --------------------------------------------------------------------------
+  logic                         setup_q;
+  logic                         setup_loop_q;
+  loop_reg_t                    setup_reg_q;
+  logic                         redo;
+  logic         [   ADDR_W-1:0] redo_start;
+  loop_set_t                    redo_loops;
   logic                         zero_go;
   logic         [   ADDR_W-1:0] zero_end;
 
@@ -91,22 +105,23 @@ module cas_fetch_line
 
   assign loops_eff = reload ? arch_loops : loops_q;
 
-  // A loop set up in AL in this cycle already applies to the window read now, which may hold its
-  // END. A count forwarded for the same loop in this cycle belongs to an older setup.
-  loop_set_t   loops_known;
-  loop_set_t   retry_loops;
-  loop_count_t count_fwd;
+  // A count forwarded for a loop set up in AL in this cycle, or set up in the last cycle and
+  // applied now, belongs to an older setup of that loop
+  loop_count_t             count_fwd;
+  logic        [LOOPS-1:0] restart_moved;
+
+  // Loops that AL advanced in the state it restarts F1 with
+  always_comb begin
+    for (int n = 0; n < LOOPS; n++) begin
+      restart_moved[n] = restart_loops[n].count != restart_base[n].count;
+    end
+  end
 
   always_comb begin
-    loops_known = loops_eff;
-    retry_loops = f2_loops;
-    count_fwd   = loop_count;
-    if (setup_valid) begin
-      loops_known[setup_loop] = setup_reg;
-      retry_loops[setup_loop] = setup_reg;
-      if (setup_loop == loop_count.loop) begin
-        count_fwd.valid = 1'b0;
-      end
+    count_fwd = loop_count;
+    if ((setup_valid && setup_loop == loop_count.loop) ||
+        (redo && setup_loop_q == loop_count.loop)) begin
+      count_fwd.valid = 1'b0;
     end
   end
   assign line_base = {pc[ADDR_W-1:5], 5'b0};
@@ -115,11 +130,11 @@ module cas_fetch_line
   always_comb begin
     if (suppress) begin
       back         = '0;
-      back.loops   = loops_known;
+      back.loops   = loops_eff;
       back.next_pc = range_end;
       back.cut_pc  = range_end;
     end else begin
-      back = loop_back_range(loops_known, pc, range_end);
+      back = loop_back_range(loops_eff, pc, range_end);
     end
   end
 
@@ -137,7 +152,7 @@ module cas_fetch_line
     end
   end
 
-  assign f2_entries = f2_valid ? (f2_second ? (QUEUE_CNT_W + 1)'(2) : (QUEUE_CNT_W + 1)'(1)) : '0;
+  assign f2_entries = f2_held ? (f2_second ? (QUEUE_CNT_W + 1)'(2) : (QUEUE_CNT_W + 1)'(1)) : '0;
   assign need = window ? (QUEUE_CNT_W + 1)'(2) : (QUEUE_CNT_W + 1)'(1);
   assign credit = (QUEUE_CNT_W + 1)'(queue_count) + f2_entries + need <= (QUEUE_CNT_W + 1)'(QUEUE_DEPTH);
 
@@ -200,32 +215,71 @@ module cas_fetch_line
       suppress <= restart_suppress;
       reload   <= 1'b0;
       target   <= restart_aligned;
-      loops_q  <= loop_resolve(restart_loops, restart_loops, loop_count, 1'b1);
-    end else if (f2_retry) begin
-      pc       <= f2_pc;
-      window   <= 1'b0;
-      suppress <= f2_suppress;
-      reload   <= 1'b0;
-      target   <= f2_target;
-      loops_q  <= loop_resolve(retry_loops, retry_loops, count_fwd, 1'b1);
-    end else if (zero_go) begin
-      pc       <= zero_end;
-      window   <= 1'b1;
-      suppress <= 1'b0;
-      reload   <= 1'b0;
-      target   <= 1'b1;
-      loops_q  <= loop_resolve(retry_loops, retry_loops, count_fwd, 1'b1);
+      loops_q  <= loop_resolve(restart_base, restart_loops, restart_moved, count_fwd, 1'b1);
     end else begin
-      reload  <= 1'b0;
-      loops_q <= loop_resolve(loops_known, loops_known, count_fwd, 1'b1);
-      if (fetch_go) begin
+      reload <= 1'b0;
+      if (f2_retry) begin
+        pc       <= f2_pc;
+        window   <= 1'b0;
+        suppress <= f2_suppress;
+        target   <= f2_target;
+        loops_q  <= loop_resolve(f2_loops, f2_loops, '0, count_fwd, 1'b1);
+      end else if (redo) begin
+        pc       <= redo_start;
+        window   <= 1'b1;
+        suppress <= 1'b0;
+        target   <= 1'b1;
+        loops_q  <= loop_resolve(f2_loops, redo_loops, '0, count_fwd, 1'b1);
+      end else if (zero_go) begin
+        pc       <= zero_end;
+        window   <= 1'b1;
+        suppress <= 1'b0;
+        target   <= 1'b1;
+        loops_q  <= loop_resolve(f2_loops, f2_loops, '0, count_fwd, 1'b1);
+      end else if (fetch_go) begin
         pc       <= back.back ? back.next_pc : range_end;
         window   <= back.back;
         suppress <= 1'b0;
         target   <= back.back;
-        loops_q  <= loop_resolve(loops_known, back.loops, count_fwd, 1'b1);
+        loops_q  <= loop_resolve(loops_eff, back.loops, back.moved, count_fwd, 1'b1);
+      end else begin
+        loops_q <= loop_resolve(loops_eff, loops_eff, '0, count_fwd, 1'b1);
+      end
+      if (setup_valid) begin
+        loops_q[setup_loop] <= setup_reg;
       end
     end
+  end
+
+  // --------------------------------------------------------------------------
+  // Setup in AL while F1 read its END
+  // --------------------------------------------------------------------------
+  // AL emits a setup in the cycle F1 may read the window that holds its END, which F1 then takes
+  // without the loop. The setup is applied one cycle later instead of on the path from AL: the
+  // window is cut at END in F2, the read behind it is dropped, and F1 reads the loop start with
+  // the first loop-back taken.
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      setup_q <= 1'b0;
+    end else begin
+      setup_q <= setup_valid && fetch_go;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (setup_valid) begin
+      setup_loop_q <= setup_loop;
+      setup_reg_q  <= setup_reg;
+    end
+  end
+
+  always_comb begin
+    logic back_new;
+    redo_loops = f2_loops;
+    redo_loops[setup_loop_q] = loop_advance(setup_reg_q, back_new);
+    redo_start = setup_reg_q.start_pc;
+    redo = setup_q && f2_held && !f2_suppress && setup_reg_q.active && back_new &&
+        setup_reg_q.end_pc > f2_pc && setup_reg_q.end_pc <= pushed_end;
   end
 
   // --------------------------------------------------------------------------
@@ -246,7 +300,7 @@ module cas_fetch_line
     if (rst) begin
       f2_valid <= 1'b0;
     end else begin
-      f2_valid <= fetch_go && !zero_go;
+      f2_valid <= fetch_go && !redo && !zero_go;
     end
   end
 
@@ -263,26 +317,38 @@ module cas_fetch_line
       f2_suppress <= suppress;
       f2_target   <= target;
       f2_skip     <= back.skip;
-      f2_loops    <= loop_resolve(loops_known, loops_known, count_fwd, 1'b1);
+      f2_loops    <= loop_resolve(loops_eff, loops_eff, '0, count_fwd, 1'b1);
+      if (setup_valid) begin
+        f2_loops[setup_loop] <= setup_reg;
+      end
     end
   end
 
   // A denied window may still hold an allowed first line, so it is fetched again line by line
   assign f2_retry = f2_valid && f2_window && !f2_allow;
+  assign f2_held  = f2_valid && !f2_retry;
+
+  // The cut at the END of a loop applied one cycle late
+  logic [ADDR_W-1:0] redo_offset;
+  logic              redo_first;
+
+  assign redo_offset = setup_reg_q.end_pc - f2_base;
+  assign redo_first  = redo_offset <= ONE_LINE;
 
   always_comb begin
-    push_valid[0]       = f2_valid && !f2_retry;
-    push_valid[1]       = f2_valid && !f2_retry && f2_second;
-    push_entry[0].line  = f2_pc[ADDR_W-1:5];
+    push_valid[0] = f2_held;
+    push_valid[1] = f2_held && f2_second && !(redo && redo_first);
+    push_entry[0].line = f2_pc[ADDR_W-1:5];
     push_entry[0].first = f2_pc[4:2];
-    push_entry[0].last  = f2_last0;
+    push_entry[0].last = (redo && redo_first) ? redo_offset[SYL_CNT_W+1:2] : f2_last0;
     push_entry[0].fault = f2_outside0 || !f2_allow;
-    push_entry[0].data  = push_entry[0].fault ? '0 : fetch_data[0];
-    push_entry[1].line  = f2_pc[ADDR_W-1:5] + LINE_ADDR_W'(1);
+    push_entry[0].data = push_entry[0].fault ? '0 : fetch_data[0];
+    push_entry[1].line = f2_pc[ADDR_W-1:5] + LINE_ADDR_W'(1);
     push_entry[1].first = '0;
-    push_entry[1].last  = f2_last1;
+    push_entry[1].last  = (redo && !redo_first) ?
+        SYL_CNT_W'(redo_offset[SYL_CNT_W+1:2] - SYL_CNT_W'(LINE_SYL)) : f2_last1;
     push_entry[1].fault = f2_outside1 || !f2_allow;
-    push_entry[1].data  = push_entry[1].fault ? '0 : fetch_data[1];
+    push_entry[1].data = push_entry[1].fault ? '0 : fetch_data[1];
   end
 
   // --------------------------------------------------------------------------
@@ -296,109 +362,156 @@ module cas_fetch_line
   localparam int WIN_SYL = 2 * LINE_SYL;
   localparam int WIN_IDX_W = SYL_IDX_W + 1;
 
-  logic [  WIN_SYL-1:0][SYL_W-1:0] win_syl;
-  logic [  WIN_SYL-1:0]            win_valid;
-  logic [  WIN_SYL-1:0]            win_stop;
-  logic [  WIN_SYL-1:0]            win_zero;
-  logic                            zero_found;
-  logic [   ADDR_W-1:0]            zero_bundle;
-  logic [WIN_IDX_W-1:0]            zero_stop;
-  logic [    SYL_W-1:0]            zero_word;
-  logic [   ADDR_W-1:0]            f2_base;
-  logic [   ADDR_W-1:0]            pushed_end;
-  logic [   ADDR_W-1:0]            zero_fallthrough;
+  localparam int POS_W = WIN_IDX_W + 3;
+  localparam int END10_W = 10;
 
-  // Scan state at the end of the last window pushed, for a bundle that runs on into the next one
-  logic                            carry_known;
-  logic [          2:0]            carry_run;
-  logic                            carry_seen;
-  logic [   ADDR_W-1:0]            carry_bundle;
-  logic [    SYL_W-1:0]            carry_word;
-  logic                            scan_known;
-  logic [          2:0]            scan_run;
-  logic                            scan_seen;
+  logic        [WIN_SYL-1:0][  SYL_W-1:0] win_syl;
+  logic        [WIN_SYL-1:0]              win_stop;
+  logic        [WIN_SYL-1:0]              win_zero;
+  logic        [WIN_SYL-1:0][END10_W-1:0] win_end10;
+  logic                                   zero_found;
+  logic signed [  POS_W-1:0]              zero_start;
+  logic signed [  POS_W-1:0]              zero_stop;
+  logic        [END10_W-1:0]              zero_end10;
+  logic        [ ADDR_W-1:0]              zero_fallthrough;
+
+  // Open bundle at the end of the last window pushed, which runs on into a sequential window
+  logic                                   carry_known;
+  logic        [        2:0]              carry_run;
+  logic                                   carry_seen;
+  logic        [END10_W-1:0]              carry_end10;
+  logic                                   next_known;
+  logic        [        2:0]              next_run;
+  logic                                   next_seen;
+  logic        [END10_W-1:0]              next_end10;
 
   always_comb begin
     for (int w = 0; w < WIN_SYL; w++) begin
+      logic valid;
       if (w < LINE_SYL) begin
         win_syl[w] = fetch_data[0][w*SYL_W+:SYL_W];
-        win_valid[w] = WIN_IDX_W'(w) >= WIN_IDX_W'(f2_pc[4:2]) &&
-            SYL_CNT_W'(w) < f2_last0 && !push_entry[0].fault;
+        valid = WIN_IDX_W'(w) >= WIN_IDX_W'(f2_pc[4:2]) && SYL_CNT_W'(w) < f2_last0 &&
+            !push_entry[0].fault;
       end else begin
-        win_syl[w]   = fetch_data[1][(w-LINE_SYL)*SYL_W+:SYL_W];
-        win_valid[w] = f2_second && SYL_CNT_W'(w - LINE_SYL) < f2_last1 && !push_entry[1].fault;
+        win_syl[w] = fetch_data[1][(w-LINE_SYL)*SYL_W+:SYL_W];
+        valid = f2_second && SYL_CNT_W'(w - LINE_SYL) < f2_last1 && !push_entry[1].fault;
       end
-      win_stop[w] = win_syl[w][STOP_BIT];
-      win_zero[w] = syl_class_e'(win_syl[w][30:28]) == CLS_S && win_syl[w][27:22] == S_LOOPI &&
-          win_syl[w][19:10] == '0;
+      win_stop[w] = valid && win_syl[w][STOP_BIT];
+      win_zero[w] = valid && syl_class_e'(win_syl[w][30:28]) == CLS_S &&
+          win_syl[w][27:22] == S_LOOPI && win_syl[w][19:10] == '0;
+      win_end10[w] = win_syl[w][END10_W-1:0];
     end
   end
 
-  // Bundle boundaries follow the stop bits from a known bundle start, as in AL. The run counts
-  // the syllables of the open bundle, which closes after five without a stop bit.
-  // A setup whose END falls inside the window is passed over, because AL skips to that END.
-  logic [WIN_IDX_W:0] win_end;
+  // Bundle boundaries follow the stop bits from a known bundle start, as in AL, each position
+  // looking for its own last stop before and first stop after. A run of more than five
+  // syllables leaves the start unknown. A setup whose END falls inside the window is passed
+  // over, because AL skips to that END.
+  logic signed [POS_W-1:0] pos_first;
+  logic signed [POS_W-1:0] pos_end;
+  logic signed [POS_W-1:0] carry_start;
+  logic                    start_known;
 
-  assign win_end = f2_second ? (WIN_IDX_W + 1)'(LINE_SYL) + (WIN_IDX_W + 1)'(f2_last1) :
-      (WIN_IDX_W + 1)'(f2_last0);
-
-  logic signed [WIN_IDX_W+1:0] zero_index;
-  logic                        zero_here;
+  assign pos_first   = POS_W'(f2_pc[4:2]);
+  assign pos_end     = f2_second ? POS_W'(LINE_SYL) + POS_W'(f2_last1) : POS_W'(f2_last0);
+  assign start_known = f2_target || carry_known;
+  assign carry_start = f2_target ? pos_first : pos_first - POS_W'(carry_run);
 
   always_comb begin
-    logic done;
+    logic                    has_prev;
+    logic                    has_next;
+    logic signed [POS_W-1:0] prev_stop;
+    logic signed [POS_W-1:0] next_stop;
+    logic signed [POS_W-1:0] start;
+    logic                    any_stop;
+    logic signed [POS_W-1:0] last_stop;
+    logic signed [POS_W-1:0] open_start;
     zero_found = 1'b0;
+    zero_start = '0;
     zero_stop  = '0;
-    zero_here  = 1'b0;
-    zero_index = '0;
-    zero_word  = carry_word;
-    scan_known = f2_target || carry_known;
-    scan_run   = f2_target ? 3'd0 : carry_run;
-    scan_seen  = !f2_target && carry_seen;
-    done       = 1'b0;
-    for (int w = 0; w < WIN_SYL; w++) begin
-      if (win_valid[w] && !done) begin
-        if (scan_known && !scan_seen && win_zero[w]) begin
-          scan_seen  = 1'b1;
-          zero_here  = 1'b1;
-          zero_index = (WIN_IDX_W + 2)'(w) - (WIN_IDX_W + 2)'(scan_run);
-          zero_word  = win_syl[w];
+    zero_end10 = '0;
+
+    // First setup that starts in the window
+    for (int w = WIN_SYL - 1; w >= 0; w--) begin
+      has_prev  = 1'b0;
+      prev_stop = '0;
+      for (int p = 0; p < w; p++) begin
+        if (win_stop[p]) begin
+          has_prev  = 1'b1;
+          prev_stop = POS_W'(p);
         end
-        if (win_stop[w]) begin
-          if (scan_seen && zero_here && zero_index >= 0 &&
-              11'(zero_index) + 11'(zero_word[9:0]) <= 11'(win_end)) begin
-            scan_seen = 1'b0;
-          end else if (scan_seen) begin
-            zero_found = scan_known;
-            zero_stop  = WIN_IDX_W'(w);
-            done       = 1'b1;
-          end
-          scan_run   = '0;
-          scan_known = 1'b1;
-        end else if (scan_run == 3'(MAX_SYL - 1)) begin
-          scan_run  = '0;
-          scan_seen = 1'b0;
-        end else begin
-          scan_run = scan_run + 3'd1;
+      end
+      has_next  = 1'b0;
+      next_stop = '0;
+      for (int p = WIN_SYL - 1; p >= w; p--) begin
+        if (win_stop[p]) begin
+          has_next  = 1'b1;
+          next_stop = POS_W'(p);
         end
+      end
+      start = has_prev ? prev_stop + POS_W'(1) : carry_start;
+      if (win_zero[w] && (has_prev || start_known) && has_next &&
+          next_stop - start < POS_W'(MAX_SYL) && start + POS_W'(win_end10[w]) > pos_end &&
+          !(carry_seen && !f2_target && !has_prev)) begin
+        zero_found = 1'b1;
+        zero_start = start;
+        zero_stop  = next_stop;
+        zero_end10 = win_end10[w];
+      end
+    end
+    // A setup carried in from the last window comes first, and stops at the first stop here
+    has_next  = 1'b0;
+    next_stop = '0;
+    for (int p = WIN_SYL - 1; p >= 0; p--) begin
+      if (win_stop[p]) begin
+        has_next  = 1'b1;
+        next_stop = POS_W'(p);
+      end
+    end
+    if (!f2_target && carry_seen && carry_known && has_next &&
+        next_stop - carry_start < POS_W'(MAX_SYL) &&
+        carry_start + POS_W'(carry_end10) > pos_end) begin
+      zero_found = 1'b1;
+      zero_start = carry_start;
+      zero_stop  = next_stop;
+      zero_end10 = carry_end10;
+    end
+
+    // Open bundle at the window end, carried to the next window
+    any_stop  = 1'b0;
+    last_stop = '0;
+    for (int p = 0; p < WIN_SYL; p++) begin
+      if (win_stop[p]) begin
+        any_stop  = 1'b1;
+        last_stop = POS_W'(p);
+      end
+    end
+    open_start = any_stop ? last_stop + POS_W'(1) : carry_start;
+    next_known = (any_stop || start_known) && pos_end - open_start < POS_W'(MAX_SYL);
+    next_run   = 3'(pos_end - open_start);
+    next_seen  = !any_stop && !f2_target && carry_seen;
+    next_end10 = carry_end10;
+    for (int w = WIN_SYL - 1; w >= 0; w--) begin
+      if (win_zero[w] && (!any_stop || POS_W'(w) > last_stop)) begin
+        next_seen  = 1'b1;
+        next_end10 = win_end10[w];
       end
     end
   end
 
-  logic signed [ADDR_W-1:0] zero_offset;
+  logic signed [POS_W+1:0] zero_reach;
 
-  assign zero_offset = ADDR_W'(zero_index) <<< 2;
-  assign zero_bundle = zero_here ? f2_base + zero_offset : carry_bundle;
+  assign zero_reach = (POS_W + 2)'(zero_start) + (POS_W + 2)'($signed({1'b0, zero_end10}));
 
   assign f2_base = {f2_pc[ADDR_W-1:5], 5'b0};
   assign pushed_end = f2_second ? f2_base + ONE_LINE + ADDR_W'({f2_last1, 2'b00}) :
       f2_base + ADDR_W'({f2_last0, 2'b00});
-  assign zero_end = zero_bundle + ADDR_W'({zero_word[9:0], 2'b00});
-  assign zero_fallthrough = f2_base + ADDR_W'({zero_stop, 2'b00}) + ADDR_W'(4);
+  assign zero_end = f2_base + (ADDR_W'(zero_reach) <<< 2);
+  assign zero_fallthrough = f2_base + ADDR_W'({zero_stop[WIN_IDX_W-1:0], 2'b00}) + ADDR_W'(4);
 
   // A window the fetcher cut at a skip already ends at the setup bundle
-  assign zero_go = f2_valid && !f2_retry && !f2_skip && zero_found && zero_end > pushed_end &&
-      zero_end > zero_fallthrough;
+  assign zero_go = f2_held && !redo && !f2_skip && zero_found &&
+      zero_reach > (POS_W + 2)'(zero_stop) + (POS_W + 2)'(1);
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -406,16 +519,15 @@ module cas_fetch_line
       carry_run   <= '0;
       carry_seen  <= 1'b0;
     end else if (push_valid[0]) begin
-      carry_known <= scan_known && !zero_found;
-      carry_run   <= scan_run;
-      carry_seen  <= scan_seen && !zero_found;
+      carry_known <= next_known && !zero_found;
+      carry_run   <= next_run;
+      carry_seen  <= next_seen && !zero_found;
     end
   end
 
   always_ff @(posedge clk) begin
     if (push_valid[0]) begin
-      carry_bundle <= zero_bundle;
-      carry_word   <= zero_word;
+      carry_end10 <= next_end10;
     end
   end
 
@@ -428,7 +540,7 @@ module cas_fetch_line
       zero_jump = 1'b1;
       zero_from = zero_fallthrough;
       zero_to   = zero_end;
-    end else if (fetch_go && back.skip) begin
+    end else if (fetch_go && back.skip && !redo) begin
       zero_jump = 1'b1;
     end
   end

@@ -73,6 +73,7 @@ package cas_fetch_pkg;
   typedef struct packed {
     logic              back;
     logic              skip;
+    logic [LOOPS-1:0]  moved;
     logic [ADDR_W-1:0] next_pc;
     logic [ADDR_W-1:0] cut_pc;
     loop_set_t         loops;
@@ -116,7 +117,8 @@ package cas_fetch_pkg;
   // set and leaves it pending otherwise. AL keeps it pending, because the stream it emitted is
   // wrong already and the commit check will redirect it. The line fetcher must end it, because it
   // may be waiting at the END of that loop for this count.
-  function automatic loop_set_t loop_resolve(loop_set_t base, loop_set_t next, loop_count_t fwd,
+  function automatic loop_set_t loop_resolve(loop_set_t base, loop_set_t next,
+                                             logic [LOOPS-1:0] advance, loop_count_t fwd,
                                              logic spent_ends);
     loop_set_t        result;
     logic      [31:0] used;
@@ -133,7 +135,7 @@ package cas_fetch_pkg;
     moved       = fwd.count - used - step;
     ahead_stay  = fwd.count > used;
     ahead_moved = fwd.count > used + step;
-    advanced    = next[fwd.loop].count != used;
+    advanced    = advance[fwd.loop];
     if (fwd.valid && base[fwd.loop].pending && next[fwd.loop].pending) begin
       if (advanced ? ahead_moved : ahead_stay) begin
         result[fwd.loop].pending = 1'b0;
@@ -157,6 +159,7 @@ package cas_fetch_pkg;
     result.loops   = loops;
     result.back    = 1'b0;
     result.skip    = 1'b0;
+    result.moved   = '0;
     result.next_pc = fallthrough;
     result.cut_pc  = fallthrough;
     hit1           = loops[1].active && loops[1].end_pc == fallthrough;
@@ -165,9 +168,11 @@ package cas_fetch_pkg;
     back0          = 1'b0;
     if (hit1) begin
       result.loops[1] = loop_advance(loops[1], back1);
+      result.moved[1] = 1'b1;
     end
     if (hit0 && !back1) begin
       result.loops[0] = loop_advance(loops[0], back0);
+      result.moved[0] = 1'b1;
     end
     if (back1) begin
       result.back    = 1'b1;
@@ -195,6 +200,7 @@ package cas_fetch_pkg;
     result.loops   = loops;
     result.back    = 1'b0;
     result.skip    = 1'b0;
+    result.moved   = '0;
     result.next_pc = high;
     result.cut_pc  = high;
     for (int n = 0; n < LOOPS; n++) begin
@@ -215,6 +221,7 @@ package cas_fetch_pkg;
         result.cut_pc  = loops[first].start_pc;
       end else begin
         result.loops[first] = loop_advance(loops[first], back_a);
+        result.moved[first] = 1'b1;
         if (back_a) begin
           result.back    = 1'b1;
           result.next_pc = loops[first].start_pc;
@@ -226,6 +233,7 @@ package cas_fetch_pkg;
           result.cut_pc  = loops[later].start_pc;
         end else if (event_in[later]) begin
           result.loops[later] = loop_advance(loops[later], back_b);
+          result.moved[later] = 1'b1;
           if (back_b) begin
             result.back    = 1'b1;
             result.next_pc = loops[later].start_pc;

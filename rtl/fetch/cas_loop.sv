@@ -68,7 +68,7 @@ module cas_loop
   assign rb_loop = loop_rb.addr[4];
   assign rb_reg = loop_rb.addr[3:2];
   assign unused_rb = ^{loop_rb.addr[RB_ADDR_W-1:12], loop_rb.priv};
-  assign unused_result = ^{result.back, result.skip, result.cut_pc};
+  assign unused_result = ^{result.back, result.skip, result.moved, result.cut_pc};
 
   assign loop_rb.ready = 1'b1;
   assign loop_rb.err = loop_rb.req && (loop_rb.addr[11:5] != '0 || loop_rb.addr[1:0] != '0);
