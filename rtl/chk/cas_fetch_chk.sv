@@ -55,12 +55,13 @@ module cas_fetch_chk
     input logic      [QUEUE_AHEAD-1:0] ahead_valid,
     input logic                        restart,
     input logic                        setup_valid,
-    input loop_reg_t                   setup_reg,
+    input logic                        setup_pending,
     input logic                        setup_loopr,
     input logic                        count_final,
     input logic                        followed,
     input logic                        followed_q,
     input logic                        zero_go,
+    input logic                        redo,
     input logic                        f2_valid,
     input logic                        f2_retry,
     input loop_set_t                   line_loops
@@ -123,6 +124,9 @@ module cas_fetch_chk
   a_zero_drop_read :
   assert property (@(posedge clk) disable iff (core_rst) zero_go |=> !f2_valid);
 
+  a_redo_drop_read :
+  assert property (@(posedge clk) disable iff (core_rst) redo |=> !f2_valid);
+
   a_followed_no_restart :
   assert property (@(posedge clk) disable iff (core_rst) followed |-> !restart && followed_q);
 
@@ -144,7 +148,7 @@ module cas_fetch_chk
   // --------------------------------------------------------------------------
   a_final_count_known :
   assert property (@(posedge clk) disable iff (core_rst)
-      setup_valid && setup_loopr |-> setup_reg.pending == !count_final);
+      setup_valid && setup_loopr |-> setup_pending == !count_final);
 
   // --------------------------------------------------------------------------
   // Bundle handshake
