@@ -825,6 +825,11 @@ exceptions are listed below, with the cost added to the loop.
        bundle before it, when END is the first word of a 32-byte line and the
        body of the enclosing loop is already fetched
      - 1
+   * - A loop with a body of one bundle whose setup is aligned in the cycle
+       its line is read and whose END lies in the next two lines, which can
+       happen only right after a redirect, a taken branch or a restart of the
+       line fetcher (not seen in the measured sweeps)
+     - up to 1
 
 A LOOPR at a shorter distance than section 7.1 requires costs nothing when it
 has four trips or more. The figures were measured by ``make test``, with the

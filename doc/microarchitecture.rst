@@ -132,9 +132,11 @@ The line fetcher learns of a loop setup when the align stage emits it, and may
 have read past END by then. The align stage therefore looks for the line that
 holds the last body syllable among the queued lines and the lines arriving
 from F2. If it is there, the queue is cut after it and the line fetcher
-restarts at the loop start with the first loop-back already taken. A window
-read by F1 in the same cycle is evaluated with the new loop included, so the
-first loop-back costs no bubble wherever END lies.
+restarts at the loop start with the first loop-back already taken. When F1
+reads the window that holds END in the same cycle, the setup is applied to
+that window one cycle later, which keeps the align stage off the paths into F1.
+F2 cuts the window at END, the read issued behind it is dropped, and F1 reads
+the loop start with the first loop-back taken.
 
 A loop of no trips goes straight to END. The align stage skips to an END that
 is already queued by dropping the lines before it. F2 also predecodes every
@@ -143,7 +145,9 @@ stream and whose END lies past the window. It then sends F1 to END at once,
 drops the read F1 issued in that cycle and tells the align stage, which drops
 the rest of the queue when it emits that setup instead of restarting the line
 fetcher. The bundle boundaries for this predecode follow the stop bits from a
-known bundle start, carried from one window to the next. Both loop copies keep
+known bundle start, carried from one window to the next. Each syllable finds
+its own last stop before and first stop after in parallel, so the predecode
+adds no chain through the window to the path from the ITCM data. Both loop copies keep
 a loop of no trips as a skip from its START to its END, which the line fetcher
 takes like a loop-back, so the next run of the same setup costs nothing either.
 When such a setup shares its END with the loop set up just before it, the cut
