@@ -520,7 +520,7 @@ LOOPR, counted by a load 5 ahead     0      31    1        2      1
 ===================================  =====  ====  =======  =====  ======
 
 These are cases that the ISA specification (section Timing) lists with a cost
-of one cycle. ``loop_sweep`` took 83 s (build M) and 79 s (build N) of
+of one cycle. ``loop_sweep`` took 83 s (build M) and 82 s (build N) of
 simulator CPU time.
 
 ``lbuf_tags`` passes on both builds. Its failing side was seen to fire in one
