@@ -832,10 +832,10 @@ exceptions are listed below, with the cost added to the loop.
      - up to 1
 
 A LOOPR at a shorter distance than section 7.1 requires costs nothing when it
-has four trips or more. The figures were measured by ``make test``, with the
+has four trips or more. The figures were measured by ``make test`` with the
 top-level loop sweep (``top_loop_sweep``), whose register counts are written
-in the bundle before the setup, and for a LOOPR with a final count with the
-fetch unit bench (``fetch_grid_register``).
+by a MOVI or a load zero to six bundles before the setup, and with the fetch
+unit bench (``fetch_grid_register``, ``fetch_grid_register_late``).
 
 10.2 Turbo half-iteration schedule
 ----------------------------------

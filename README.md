@@ -138,7 +138,7 @@ The known issues are listed below, one line each with its reason.
 - In the commit cycle of a core control-register write, the EX2 hold depends
   on the register bus's ready combinationally, not on a registered condition.
 - A register-count loop whose count register is written closer to the setup
-  than ISA section 7.1 allows costs up to 6 cycles when it has three trips or
+  than ISA section 7.1 allows costs up to 5 cycles when it has three trips or
   fewer. A loop of no trips costs one cycle in the three cases listed in ISA
   section 10.1: a LOOPR whose END is not yet fetched, on its first run, a
   LOOPI whose setup reaches the align stage in the cycle its line is read,
