@@ -20,6 +20,9 @@ module cas_fetch
     output loop_eval_t                           loop_eval,
     output logic                                 loop_sync,
     input  loop_count_t                          loop_count,
+    output logic                  [         4:0] count_reg,
+    input  logic                  [        31:0] count_value,
+    input  logic                                 count_final,
     input  logic                                 priv,
     input  logic                  [DOMAIN_W-1:0] domain,
     input  logic                                 mpu_changed,
@@ -50,10 +53,17 @@ module cas_fetch
   logic      [            1:0]                  view_valid;
   fq_entry_t [            1:0]                  view;
   logic      [QUEUE_CNT_W-1:0]                  queue_count;
+  logic      [QUEUE_AHEAD-1:0]                  ahead_valid;
+  fq_span_t  [QUEUE_AHEAD-1:0]                  ahead;
+  logic                                         skip;
+  logic      [AHEAD_IDX_W-1:0]                  skip_drop;
+  logic      [  SYL_IDX_W-1:0]                  skip_first;
   logic                                         park;
   logic                                         restart;
   logic      [     ADDR_W-1:0]                  restart_pc;
   logic                                         restart_suppress;
+  logic                                         restart_aligned;
+  logic                                         uncut;
   logic                                         trim;
   logic      [QUEUE_CNT_W-1:0]                  trim_keep;
   logic      [  SYL_CNT_W-1:0]                  trim_last;
@@ -63,9 +73,12 @@ module cas_fetch
   loop_reg_t                                    setup_reg;
   logic                                         resync;
   logic                                         queue_flush;
+  logic                                         zero_jump;
+  logic      [     ADDR_W-1:0]                  zero_from;
+  logic      [     ADDR_W-1:0]                  zero_to;
 
   assign resync      = host_write || mpu_changed;
-  assign queue_flush = redirect || (restart && !trim) || park;
+  assign queue_flush = redirect || (restart && !trim && !uncut) || park;
 
   // --------------------------------------------------------------------------
   // Loop buffer connections
@@ -129,7 +142,9 @@ module cas_fetch
       .restart         (restart),
       .restart_pc      (restart_pc),
       .restart_suppress(restart_suppress),
+      .restart_aligned (restart_aligned),
       .restart_loops   (restart_loops),
+      .restart_base    (loops_eff),
       .setup_valid     (setup_valid),
       .setup_loop      (setup_loop),
       .setup_reg       (setup_reg),
@@ -143,7 +158,10 @@ module cas_fetch
       .domain          (domain),
       .mpu             (mpu_fetch),
       .push_valid      (push_valid),
-      .push_entry      (push_entry)
+      .push_entry      (push_entry),
+      .zero_jump       (zero_jump),
+      .zero_from       (zero_from),
+      .zero_to         (zero_to)
   );
 
   cas_fetch_queue u_queue (
@@ -158,8 +176,14 @@ module cas_fetch
       .trim       (trim),
       .trim_keep  (trim_keep),
       .trim_last  (trim_last),
+      .skip       (skip),
+      .uncut      (uncut),
+      .skip_drop  (skip_drop),
+      .skip_first (skip_first),
       .view_valid (view_valid),
       .view       (view),
+      .ahead_valid(ahead_valid),
+      .ahead      (ahead),
       .count      (queue_count)
   );
 
@@ -171,9 +195,17 @@ module cas_fetch
       .redirect_halt   (redirect_halt),
       .arch_loops      (arch_loops),
       .loop_count      (loop_count),
+      .count_reg       (count_reg),
+      .count_value     (count_value),
+      .count_final     (count_final),
       .resync          (resync),
+      .zero_jump       (zero_jump),
+      .zero_from       (zero_from),
+      .zero_to         (zero_to),
       .view_valid      (view_valid),
       .view            (view),
+      .ahead_valid     (ahead_valid),
+      .ahead           (ahead),
       .pop             (pop),
       .head_update     (head_update),
       .head_first      (head_first),
@@ -181,10 +213,15 @@ module cas_fetch
       .restart         (restart),
       .restart_pc      (restart_pc),
       .restart_suppress(restart_suppress),
+      .restart_aligned (restart_aligned),
       .restart_loops   (restart_loops),
       .trim            (trim),
       .trim_keep       (trim_keep),
       .trim_last       (trim_last),
+      .skip            (skip),
+      .uncut           (uncut),
+      .skip_drop       (skip_drop),
+      .skip_first      (skip_first),
       .setup_valid     (setup_valid),
       .setup_loop      (setup_loop),
       .setup_reg       (setup_reg),
