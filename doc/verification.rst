@@ -203,8 +203,10 @@ top_n_host_mpu          tb/n      209   ``+test=host_mpu +seed=209``
 top_n_random_mpu        tb/n      210   ``+test=random_mpu +seed=210``
 top_loop_sweep          tb        41    ``+test=loop_sweep +seed=41``
 top_lbuf_tags           tb        42    ``+test=lbuf_tags +seed=42``
+top_loop_sweep_strict   tb        43    ``+test=loop_sweep_strict +seed=41``
 top_n_loop_sweep        tb/n      241   ``+test=loop_sweep +seed=241``
 top_n_lbuf_tags         tb/n      242   ``+test=lbuf_tags +seed=242``
+top_n_loop_sweep_strict tb/n      243   ``+test=loop_sweep_strict +seed=241``
 ======================  ========  ====  ==========================================
 
 The bench ``tb/n`` is the same bench compiled with ``CAS_TB_BUILD_N`` against
@@ -272,7 +274,10 @@ loop_sweep              LOOPI loops with trip counts 0, 1, 2, 3, 4, 8, 9 and 300
                         ahead of the setup. Each nest runs twice in a row. The cycles from the setup commit to the commit of the first
                         bundle after the loop must equal the bundles committed in between,
                         counted from the shape, plus the cost allowed in section 6
-                        (results in section 7.3)
+                        (results in section 7.3). The two first-pass costs of one cycle
+                        that the ISA specification lists for a count of 0 are allowed
+loop_sweep_strict       The same programs, with those two costs held to zero as the
+                        loop overhead target requires
 lbuf_tags               One loop in its own MPU granules run by the supervisor, by user
                         domain 1 and by user domain 2, which may not execute the body and
                         must take FETCH_FAULT at the loop start. A second loop run by user
@@ -614,7 +619,9 @@ whose count was written closer than the distance of the ISA specification
 stayed within the cost allowed in section 6. The cases outside their allowed
 overhead are listed below, with the cycles of the first and second pass. The
 LOOPR rows hold for plain, element and tail mode. Every other case took
-exactly its bundle count. Both tests are listed as known failures.
+exactly its bundle count. ``loop_sweep`` allows these first-pass cycles and
+passes, so a new cost anywhere else in the grid fails it. ``loop_sweep_strict``
+holds them to zero and is listed as a known failure on both builds.
 
 ===================================  =====  ====  =======  =====  ======
 Shape                                Count  Body  Bundles  First  Second

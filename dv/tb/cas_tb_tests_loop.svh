@@ -64,6 +64,7 @@ class cas_loop_tests extends cas_irq_tests;
   bit           watching;
   int           sweep_failures;
   string        failed_cases[$];
+  bit           strict;
 
   function new(cas_env env, int seed);
     super.new(env, seed);
@@ -200,6 +201,15 @@ class cas_loop_tests extends cas_irq_tests;
     end else if (item.trips <= 3) begin
       high = 2;
     end
+  endfunction
+
+  // The two first-run costs that ISA section 10.1 lists against the zero
+  // overhead target. The strict sweep holds them to zero as well.
+  function bit listed_exception(sweep_case_t item);
+    int needed = item.from_load ? 5 : 3;
+    if (item.count != 0) return 0;
+    if (item.shape == SHAPE_NEST_SAME) return 1;
+    return item.shape == SHAPE_REGISTER && item.distance >= needed;
   endfunction
 
   function string shape_name(sweep_case_t item);
@@ -378,7 +388,9 @@ class cas_loop_tests extends cas_irq_tests;
         end
         item.seen[pass] = stamps[last].cycle - stamps[first].cycle;
         overhead = item.seen[pass] - longint'(item.bundles);
-        if (overhead < low || overhead > high) failed = 1;
+        if (overhead < low || overhead > high + int'(!strict && pass == 0 &&
+                                                      listed_exception(item)))
+          failed = 1;
       end
       if (failed)
         $display("loop_sweep: %s expected %6d+%0d..%0d seen %6d %6d  OVERHEAD", shape,
@@ -635,6 +647,10 @@ class cas_loop_tests extends cas_irq_tests;
     known = 1;
     case (name)
       "loop_sweep": loop_sweep();
+      "loop_sweep_strict": begin
+        strict = 1;
+        loop_sweep();
+      end
       "lbuf_tags": lbuf_tags();
       default: super.run_test(name, known);
     endcase
