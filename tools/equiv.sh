@@ -2,17 +2,24 @@
 # ============================================================================
 # equiv.sh : eqcheck proof of a synthesized netlist against its RTL
 # ============================================================================
-# Usage: tools/equiv.sh BUILD TOP FILE_LIST SYNTH_DIR
+# Usage: tools/equiv.sh BUILD TOP FILE_LIST SYNTH_DIR [NETLIST]
+# NETLIST is the routed netlist, and the synthesized one when it is left out.
+# The inner stages of synthesis serve as hints in both cases.
 set -euo pipefail
 
 build=$1
 top=$2
 file_list=$3
 synth_dir=$4
+netlist=${5:-$synth_dir/$top.v}
 root=$PWD
 
-if [[ ! -f "$synth_dir/$top.v" || ! -d "$synth_dir/stages" ]]; then
-  echo "equiv.sh: no netlist or stages in $synth_dir" >&2
+if [[ ! -s "$netlist" ]]; then
+  echo "equiv.sh: no netlist at $netlist" >&2
+  exit 1
+fi
+if [[ ! -d "$synth_dir/stages" ]]; then
+  echo "equiv.sh: no synthesis stages in $synth_dir" >&2
   exit 1
 fi
 
@@ -26,10 +33,10 @@ read -r -a macro_libs <<<"$(flow_value ADDITIONAL_LIBS)"
 # ----------------------------------------------------------------------------
 # Inputs one folder below the working folder, with no links
 # ----------------------------------------------------------------------------
-work=$(realpath -m "$synth_dir/equiv")
+work=$(realpath -m "$(dirname "$netlist")/equiv")
 rm -rf "$work"
 mkdir -p "$work/in"
-cp "$synth_dir/$top.v" "$work/in/net.v"
+cp "$netlist" "$work/in/net.v"
 cp -r "$synth_dir/stages" "$work/in/stages"
 
 ref_args=(--top "$top" -D CAS_ASAP7_MACROS -f "$file_list" -o "$work/in/ref.v"

@@ -3,6 +3,7 @@
 # synth.sh : gatesyn synthesis of one build at the slow corner
 # ============================================================================
 # Usage: tools/synth.sh BUILD TOP FILE_LIST OUT_DIR [RESET]
+# RESET is none for a unit without a reset input.
 # The run itself is tools/synth.tcl, which also writes the timing reports.
 set -euo pipefail
 

@@ -31,7 +31,9 @@ close $list_file
 # unit (ps) in which the constraints are written.
 set_thread_count $threads
 read_liberty -dont_use $dont_use {*}$libs
-set_reset_inputs $reset
+if {$reset ne "none"} {
+  set_reset_inputs $reset
+}
 set_design_rules -same_polarity
 read_rtl -top $top -define CAS_ASAP7_MACROS {*}$includes {*}$sources
 read_sdc $sdc

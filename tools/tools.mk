@@ -18,7 +18,8 @@ synthesize = JOBS=$(JOBS) tools/synth.sh $(1) $(2) $(3) $(4) $(5)
 # ----------------------------------------------------------------------------
 # Equivalence of the synthesized netlist with the RTL
 # ----------------------------------------------------------------------------
-equivalence = tools/equiv.sh $(1) $(2) $(3) $(4)
+# An optional fifth argument names the routed netlist to prove in its place.
+equivalence = tools/equiv.sh $(1) $(2) $(3) $(4) $(5)
 
 # ----------------------------------------------------------------------------
 # Place and route under OpenROAD-flow-scripts
@@ -29,3 +30,16 @@ place_and_route = $(MAKE) -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(CURDIR)/syn/config.mk CAS_BUILD=$(1) DESIGN_NAME=$(2) \
   OPENROAD_EXE=$(shell command -v laypnr) NUM_CORES=$(JOBS) \
   SYNTH_NETLIST_FILES=$(abspath $(3)) WORK_HOME=$(abspath $(4))
+
+# ----------------------------------------------------------------------------
+# Gate-level simulation of a synthesized netlist, from X
+# ----------------------------------------------------------------------------
+# Takes the netlist, the bench top, its file list, the log and the defines
+# and plusargs of the run.
+gate_simulation = tools/gate_sim.sh $(1) $(2) $(3) $(4) $(5)
+
+# ----------------------------------------------------------------------------
+# Sign-off verdict of one layout
+# ----------------------------------------------------------------------------
+# Takes the layout's work folder and the flow's design nickname.
+layout_check = $(PYTHON) tools/check_layout.py $(1) $(2)
