@@ -140,9 +140,17 @@ module cas_tb_dut #(
   // --------------------------------------------------------------------------
   // Probes
   // --------------------------------------------------------------------------
+  // A synthesized netlist has none of these nets (CAS_TB_GATE), so the probes
+  // are tied off and the tests judge the design at its ports alone.
+`ifdef CAS_TB_GATE
+  assign trace          = '0;
+  assign ctl.arb_wait   = '0;
+  assign ctl.arb_urgent = '0;
+`else
   assign trace          = dut.u_dsp.u_core.trace;
   assign ctl.arb_wait   = dut.u_dsp.u_dtcm.wait_cycles;
   assign ctl.arb_urgent = dut.u_dsp.u_dtcm.urgent;
+`endif
 
 `ifdef CAS_TB_BUILD_N
   assign dma_busy = (dma.htrans !== 2'b00);

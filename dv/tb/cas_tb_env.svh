@@ -147,6 +147,13 @@ class cas_env;
     reached = 0;
     repeat (8) @(negedge ctl.clk);
     sb.armed = 0;
+`ifdef CAS_TB_GATE
+    // No commit trace from a netlist: the model runs to the end bundle here,
+    // and the state read back through the debug port is compared with it.
+    for (int steps = 0; steps < max_cycles && !model.stopped && model.pc !== end_pc; steps++) begin
+      void'(model.step());
+    end
+`endif
     if (!left_halt && !ctl.fault) begin
       error("the core never left the halted state after RESUME");
       return;

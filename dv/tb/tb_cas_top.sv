@@ -95,7 +95,9 @@ module tb_cas_top;
     if (!known) begin
       fail($sformatf("no test named %s", name));
     end else begin
+`ifndef CAS_TB_GATE
       if (env.coverage.samples == 0) env.error("no bundle was traced");
+`endif
       if (env.total_errors() + port_errors == 0 && env.checks > 0) begin
         $display("TEST PASSED: %s, %0d checks, %0d bundles traced", name, env.checks,
                  env.coverage.samples);

@@ -1,0 +1,18 @@
+// ============================================================================
+// top.f : top-level testbench around a synthesized netlist
+// ============================================================================
++define+CAS_TB_GATE
++incdir+dv/model
++incdir+dv/tb
+rtl/common/cas_pkg.sv
+dv/common/macros/fakeram7_2048x39.sv
+dv/common/macros/fakeram7_256x256.sv
+dv/common/macros/fakeram7_64x256.sv
+dv/common/macros/fakeregfile_64x64.sv
+dv/model/cas_isa_pkg.sv
+dv/tb/cas_tb_ctl_if.sv
+dv/tb/cas_tb_axi_if.sv
+dv/tb/cas_tb_dma_if.sv
+dv/tb/cas_tb_pkg.sv
+dv/tb/cas_tb_dut.sv
+dv/tb/tb_cas_top.sv
