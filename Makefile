@@ -11,12 +11,15 @@ BUILDS := m n
 FLOW_BUILD ?= m
 FLOW_TOP   ?= cas_top_$(FLOW_BUILD)
 FLOW_LIST  ?= rtl/cas_$(FLOW_BUILD).f
-FLOW_RESET ?= rst_n
+FLOW_RESET ?= $(if $(filter cas_top_%,$(FLOW_TOP)),rst_n,$(if $(FLOW_UNIT_RESET),rst,none))
+
+# A unit's reset is rst, and the datapath slots have none
+FLOW_UNIT_RESET = $(shell grep -lE '^ *input +logic +rst,' $(wildcard rtl/*/$(FLOW_TOP).sv))
 
 include tools/tools.mk
 include formal/formal.mk
 
-.PHONY: all lint test elab coverage mutants mutants-ci synth equiv pnr clean
+.PHONY: all lint test elab coverage mutants mutants-ci synth equiv equiv-synth pnr pnr-units gate gate-test gate-reset clean
 
 all: lint test elab
 
@@ -75,11 +78,55 @@ SYNTH_DIR = $(BUILD)/synth/$(FLOW_TOP)
 synth:
 	$(call synthesize,$(FLOW_BUILD),$(FLOW_TOP),$(FLOW_LIST),$(SYNTH_DIR),$(FLOW_RESET))
 
-equiv: synth
+# equiv proves the routed netlist of FLOW_TOP and fails when there is none,
+# and equiv-synth proves the synthesized netlist.
+ROUTED_NETLIST = $(PNR_DIR)/results/asap7/cascais_$(FLOW_BUILD)/base/6_final.v
+
+equiv:
+	$(call equivalence,$(FLOW_BUILD),$(FLOW_TOP),$(FLOW_LIST),$(SYNTH_DIR),$(ROUTED_NETLIST))
+
+equiv-synth: synth
 	$(call equivalence,$(FLOW_BUILD),$(FLOW_TOP),$(FLOW_LIST),$(SYNTH_DIR))
 
+# Each layout is judged by its reports: every net routed, no DRC violation
+# after routing, and no negative setup or hold slack at either corner.
+PNR_DIR = $(BUILD)/pnr/$(FLOW_TOP)
+
 pnr: synth
-	$(call place_and_route,$(FLOW_BUILD),$(FLOW_TOP),$(SYNTH_DIR)/$(FLOW_TOP).v,$(BUILD)/pnr/$(FLOW_TOP))
+	$(call place_and_route,$(FLOW_BUILD),$(FLOW_TOP),$(SYNTH_DIR)/$(FLOW_TOP).v,$(PNR_DIR))
+	$(call layout_check,$(PNR_DIR),cascais_$(FLOW_BUILD))
+
+# Unit-by-unit layout and equivalence of FLOW_BUILD, one unit after another.
+# Every unit is run, and the target fails if any of them failed.
+FLOW_UNITS ?= cas_dtcm cas_v0 cas_v1 cas_scalar
+
+pnr-units:
+	@failed=""; \
+	for unit in $(FLOW_UNITS); do \
+	  $(MAKE) --no-print-directory pnr equiv FLOW_TOP=$$unit || failed="$$failed $$unit"; \
+	done; \
+	if [ -n "$$failed" ]; then echo "pnr-units: failed:$$failed"; exit 1; fi
+
+# ----------------------------------------------------------------------------
+# Gate-level runs of a whole build's netlist, outside CI
+# ----------------------------------------------------------------------------
+# gate-test runs one top-level test on the netlist that make synth wrote for
+# FLOW_BUILD, and gate-reset checks that every control output is known after
+# a reset from X. Neither builds the netlist, so both fail when it is missing.
+GATE_TOP     = cas_top_$(FLOW_BUILD)
+GATE_NETLIST = $(BUILD)/synth/$(GATE_TOP)/$(GATE_TOP).v
+GATE_DIR     = $(BUILD)/gate/$(GATE_TOP)
+GATE_TEST   ?= smoke
+GATE_ARGS_m  =
+GATE_ARGS_n  = +define+CAS_TB_BUILD_N
+
+gate: gate-test gate-reset
+
+gate-test:
+	$(call gate_simulation,$(GATE_NETLIST),tb_cas_top,dv/gate/top.f,$(GATE_DIR)/$(GATE_TEST).log,$(GATE_ARGS_$(FLOW_BUILD)) +test=$(GATE_TEST) +seed=1)
+
+gate-reset:
+	$(call gate_simulation,$(GATE_NETLIST),tb_cas_reset_x,dv/gate/reset_x.f,$(GATE_DIR)/reset_x.log,$(GATE_ARGS_$(FLOW_BUILD)))
 
 clean:
 	rm -rf $(BUILD)

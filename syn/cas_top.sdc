@@ -42,8 +42,8 @@ set_load 10 [all_outputs]
 # Reset and asynchronous inputs
 # ----------------------------------------------------------------------------
 # The reset (rst_n at the tops, rst in a unit laid out alone) gets its input
-# delays from time_reset.tcl after placement. Its net is unbuffered until then,
-# so timing it here reports a fan-out that never exists.
+# delays from time_ports.tcl once the clock tree is built. Its net is
+# unbuffered until then, so timing it here reports a fan-out that never exists.
 
 # The interrupt lines come from other clock domains and enter through
 # cas_sync, so their first flop is not timed.

@@ -45,9 +45,18 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export CORE_UTILIZATION = 45
 export PLACE_DENSITY    = 0.60
 export TNS_END_PERCENT  = 100
-export PRE_CTS_TCL      = $(CAS_ROOT)/syn/time_reset.tcl
+
+# Port delays are set again once the clock tree is built, and timing is
+# repaired against them in the same step (time_ports.tcl).
+export SKIP_CTS_REPAIR_TIMING = 1
+export POST_CTS_TCL           = $(CAS_ROOT)/syn/time_ports.tcl
 
 # Hold is repaired to 30 ps above zero at CTS and after global routing,
 # because detailed routing took up to 20 ps of hold slack at the DTCM macro
 # inputs (BC corner) in a full build M layout.
 export HOLD_SLACK_MARGIN = 30
+
+# ----------------------------------------------------------------------------
+# Sign-off figures
+# ----------------------------------------------------------------------------
+export POST_FINAL_REPORT_TCL = $(CAS_ROOT)/syn/signoff.tcl
