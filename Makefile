@@ -96,9 +96,11 @@ pnr: synth
 	$(call place_and_route,$(FLOW_BUILD),$(FLOW_TOP),$(SYNTH_DIR)/$(FLOW_TOP).v,$(PNR_DIR))
 	$(call layout_check,$(PNR_DIR),cascais_$(FLOW_BUILD))
 
-# Unit-by-unit layout and equivalence of FLOW_BUILD, one unit after another.
-# Every unit is run, and the target fails if any of them failed.
-FLOW_UNITS ?= cas_dtcm cas_v0 cas_v1 cas_scalar
+# Unit-by-unit layout and equivalence of build M, one unit after another.
+# Every unit is run, and the target fails if any of them failed. Units are
+# synthesized with their default parameters, which are those of build M.
+FLOW_UNITS ?= cas_dtcm cas_v0 cas_v1 cas_scalar cas_fetch cas_decode cas_lsu cas_mpu cas_dma \
+  cas_sys
 
 pnr-units:
 	@failed=""; \
