@@ -117,13 +117,31 @@ rows of `mutants/table.tsv`. `make coverage` measured 99.4 percent of the
 RTL's lines and 98.1 percent of its branches against a 90 percent target, and
 hit all 251 cover bins.
 
-`make synth` maps build M with the DMA to 221,532 cells (107,405 um2 with the
-SRAM macros). A layout of build M without the DMA (`make pnr`, informative,
-above the 40,000-cell size the flow is meant for) routed with no DRC or
-antenna violation and met setup at both corners (+189 ps at the slow corner)
-and hold at the slow corner, but missed hold at the fast corner by 6.3 ps on
-two DTCM macro inputs. The V1 slot alone routed clean and met both corners.
-The synthesized netlists of both builds are proved equal to the RTL.
+`make synth` maps build M with the DMA to 218,075 cells (107,145 um2 with the
+SRAM macros) and build N to 215,081 cells (106,509 um2) at the slow corner.
+Timed with ideal clocks and wires by fan-out, before any buffering, the worst
+setup slack is -548 ps in build M and -400 ps in build N, on paths from the
+fetch queue's count and head to the fetch line's loop registers. The
+synthesis estimate of the layout (wires, clock tree and port buffers) puts
+the same netlists at +113 ps and +96 ps. Only a routed layout is sign-off.
+
+`make gate-test` runs the top-level test `smoke` on each build's synthesized
+netlist, and `make gate-reset` finds `host_irq`, `halted`, `fault`,
+`fault_addr`, `fault_synd` and every valid and ready of the host port and the
+system master known after a reset from X. Both pass in both builds.
+
+Past 40,000 cells the design is laid out unit by unit (`make pnr-units`),
+from one flow configuration and one SDC, with the parameters of build M.
+Each unit below routed every net with no DRC violation, met setup and hold
+at both corners, and its routed netlist was proved equal to its RTL
+(`make equiv`).
+
+| Unit | Cells | Area (um2) | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) |
+|---|---|---|---|---|---|---|
+| `cas_dtcm` (with its SRAM macros) | 15,763 | 55,742 | +68.0 | +85.5 | +335.4 | +25.6 |
+| `cas_v0` | 25,964 | 3,165 | +60.7 | +115.3 | +1002.9 | +28.6 |
+| `cas_v1` | 16,687 | 1,923 | +175.9 | +117.6 | +1061.8 | +28.5 |
+| `cas_scalar` | 5,029 | 613 | +101.8 | +117.0 | +1021.3 | +28.0 |
 
 ## Known issues
 
@@ -146,8 +164,12 @@ The known issues are listed below, one line each with its reason.
   MPU write can proceed, but `pending` never falls if the system slave never
   accepts a request. The AHB5 bridge does not cut a burst short on an error
   response.
-- Layout at 307.2 MHz is not signed off: build M misses hold at the fast
-  corner by 6.3 ps, build N and the design with the DMA have not been laid
-  out, and the routed netlist has not been checked for equivalence. The
-  reduced-size or unit-by-unit layout that the release flow asks for past
-  40,000 cells has been run for the V1 slot only.
+- Layout at 307.2 MHz is not signed off for the whole design. Only the
+  four units in the table above have been laid out and proved. The fetch,
+  decode, load-store, MPU, DMA and system units, the glue in `cas_core`,
+  `cas_dsp` and the tops, the system bus bridges and the units with the
+  parameters of build N have not. A unit-by-unit layout does not time the
+  paths between units, whose port delays are budgets of the SDC.
+- At synthesis the paths from the fetch queue's count and head to the fetch
+  line's loop registers miss the clock by up to 548 ps with ideal clocks and
+  wires by fan-out, although the layout estimate meets it.
