@@ -7,7 +7,8 @@
 Usage: tools/check_layout.py WORK_HOME NICKNAME
 
 The layout passes only if every net is routed, the router leaves no DRC
-violation, and setup and hold slack are zero or more at every corner. A
+violation, every port but the clock has a minimum and a maximum delay, and
+setup and hold slack are zero or more at every corner. A
 missing report, a missing figure or a line that cannot be read fails it too.
 """
 
@@ -18,7 +19,7 @@ from pathlib import Path
 CORNERS = ("WC", "BC")
 SIGNOFF_KEYS = (
     [f"{kind}_slack_{corner}" for corner in CORNERS for kind in ("setup", "hold")]
-    + ["signal_nets", "unrouted_nets", "cells", "cell_area_um2"]
+    + ["signal_nets", "unrouted_nets", "undelayed_ports", "cells", "cell_area_um2"]
 )
 SIGNOFF_LINE = re.compile(r"^(\w+) (-?\d+(?:\.\d+)?)$")
 VIOLATIONS_LINE = re.compile(r"\[INFO DRT-\d+\]\s+Number of violations = (\d+)\.?$")
@@ -86,6 +87,8 @@ def main():
                 fail(problems, f"{kind} slack {slack} ps at corner {corner}")
     if figures.get("unrouted_nets", 0) > 0:
         fail(problems, f"{int(figures['unrouted_nets'])} nets are not routed")
+    if figures.get("undelayed_ports", 0) > 0:
+        fail(problems, f"{int(figures['undelayed_ports'])} port delays are missing")
     if figures.get("signal_nets") == 0:
         fail(problems, "no signal net was counted")
     if violations:
@@ -94,8 +97,8 @@ def main():
     print(f"layout {nickname}:")
     for key in SIGNOFF_KEYS:
         if key in figures:
-            print(f"  {key:15} {figures[key]:g}")
-    print(f"  {'drc_violations':15} {violations if violations is not None else 'unknown'}")
+            print(f"  {key:16} {figures[key]:g}")
+    print(f"  {'drc_violations':16} {violations if violations is not None else 'unknown'}")
     for problem in problems:
         print(f"FAIL: {problem}")
     print("LAYOUT PASSED" if not problems else "LAYOUT FAILED")
