@@ -38,6 +38,49 @@ puts $signoff "signal_nets $signal_nets"
 puts $signoff "unrouted_nets $unrouted_nets"
 
 # ----------------------------------------------------------------------------
+# Ports without a separate minimum and maximum delay
+# ----------------------------------------------------------------------------
+# The constraints in force are written out and read back, because the port
+# delays cannot be queried one port at a time.
+set sdc_copy [file join $::env(RESULTS_DIR) signoff_ports.sdc]
+write_sdc -no_timestamp $sdc_copy
+set delays [dict create]
+set sdc_file [open $sdc_copy r]
+foreach line [split [read $sdc_file] "\n"] {
+  if {![regexp {^set_(input|output)_delay .* -(min|max) .*\[get_ports \{(.*)\}\]$} $line \
+      -> direction bound names]} {
+    continue
+  }
+  foreach name $names {
+    dict set delays "$direction $bound [string map {\\ {}} $name]" 1
+  }
+}
+close $sdc_file
+
+set clock_sources {}
+foreach clock [all_clocks] {
+  foreach source [get_property $clock sources] {
+    lappend clock_sources [get_full_name $source]
+  }
+}
+set undelayed_ports 0
+foreach {direction ports} [list input [all_inputs] output [all_outputs]] {
+  foreach port $ports {
+    set name [get_full_name $port]
+    if {$name in $clock_sources} {
+      continue
+    }
+    foreach bound {min max} {
+      if {![dict exists $delays "$direction $bound $name"]} {
+        incr undelayed_ports
+        puts "signoff.tcl: $direction $name has no $bound delay"
+      }
+    }
+  }
+}
+puts $signoff "undelayed_ports $undelayed_ports"
+
+# ----------------------------------------------------------------------------
 # Cells and area
 # ----------------------------------------------------------------------------
 set cells 0
