@@ -44,6 +44,10 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # ----------------------------------------------------------------------------
 export CORE_UTILIZATION = 45
 export PLACE_DENSITY    = 0.60
+
+# Pins take every track, because the units with wide interfaces (cas_lsu,
+# cas_sys) have more pins than every second track of their die edge holds.
+export PLACE_PINS_ARGS  = -min_distance 1 -min_distance_in_tracks
 export TNS_END_PERCENT  = 100
 
 # Port delays are set again once the clock tree is built, and timing is
