@@ -131,17 +131,26 @@ netlist, and `make gate-reset` finds `host_irq`, `halted`, `fault`,
 system master known after a reset from X. Both pass in both builds.
 
 Past 40,000 cells the design is laid out unit by unit (`make pnr-units`),
-from one flow configuration and one SDC, with the parameters of build M.
-Each unit below routed every net with no DRC violation, met setup and hold
-at both corners, and its routed netlist was proved equal to its RTL
+from one flow configuration and one SDC, with the parameters of build M. The
+port delays of a unit are the SDC's budgets (40 percent of the period for
+the maximum, 5 percent for the minimum), counted from the clock at a register
+of median latency once the clock tree is built. The results of each unit are
+listed below. A passed layout routed every net with no DRC violation, gave
+every port but the clock a minimum and a maximum delay, and met setup and
+hold at both corners. Equivalence is that of the routed netlist with the RTL
 (`make equiv`).
 
-| Unit | Cells | Area (um2) | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) |
-|---|---|---|---|---|---|---|
-| `cas_dtcm` (with its SRAM macros) | 15,763 | 55,742 | +68.0 | +85.5 | +335.4 | +25.6 |
-| `cas_v0` | 25,964 | 3,165 | +60.7 | +115.3 | +1002.9 | +28.6 |
-| `cas_v1` | 16,687 | 1,923 | +175.9 | +117.6 | +1061.8 | +28.5 |
-| `cas_scalar` | 5,029 | 613 | +101.8 | +117.0 | +1021.3 | +28.0 |
+| Unit | Cells | Area (um2) | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) | Layout | Equivalence |
+|---|---|---|---|---|---|---|---|---|
+| `cas_dtcm` (with its SRAM macros) | 15,763 | 55,742 | +68.0 | +85.5 | +335.4 | +25.6 | passed | proved |
+| `cas_v0` | 25,964 | 3,165 | +60.7 | +115.3 | +1002.9 | +28.6 | passed | proved |
+| `cas_v1` | 16,687 | 1,923 | +175.9 | +117.6 | +1061.8 | +28.5 | passed | proved |
+| `cas_scalar` | 5,029 | 613 | +101.8 | +117.0 | +1021.3 | +28.0 | passed | proved |
+| `cas_dma` | 40,317 | 5,177 | +135.5 | +86.8 | +373.1 | +25.7 | passed | proved |
+| `cas_lsu` | 38,813 | 4,508 | +68.3 | +109.9 | +341.4 | +24.7 | passed | proved |
+| `cas_sys` | 8,701 | 923 | +35.9 | +114.3 | +324.4 | +28.4 | passed | proved |
+| `cas_mpu` | 23,403 | 2,899 | -114.8 | +118.8 | +241.1 | +29.1 | failed (setup) | proved |
+| `cas_fetch` (with its SRAM macros) | 32,799 | 27,789 | -97.3 | +49.9 | +267.1 | +25.0 | failed (setup) | proved |
 
 ## Known issues
 
@@ -164,12 +173,16 @@ The known issues are listed below, one line each with its reason.
   MPU write can proceed, but `pending` never falls if the system slave never
   accepts a request. The AHB5 bridge does not cut a burst short on an error
   response.
-- Layout at 307.2 MHz is not signed off for the whole design. Only the
-  four units in the table above have been laid out and proved. The fetch,
-  decode, load-store, MPU, DMA and system units, the glue in `cas_core`,
+- Layout at 307.2 MHz is not signed off for the whole design. `cas_mpu`
+  misses setup by 114.8 ps on its combinational lookup from
+  `dma.addr_first` to `dma.allow`, and `cas_fetch` by 97.3 ps from
+  `loop_commit` to `loop_eval`, because a path from an input port to an
+  output port gets only the 20 percent of the period that the port budgets
+  leave. `cas_decode` (81,310 cells, 778 ps short by the synthesis estimate,
+  from `fb` to `fb_ready`) has not been laid out. The glue in `cas_core`,
   `cas_dsp` and the tops, the system bus bridges and the units with the
-  parameters of build N have not. A unit-by-unit layout does not time the
-  paths between units, whose port delays are budgets of the SDC.
+  parameters of build N have not been laid out either. A unit-by-unit layout
+  does not time the paths between units.
 - At synthesis the paths from the fetch queue's count and head to the fetch
   line's loop registers miss the clock by up to 548 ps with ideal clocks and
   wires by fan-out, although the layout estimate meets it.
