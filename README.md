@@ -140,7 +140,7 @@ every port but the clock a minimum and a maximum delay, and met setup and
 hold at both corners. Equivalence is that of the routed netlist with the RTL
 (`make equiv`).
 
-| Unit | Cells | Area (um2) | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) | Layout | Equivalence |
+| Unit | Cells after routing | Area (um2) | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) | Layout | Equivalence |
 |---|---|---|---|---|---|---|---|---|
 | `cas_dtcm` (with its SRAM macros) | 15,763 | 55,742 | +68.0 | +85.5 | +335.4 | +25.6 | passed | proved |
 | `cas_v0` | 25,964 | 3,165 | +60.7 | +115.3 | +1002.9 | +28.6 | passed | proved |
@@ -151,6 +151,7 @@ hold at both corners. Equivalence is that of the routed netlist with the RTL
 | `cas_sys` | 8,701 | 923 | +35.9 | +114.3 | +324.4 | +28.4 | passed | proved |
 | `cas_mpu` | 23,403 | 2,899 | -114.8 | +118.8 | +241.1 | +29.1 | failed (setup) | proved |
 | `cas_fetch` (with its SRAM macros) | 32,799 | 27,789 | -97.3 | +49.9 | +267.1 | +25.0 | failed (setup) | proved |
+| `cas_decode` | 104,786 | 13,241 | -761.5 | +112.0 | -84.2 | +26.3 | failed (setup) | not run |
 
 ## Known issues
 
@@ -178,11 +179,12 @@ The known issues are listed below, one line each with its reason.
   `dma.addr_first` to `dma.allow`, and `cas_fetch` by 97.3 ps from
   `loop_commit` to `loop_eval`, because a path from an input port to an
   output port gets only the 20 percent of the period that the port budgets
-  leave. `cas_decode` (81,310 cells, 778 ps short by the synthesis estimate,
-  from `fb` to `fb_ready`) has not been laid out. The glue in `cas_core`,
-  `cas_dsp` and the tops, the system bus bridges and the units with the
-  parameters of build N have not been laid out either. A unit-by-unit layout
-  does not time the paths between units.
+  leave. `cas_decode` misses setup by 761.5 ps at the slow corner and
+  84.2 ps at the fast corner, on the input-to-output path from `fb` to
+  `dbg_rdata`. The glue in `cas_core`, `cas_dsp` and the tops, the system
+  bus bridges and the units with the parameters of build N have not been
+  laid out either. A unit-by-unit layout does not time the paths between
+  units.
 - At synthesis the paths from the fetch queue's count and head to the fetch
   line's loop registers miss the clock by up to 548 ps with ideal clocks and
   wires by fan-out, although the layout estimate meets it.
