@@ -151,7 +151,7 @@ hold at both corners. Equivalence is that of the routed netlist with the RTL
 | `cas_sys` | 8,701 | 923 | +35.9 | +114.3 | +324.4 | +28.4 | passed | proved |
 | `cas_mpu` | 23,403 | 2,899 | -114.8 | +118.8 | +241.1 | +29.1 | failed (setup) | proved |
 | `cas_fetch` (with its SRAM macros) | 32,799 | 27,789 | -97.3 | +49.9 | +267.1 | +25.0 | failed (setup) | proved |
-| `cas_decode` | 104,786 | 13,241 | -761.5 | +112.0 | -84.2 | +26.3 | failed (setup) | not run |
+| `cas_decode` | 104,786 | 13,241 | -761.5 | +112.0 | -84.2 | +26.3 | failed (setup) | proved |
 
 ## Known issues
 
