@@ -158,6 +158,8 @@ module cas_tb_dut #(
   assign ctl.arb_urgent = dut.u_dsp.u_dtcm.urgent;
 `endif
 
+  // The arbiter monitor needs the requester ports, which a netlist lacks
+`ifndef CAS_TB_GATE
   // DTCM requester ports, in the order of cas_pkg::REQ_LS0 to REQ_HOST
   localparam int REQUESTERS = cas_pkg::NUM_REQ;
   localparam int BANKS = cas_pkg::DTCM_BANKS;
@@ -216,6 +218,7 @@ module cas_tb_dut #(
       .ls_enter(dut.u_dsp.u_core.u_lsu.ex3_load),
       .dma_chan(dut.u_dsp.u_dma.u_tcm.s2_chan_q)
   );
+`endif
 
 `ifdef CAS_TB_BUILD_N
   assign dma_busy = (dma.htrans !== 2'b00);
