@@ -98,6 +98,7 @@ class cas_isa_table;
     add("BGEU.T", 3'd0, 6'h3D, FMT_B);
     add("RETT", 3'd0, 6'h2E, FMT_R);
     add("TRAP", 3'd0, 6'h2F, FMT_I);
+    add("WFI", 3'd0, 6'h22, FMT_R);
     add("LOOPI", 3'd0, 6'h30, FMT_LI);
     add("LOOPR", 3'd0, 6'h31, FMT_LR);
     add("CSRR", 3'd0, 6'h32, FMT_C);
@@ -303,6 +304,10 @@ class cas_enc;
 
   static function logic [31:0] rett();
     return r("RETT", 0, 0, 0);
+  endfunction
+
+  static function logic [31:0] wfi();
+    return r("WFI", 0, 0, 0);
   endfunction
 
   // Load-store format, mode field given raw

@@ -34,6 +34,13 @@ class cas_commit;
   bit                     sticky_change;
   logic            [ 4:0] sticky;
 
+  // Interrupt entry, return and wait
+  bit                     intr;
+  logic            [ 4:0] irq_source;
+  bit                     irq_pop;
+  bit                     wfi;
+  bit                     loop_end;
+
   // Coverage facts
   bit                     slot_used     [5];
   string                  names         [$];
@@ -50,6 +57,7 @@ class cas_commit;
     string text;
     text = $sformatf("pc %08h next %08h commit %0d trap %0d cause %0d", pc, next_pc, commit, trap,
                      cause);
+    if (intr) text = {text, $sformatf(" interrupt %0d", irq_source)};
     foreach (names[index]) text = {text, " ", names[index]};
     foreach (sw[index])
     text = {text, $sformatf(" r%0d=%08h", sw[index].addr, sw[index].data[31:0])};
@@ -135,6 +143,18 @@ class cas_isa_model;
   logic  [ 31:0] rgn_sup     [   16];
   logic  [ 31:0] rgn_user    [   16];
 
+  // Interrupt controller. The external lines follow the bench's drive and
+  // are kept across resets, because they belong to the devices.
+  logic  [ 15:0] irq_lines;
+  logic  [ 24:0] irq_latched;
+  logic  [ 24:0] irq_enable;
+  logic  [ 31:0] irq_prio    [    4];
+  logic  [  3:0] irq_level;
+  logic  [  3:0] irq_stack   [    $];
+  bit            irq_pending_loose;
+  bit            waiting;
+  bit            wfi_seen;
+
   // SYS registers the core may touch
   logic  [ 31:0] start_pc;
   logic  [ 31:0] hirq_enable;
@@ -161,6 +181,8 @@ class cas_isa_model;
     dtcm_known   = new[dtcm_size];
     dtcm_touched = new[dtcm_size];
     foreach (itcm[index]) itcm[index] = 32'h0;
+    irq_lines         = '0;
+    irq_pending_loose = 0;
     for (int state = 0; state < 8; state++) begin
       for (int u = 0; u < 2; u++) begin
         int s1 = (state >> 2) & 1;
@@ -201,7 +223,17 @@ class cas_isa_model;
     tvec      = '0;
     scratch   = '0;
     stopped   = 0;
+    waiting   = 0;
     pc        = start_pc;
+    irq_reset();
+  endfunction
+
+  function void irq_reset();
+    irq_latched = '0;
+    irq_enable  = '0;
+    foreach (irq_prio[index]) irq_prio[index] = '0;
+    irq_level = '0;
+    irq_stack.delete();
   endfunction
 
   function void block_reset();
@@ -349,7 +381,7 @@ class cas_isa_model;
     case (d.entry.fmt)
       FMT_R: begin
         if (w[6:0] != 0) d.legal = 0;
-        if (name == "NOP" || name == "RETT") begin
+        if (name == "NOP" || name == "RETT" || name == "WFI") begin
           if (w[21:0] != 0) d.legal = 0;
         end else if (name == "JR" || name == "CALLR") begin
           if (w[21:17] != 0 || w[11:7] != 0) d.legal = 0;
@@ -503,7 +535,10 @@ class cas_isa_model;
             if (write && apply && wdata[0]) doorbell = 1;
             return 1;
           end
-          cas_pkg::SYS_DOORBELL_C: return 1;
+          cas_pkg::SYS_DOORBELL_C: begin
+            if (write && apply && wdata[0]) irq_latched[cas_pkg::IRQ_DOORBELL] = 1'b1;
+            return 1;
+          end
           cas_pkg::SYS_CTRL, cas_pkg::SYS_HIRQ_STATUS, cas_pkg::SYS_HOST_DOMAIN: begin
             // Host-side state the model does not follow
             any_value = 1;
@@ -617,6 +652,35 @@ class cas_isa_model;
         endcase
         return 1;
       end
+      cas_pkg::PAGE_IRQ: begin
+        case (reg_offset)
+          cas_pkg::IRQ_PENDING: begin
+            rdata     = {7'd0, irq_pending()};
+            any_value = irq_pending_loose;
+            if (write && apply) irq_latched[24:16] &= ~wdata[24:16];
+          end
+          cas_pkg::IRQ_ENABLE: begin
+            rdata = {7'd0, irq_enable};
+            if (write && apply) irq_enable = wdata[24:0];
+          end
+          cas_pkg::IRQ_LEVEL: begin
+            rdata = irq_level_value();
+            return !write;
+          end
+          cas_pkg::IRQ_ACTIVE: begin
+            rdata = irq_active();
+            return !write;
+          end
+          default: begin
+            int index = int'(reg_offset - cas_pkg::IRQ_PRIO) >> 2;
+            if (reg_offset < cas_pkg::IRQ_PRIO || reg_offset > cas_pkg::IRQ_PRIO + 12'h00C)
+              return 0;
+            rdata = irq_prio[index];
+            if (write && apply) irq_prio[index] = (index == 3) ? (wdata & 32'hF) : wdata;
+          end
+        endcase
+        return 1;
+      end
       cas_pkg::PAGE_DMA: begin
         // Channel state runs on its own, so reads may return any value.
         // STATUS, CUR_DESC and ERR_ADDR are read only.
@@ -630,6 +694,92 @@ class cas_isa_model;
 
   function logic [31:0] status_value();
     return {21'd0, pdomain, 4'd0, ppriv, priv, pie, ie};
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Interrupt controller
+  // --------------------------------------------------------------------------
+  function logic [24:0] irq_pending();
+    return {irq_latched[24:16], irq_lines};
+  endfunction
+
+  function logic [3:0] irq_priority(int source);
+    return irq_prio[source/8][4*(source%8)+:4];
+  endfunction
+
+  function logic [31:0] irq_active();
+    logic [15:0] active = '0;
+    active[irq_level] = 1'b1;
+    foreach (irq_stack[index]) active[irq_stack[index]] = 1'b1;
+    return {16'd0, active[15:1], 1'b0};
+  endfunction
+
+  function logic [31:0] irq_level_value();
+    logic [31:0] active = irq_active();
+    return {20'd0, 4'($countones(active)), 4'd0, irq_level};
+  endfunction
+
+  // Sources that are pending in the given set, enabled and above the level
+  function logic [24:0] irq_eligible(logic [24:0] pending);
+    logic [24:0] eligible = '0;
+    for (int source = 0; source < cas_pkg::IRQ_SOURCES; source++) begin
+      eligible[source] = pending[source] && irq_enable[source] && irq_priority(source) > irq_level;
+    end
+    return eligible;
+  endfunction
+
+  // Highest priority wins, the lowest number breaks a tie
+  function int irq_winner(logic [24:0] eligible);
+    int best = -1;
+    for (int source = 0; source < cas_pkg::IRQ_SOURCES; source++) begin
+      if (eligible[source] && (best < 0 || irq_priority(source) > irq_priority(best)))
+        best = source;
+    end
+    return best;
+  endfunction
+
+  // Whether the bundle at addr ends the body of an active loop
+  function bit ends_loop(logic [31:0] addr);
+    logic [31:0] fallthrough = addr;
+    for (int index = 0; index < 5; index++) begin
+      fallthrough += 4;
+      if (!in_itcm(addr + 32'(4 * index))) break;
+      if (itcm[(addr+32'(4*index)-cas_pkg::ITCM_BASE)>>2][31]) break;
+    end
+    for (int loop = 0; loop < 2; loop++) begin
+      if (loop_active[loop] && loop_end[loop] == fallthrough) return 1;
+    end
+    return 0;
+  endfunction
+
+  // Entry in place of the bundle at pc, or of the next bundle after a WFI
+  function cas_commit interrupt(int source);
+    cas_commit rec = new();
+    rec.pc         = pc;
+    rec.commit     = 0;
+    rec.trap       = 1;
+    rec.intr       = 1;
+    rec.irq_source = 5'(source);
+    rec.cause      = cas_pkg::CAUSE_NONE;
+    rec.tval       = pc;
+    rec.tail_mask  = tail_mask(pc);
+    rec.in_loop    = (rec.tail_mask != 8'hFF);
+    rec.loop_end   = ends_loop(pc);
+    bundles++;
+    epc       = pc;
+    cause_reg = {1'b1, 26'd0, 5'(source)};
+    tval      = pc;
+    ppriv     = priv;
+    pie       = ie;
+    pdomain   = domain;
+    ie        = 0;
+    priv      = 1;
+    waiting   = 0;
+    irq_stack.push_back(irq_level);
+    irq_level   = irq_priority(source);
+    pc          = tvec;
+    rec.next_pc = tvec;
+    return rec;
   endfunction
 
   // --------------------------------------------------------------------------
@@ -679,6 +829,7 @@ class cas_isa_model;
     rec.commit = 0;
     if (stopped) return null;
     bundles++;
+    waiting = 0;
 
     // Fetch up to the stop bit
     count       = 0;
@@ -812,8 +963,11 @@ class cas_isa_model;
     logic [15:0] ctrl_offset;
     logic [31:0] ctrl_wdata;
     bit mpu_write;
+    bit nest_fault;
 
     flags        = '0;
+    nest_fault   = 0;
+    wfi_seen     = 0;
     csrw         = 0;
     taken        = 0;
     rett         = 0;
@@ -836,7 +990,23 @@ class cas_isa_model;
         ls[ls_index] = a;
         ls_index++;
       end
-      if (syl[index].slot == SLOT_S && syl[index].entry.name == "RETT" && !priv) priv_fault = 1;
+      if (syl[index].slot == SLOT_S && !priv &&
+          (syl[index].entry.name == "RETT" || syl[index].entry.name == "WFI"))
+        priv_fault = 1;
+    end
+
+    // RETT of an interrupt with nothing to pop, judged on TRAP_CAUSE as the
+    // bundle's own store leaves it
+    for (int index = 0; index < count; index++) begin
+      if (syl[index].slot == SLOT_S && syl[index].entry.name == "RETT" && priv) begin
+        logic [31:0] cause_after = cause_reg;
+        for (int slot = 0; slot < ls_index; slot++) begin
+          if (ls[slot].control && ls[slot].store && ls[slot].fault == cas_pkg::CAUSE_NONE &&
+              ls[slot].addr[15:0] == {cas_pkg::PAGE_TRAP, cas_pkg::TRAP_CAUSE})
+            cause_after = r[ls[slot].d.rd] & 32'h8000_001F;
+        end
+        if (cause_after[31] && irq_stack.size() == 0) nest_fault = 1;
+      end
     end
 
     // Cause in priority order
@@ -844,8 +1014,9 @@ class cas_isa_model;
     best_tval = pc;
     if (priv_fault) best = cas_pkg::CAUSE_PRIVILEGED;
     begin
-      cas_pkg::cause_e order[6] = '{
+      cas_pkg::cause_e order[7] = '{
           cas_pkg::CAUSE_PRIVILEGED,
+          cas_pkg::CAUSE_NEST_FAULT,
           cas_pkg::CAUSE_MISALIGNED,
           cas_pkg::CAUSE_LOAD_FAULT,
           cas_pkg::CAUSE_STORE_FAULT,
@@ -867,6 +1038,11 @@ class cas_isa_model;
               best      = order[rank];
               best_tval = (order[rank] == cas_pkg::CAUSE_PRIVILEGED) ? pc : ls[slot].addr;
             end
+          end
+          if (best == cas_pkg::CAUSE_NONE && order[rank] == cas_pkg::CAUSE_NEST_FAULT &&
+              nest_fault) begin
+            best      = cas_pkg::CAUSE_NEST_FAULT;
+            best_tval = pc;
           end
           if (best == cas_pkg::CAUSE_NONE && order[rank] == cas_pkg::CAUSE_MMIO_FAULT &&
               both_control) begin
@@ -975,11 +1151,19 @@ class cas_isa_model;
       take_trap(rec, cas_pkg::CAUSE_TRAP, 32'(trap_value), fallthrough);
       return rec;
     end
+    if (wfi_seen) begin
+      waiting = 1;
+      rec.wfi = 1;
+    end
     if (rett) begin
       pc     = epc;
       priv   = ppriv;
       ie     = pie;
       domain = pdomain;
+      if (cause_reg[31]) begin
+        irq_level   = irq_stack.pop_back();
+        rec.irq_pop = 1;
+      end
     end else if (taken) begin
       pc = target;
     end else if (setup) begin
@@ -1292,6 +1476,10 @@ class cas_isa_model;
       "RETT": begin
         rett  = 1;
         write = 0;
+      end
+      "WFI": begin
+        wfi_seen = 1;
+        write    = 0;
       end
       "TRAP": begin
         trap_syl   = 1;

@@ -406,6 +406,152 @@ module tb_model_selftest;
   endtask
 
   // --------------------------------------------------------------------------
+  // Interrupt controller, priority stack and WFI
+  // --------------------------------------------------------------------------
+  function automatic cas_commit step_to(logic [31:0] addr);
+    cas_commit rec;
+    for (int count = 0; count < 200 && model.pc != addr; count++) rec = model.step();
+    if (model.pc != addr) begin
+      errors++;
+      $display("[ERROR] model did not reach %08h", addr);
+    end
+    return rec;
+  endfunction
+
+  task automatic check_irq();
+    localparam logic [31:0] IRQ = cas_pkg::CTRL_BASE + 32'h6000;
+    localparam logic [31:0] TRAP = cas_pkg::CTRL_BASE + 32'h5000;
+    cas_prog prog = new();
+    cas_commit rec;
+    logic [31:0] level_write, handler, setup, run_at, nest_start, nest_bundle, wfi_at;
+
+    // Page registers
+    prog.li(20, IRQ + 32'h4);
+    prog.li(21, 32'h01FF_FFFF);
+    prog.one(cas_enc::m_imm("SW", 21, 20, 3));
+    prog.li(21, 32'h8765_4321);
+    prog.one(cas_enc::m_imm("SW", 21, 20, 3));
+    prog.li(21, 32'hFFFF_FFF3);
+    prog.one(cas_enc::m_imm("SW", 21, 20, -6));
+    prog.one(cas_enc::m_imm("LW", 10, 20, 3));
+    prog.one(cas_enc::m_imm("LW", 12, 20, 3));
+    prog.one(cas_enc::m_imm("LW", 11, 20, -7));
+    prog.li(22, cas_pkg::CTRL_BASE + 32'h01C);
+    prog.one(cas_enc::u("MOVI", 21, 1));
+    prog.one(cas_enc::m_imm("SW", 21, 22, 0));
+    prog.one(cas_enc::m_imm("LW", 13, 20, 0));
+    prog.li(21, 32'h0100_FFFF);
+    prog.one(cas_enc::m_imm("SW", 21, 20, 0));
+    prog.one(cas_enc::m_imm("LW", 14, 20, 0));
+    level_write = prog.here();
+    prog.one(cas_enc::i("ADDI", 20, 20, 8));
+    prog.one(cas_enc::m_imm("SW", 21, 20, 0));
+
+    // Vector, IE and an interrupt point
+    handler = prog.here();
+    prog.one(cas_enc::nop());
+    prog.one(cas_enc::rett());
+    setup = prog.here();
+    prog.li(20, TRAP + 32'h10);
+    prog.li(21, handler);
+    prog.one(cas_enc::m_imm("SW", 21, 20, 0));
+    prog.li(20, TRAP + 32'h0C);
+    prog.one(cas_enc::u("MOVI", 21, 1));
+    prog.one(cas_enc::m_imm("SW", 21, 20, 0));
+    run_at = prog.here();
+    prog.one(cas_enc::i("ADDI", 1, 1, 1));
+    prog.one(cas_enc::i("ADDI", 1, 1, 1));
+
+    // RETT with INTERRUPT written by its own bundle and an empty stack
+    nest_start = prog.here();
+    prog.li(20, TRAP + 32'h04);
+    prog.li(21, 32'h8000_0002);
+    nest_bundle = prog.here();
+    prog.add(cas_enc::m_imm("SW", 21, 20, 0));
+    prog.add(cas_enc::rett());
+    prog.stop();
+    wfi_at = prog.here();
+    prog.one(cas_enc::wfi());
+    prog.label("end");
+    prog.one(cas_enc::j("J", 0));
+    prog.finish();
+    model = new(1);
+    model.load_program(prog);
+    model.irq_lines = 16'h8001;
+    model.ie        = 1;
+
+    rec = step_to(level_write);
+    expect_value("IRQ_ENABLE", model.r[10], 32'h01FF_FFFF);
+    expect_value("IRQ_PRIO[3] keeps source 24 only", model.r[11], 32'h3);
+    expect_value("IRQ_PRIO[0]", model.r[12], 32'h8765_4321);
+    expect_value("doorbell and lines pending", model.r[13], 32'h0100_8001);
+    expect_value("W1C clears the doorbell, not the lines", model.r[14], 32'h0000_8001);
+    rec = model.step();
+    rec = model.step();
+    expect_value("IRQ_LEVEL write refused", {rec.trap, 5'(rec.cause)}, {1'b1, 5'd7});
+
+    model.pc = setup;
+    model.ie = 1;
+    rec = step_to(run_at);
+    expect_value("source 0 priority", model.irq_priority(0), 4'h1);
+    expect_value("line 0 wins over line 15 at priority 0", model.irq_winner(
+                 model.irq_eligible(model.irq_pending())), 0);
+    model.irq_latched[24] = 1'b1;
+    model.irq_prio[3] = 32'h3;
+    model.irq_prio[1] = 32'h3000_0000;
+    expect_value("tie goes to the lower source", model.irq_winner(
+                 model.irq_eligible(model.irq_pending())), 15);
+
+    // Two nested entries and their returns
+    rec = model.interrupt(15);
+    expect_value("EPC of an entry", model.epc, run_at);
+    expect_value("CAUSE of an entry", model.cause_reg, 32'h8000_000F);
+    expect_value("TVAL of an entry", model.tval, run_at);
+    expect_value("next of an entry", {rec.next_pc, model.pc}, {handler, handler});
+    expect_value("level after one entry", model.irq_level_value(), 32'h0000_0103);
+    model.irq_prio[0] = 32'h0000_0009;
+    model.ie = 1;
+    rec = model.interrupt(0);
+    expect_value("level after two entries", model.irq_level_value(), 32'h0000_0209);
+    expect_value("active after two entries", model.irq_active(), 32'h0000_0208);
+    expect_value("nothing above level 9", model.irq_winner(model.irq_eligible(model.irq_pending())),
+                 -1);
+    rec = model.step();
+    rec = model.step();
+    expect_value("RETT pops", {rec.irq_pop, model.irq_level_value()}, {1'b1, 32'h0000_0103});
+    model.pc = handler;
+    rec = model.step();
+    rec = model.step();
+    expect_value("second RETT pops", {rec.irq_pop, model.irq_level_value()}, {1'b1, 32'h0});
+
+    // NEST_FAULT changes nothing
+    model.pc = nest_start;
+    model.ie = 1;
+    model.cause_reg = 32'h0;
+    rec = step_to(nest_bundle);
+    rec = model.step();
+    expect_value("NEST_FAULT", {rec.trap, rec.commit, 5'(rec.cause)}, {2'b10, 5'd10});
+    expect_value("NEST_FAULT leaves CAUSE at its code", model.cause_reg, 32'd10);
+
+    // WFI waits in supervisor mode and is privileged in user mode
+    model.pc = wfi_at;
+    rec = model.step();
+    expect_value("WFI commits and waits", {rec.commit, rec.wfi, model.waiting}, 3'b111);
+    expect_value("WFI falls through", model.pc, wfi_at + 32'd4);
+    model.pc = wfi_at;
+    model.priv = 0;
+    model.ie = 1;
+    rec = model.step();
+    expect_value("WFI in user mode", {rec.trap, 5'(rec.cause)}, {1'b1, 5'd2});
+
+    // Core reset clears the controller but not the lines
+    model.irq_stack.push_back(4'd2);
+    model.core_reset();
+    expect_value("IRQ state after core reset", {model.irq_enable, model.irq_level_value(),
+                 model.irq_pending()}, {25'd0, 32'd0, 25'h0008001});
+  endtask
+
+  // --------------------------------------------------------------------------
   // Random programs through the model alone
   // --------------------------------------------------------------------------
   task automatic check_random();
@@ -474,6 +620,7 @@ module tb_model_selftest;
     check_turbo();
     check_loops();
     check_traps();
+    check_irq();
     check_random();
     $display("model self-test: %0d checks, %0d errors", checks, errors);
     if (errors == 0) $display("TEST PASSED");
