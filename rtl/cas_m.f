@@ -41,6 +41,7 @@ rtl/lsu/cas_lsu_req.sv
 rtl/lsu/cas_lsu_align.sv
 rtl/lsu/cas_lsu.sv
 rtl/mpu/cas_mpu_lookup.sv
+rtl/mpu/cas_irq.sv
 rtl/mpu/cas_mpu.sv
 rtl/dtcm/cas_dtcm_arb.sv
 rtl/dtcm/cas_dtcm_bank.sv
