@@ -7,10 +7,6 @@
 // build that leaves some of them unread is normal.
 lint_off -rule UNUSEDPARAM -file "*rtl/common/cas_pkg.sv"
 
-// The interrupt controller is not part of this release, so the interrupt
-// lines are not read yet.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/cas_top_*.sv" -match "*'irq'*"
-
 // The commit trace, the arbiter's urgency and wait counts and the host domain
 // are read by the testbench and the bound checkers only.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/cas_dsp.sv" -match "*'trace'*"

@@ -145,6 +145,7 @@ package cas_pkg;
   localparam int          IRQ_DMA_DONE    = 16;
   localparam int          IRQ_DMA_ERR     = 20;
   localparam int          IRQ_DOORBELL    = 24;
+  localparam int          IRQ_CHANNELS    = 4;
 
   // --------------------------------------------------------------------------
   // Run control between the system unit and the core
@@ -431,6 +432,7 @@ package cas_pkg;
     logic                          irq_valid;
     logic [IRQ_SRC_W-1:0]          irq_source;
     logic                          nest_empty;
+    logic                          cause_int;
   } trap_sts_t;
 
   // --------------------------------------------------------------------------

@@ -1,5 +1,5 @@
 // ============================================================================
-// cas_mpu.sv : MPU regions, privilege and trap registers
+// cas_mpu.sv : MPU regions, privilege, trap and interrupt registers
 // ============================================================================
 module cas_mpu
   import cas_pkg::*;
@@ -13,10 +13,12 @@ module cas_mpu
            cas_mpu_if.mpu                   ls1,
            cas_mpu_if.mpu                   dma,
            cas_mpu_if.mpu                   host,
-    /* verilator lint_off UNUSEDSIGNAL */
     input  trap_req_t                       trap_req,
-    /* verilator lint_on UNUSEDSIGNAL */
     output trap_sts_t                       trap_sts,
+    input  logic         [     IRQ_EXT-1:0] irq,
+    input  logic         [IRQ_CHANNELS-1:0] dma_done,
+    input  logic         [IRQ_CHANNELS-1:0] dma_err,
+    input  logic                            doorbell,
     input  logic                            ls_pending,
     input  logic                            host_pending,
     input  logic                            dma_pending,
@@ -81,6 +83,7 @@ module cas_mpu
   logic       [           11:0]             offset;
   logic                                     on_mpu;
   logic                                     on_trap;
+  logic                                     on_irq;
   logic                                     ctrl_hit;
   logic                                     rgn_hit;
   logic       [            3:0]             rgn_index;
@@ -91,21 +94,35 @@ module cas_mpu
   logic                                     write;
   logic                                     mpu_write;
   logic                                     trap_write;
+  logic                                     irq_write;
+  logic                                     irq_known;
+  logic                                     irq_read_only;
+  logic       [           31:0]             irq_rdata;
+  logic                                     refused;
 
   assign page = mpu_rb.addr[RB_ADDR_W-1-:4];
   assign offset = mpu_rb.addr[11:0];
   assign on_mpu = page == PAGE_MPU;
   assign on_trap = page == PAGE_TRAP;
+  assign on_irq = page == PAGE_IRQ;
   assign ctrl_hit = offset == MPU_CTRL;
   assign rgn_hit = offset[11:8] == MPU_REGION[11:8] && offset[1:0] == 2'b00;
   assign rgn_index = offset[7:4];
   assign rgn_field = rgn_field_e'(offset[3:2]);
   assign trap_reg = {offset[11:2], 2'b00};
   assign trap_hit = offset[1:0] == 2'b00 && trap_reg <= TRAP_SCRATCH;
-  assign mapped = (on_mpu && (ctrl_hit || rgn_hit)) || (on_trap && trap_hit);
+  assign mapped = (on_mpu && (ctrl_hit || rgn_hit)) || (on_trap && trap_hit) ||
+      (on_irq && irq_known);
 
-  assign mpu_rb.err = mpu_rb.req && (!mapped || (!mpu_rb.host && !mpu_rb.priv) ||
-      (on_mpu && mpu_rb.we && mpu_rb.host && lock_q));
+  // Refusals
+  always_comb begin
+    refused = !mapped || (!mpu_rb.host && !mpu_rb.priv);
+    if ((on_mpu || on_irq) && mpu_rb.we && mpu_rb.host && lock_q) refused = 1'b1;
+    if (on_irq && mpu_rb.we && irq_read_only) refused = 1'b1;
+    if ((on_trap || on_irq) && core_rst) refused = 1'b1;
+  end
+
+  assign mpu_rb.err = mpu_rb.req && refused;
 
   // An MPU write waits until every access checked under the old settings is done
   assign mpu_rb.ready = !(on_mpu && mpu_rb.we && !mpu_rb.err &&
@@ -114,6 +131,7 @@ module cas_mpu
   assign write = mpu_rb.req && mpu_rb.we && mpu_rb.ready && mpu_rb.commit && !mpu_rb.err;
   assign mpu_write = write && on_mpu;
   assign trap_write = write && on_trap;
+  assign irq_write = write && on_irq;
 
   // --------------------------------------------------------------------------
   // Read data
@@ -151,6 +169,8 @@ module cas_mpu
         TRAP_SCRATCH: mpu_rb.rdata = scratch_q;
         default:      mpu_rb.rdata = '0;
       endcase
+    end else if (on_irq) begin
+      mpu_rb.rdata = irq_rdata;
     end
   end
 
@@ -210,8 +230,20 @@ module cas_mpu
   logic [   DOMAIN_W-1:0] domain_d;
   logic [           31:0] scratch_d;
   logic                   double_fault;
+  logic                   entry;
+  logic                   pop;
+  logic                   cause_write;
+  logic                   cause_int_next;
 
   assign double_fault = trap_req.trap && trap_req.fault && !ie_q && !stopped_q;
+  assign entry        = trap_req.trap && trap_req.intr && !stopped_q;
+  assign pop          = trap_req.rett && !stopped_q && cause_int_d;
+
+  // CAUSE.INTERRUPT as a RETT in EX2 will see it. The write on the bus in
+  // this cycle is included without its commit, which may depend on this value.
+  assign cause_write = mpu_rb.req && mpu_rb.we && mpu_rb.ready && !mpu_rb.err && on_trap &&
+      trap_reg == TRAP_CAUSE;
+  assign cause_int_next = cause_write ? mpu_rb.wdata[INT_BIT] : cause_int_q;
 
   // Register writes first, then trap entry or return on top, because a TRAP
   // or RETT bundle commits its other syllables before it changes mode.
@@ -251,8 +283,8 @@ module cas_mpu
 
     if (trap_req.trap && !stopped_q && !double_fault) begin
       epc_d       = trap_req.epc[ADDR_W-1:PC_LSB];
-      cause_int_d = 1'b0;
-      cause_d     = trap_req.cause;
+      cause_int_d = trap_req.intr;
+      cause_d     = trap_req.intr ? trap_req.irq_source : trap_req.cause;
       tval_d      = trap_req.tval;
       ppriv_d     = priv_d;
       pie_d       = ie_d;
@@ -322,9 +354,30 @@ module cas_mpu
   assign trap_sts.tvec    = {tvec_q, 2'b00};
   assign trap_sts.epc     = {epc_q, 2'b00};
   assign trap_sts.stopped = stopped_q;
-  assign trap_sts.irq_valid = 1'b0;
-  assign trap_sts.irq_source = '0;
-  assign trap_sts.nest_empty = 1'b1;
+  assign trap_sts.cause_int = cause_int_next;
+
+  // ==========================================================================
+  // Interrupt controller
+  // ==========================================================================
+  cas_irq u_irq (
+      .clk          (clk),
+      .rst          (rst || core_rst),
+      .ext          (irq),
+      .dma_done     (dma_done),
+      .dma_err      (dma_err),
+      .doorbell     (doorbell),
+      .reg_offset   (offset),
+      .reg_write    (irq_write),
+      .reg_wdata    (mpu_rb.wdata),
+      .reg_known    (irq_known),
+      .reg_read_only(irq_read_only),
+      .reg_rdata    (irq_rdata),
+      .entry        (entry),
+      .pop          (pop),
+      .irq_valid    (trap_sts.irq_valid),
+      .irq_source   (trap_sts.irq_source),
+      .nest_empty   (trap_sts.nest_empty)
+  );
 
   // ==========================================================================
   // Lookup ports

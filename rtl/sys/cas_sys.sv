@@ -67,7 +67,8 @@ module cas_sys
     input logic [3:0] dma_done,
     input logic [3:0] dma_err,
 
-    // Status outputs
+    // Core doorbell and status outputs
+    output logic        doorbell,
     output logic        host_irq,
     output logic        halted,
     output logic        fault,
@@ -210,6 +211,7 @@ module cas_sys
       .start_pc       (run_ctl.start_pc),
       .host_domain    (host_domain),
       .arb_cfg        (arb_cfg),
+      .doorbell       (doorbell),
       .host_irq       (host_irq),
       .fault_addr     (fault_addr),
       .fault_synd     (fault_synd)

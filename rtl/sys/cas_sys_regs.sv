@@ -27,7 +27,8 @@ module cas_sys_regs
     output logic     [DOMAIN_W-1:0] host_domain,
     output arb_cfg_t                arb_cfg,
 
-    // Host interrupt and fault record
+    // Core doorbell, host interrupt and fault record
+    output logic              doorbell,
     output logic              host_irq,
     output logic [ADDR_W-1:0] fault_addr,
     output logic [      31:0] fault_synd
@@ -142,6 +143,9 @@ module cas_sys_regs
   end
 
   assign host_irq = |(hirq_status & hirq_enable);
+
+  // The core interrupt controller latches the pulse at the edge of the write
+  assign doorbell = write && offset == SYS_DOORBELL_C && rb.wdata[0];
 
   // --------------------------------------------------------------------------
   // Double fault record

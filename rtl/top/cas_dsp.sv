@@ -44,6 +44,9 @@ module cas_dsp
     // DMA system bus, to the build's bridge
     cas_sysbus_if.master dma_sys,
 
+    // Interrupt lines, asynchronous
+    input  logic [IRQ_EXT-1:0] irq,
+
     // Status
     output logic        host_irq,
     output logic        halted,
@@ -98,6 +101,8 @@ module cas_dsp
   logic [3:0]               dma_err;
   logic [NUM_REQ-1:0]       arb_urgent;
   logic [NUM_REQ-1:0][7:0]  arb_wait;
+  logic [IRQ_EXT-1:0]       irq_sync;
+  logic                     doorbell;
 
   // --------------------------------------------------------------------------
   // Core
@@ -167,8 +172,17 @@ module cas_dsp
   );
 
   // --------------------------------------------------------------------------
-  // MPU, privilege and traps
+  // MPU, privilege, traps and interrupts
   // --------------------------------------------------------------------------
+  cas_sync #(
+      .WIDTH(IRQ_EXT)
+  ) u_irq_sync (
+      .clk(clk),
+      .rst(rst),
+      .d  (irq),
+      .q  (irq_sync)
+  );
+
   cas_mpu u_mpu (
       .clk         (clk),
       .rst         (rst),
@@ -181,6 +195,10 @@ module cas_dsp
       .host        (mpu_host),
       .trap_req    (trap_req),
       .trap_sts    (trap_sts),
+      .irq         (irq_sync),
+      .dma_done    (dma_done),
+      .dma_err     (dma_err),
+      .doorbell    (doorbell),
       .ls_pending  (ls_pending),
       .host_pending(host_pending),
       .dma_pending (dma_pending),
@@ -253,6 +271,7 @@ module cas_dsp
       .dbg_rdata    (dbg_rdata),
       .dma_done     (dma_done),
       .dma_err      (dma_err),
+      .doorbell     (doorbell),
       .host_irq     (host_irq),
       .halted       (halted),
       .fault        (fault),

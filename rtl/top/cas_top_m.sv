@@ -125,6 +125,7 @@ module cas_top_m (
       .s_axi_rlast  (s_axi_rlast),
       .s_axi_rvalid (s_axi_rvalid),
       .s_axi_rready (s_axi_rready),
+      .irq          (irq),
       .host_irq     (host_irq),
       .halted       (halted),
       .fault        (fault),

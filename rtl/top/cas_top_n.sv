@@ -106,6 +106,7 @@ module cas_top_n (
       .s_axi_rlast  (s_axi_rlast),
       .s_axi_rvalid (s_axi_rvalid),
       .s_axi_rready (s_axi_rready),
+      .irq          (irq),
       .host_irq     (host_irq),
       .halted       (halted),
       .fault        (fault),

@@ -10,6 +10,7 @@ rtl/lsu/cas_lsu_req.sv
 rtl/lsu/cas_lsu_align.sv
 rtl/lsu/cas_lsu.sv
 rtl/mpu/cas_mpu_lookup.sv
+rtl/mpu/cas_irq.sv
 rtl/mpu/cas_mpu.sv
 rtl/chk/cas_lsu_chk.sv
 rtl/chk/cas_lsu_bind.sv
