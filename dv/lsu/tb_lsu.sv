@@ -317,7 +317,7 @@ module tb_lsu
       4: return {4'h4, mpu_offset};
       5, 6: return {4'h5, trap_offset};
       7: return {4'h0, 12'h004};
-      8: return {4'h6, 12'h000};
+      8: return {4'h7, 12'h000};
       default: return {4'h8, 12'h010};
     endcase
   endfunction
@@ -499,7 +499,7 @@ module tb_lsu
     directed(make_syl(LS_SW, 32'h0010_0000, 8'h00), none, CAUSE_STORE_FAULT);
     directed(make_syl(LS_LH, 32'hF5018, 8'h00), none, CAUSE_LOAD_FAULT);
     directed(make_syl(LS_LW, 32'hF5020, 8'h00), none, CAUSE_MMIO_FAULT);
-    directed(make_syl(LS_LW, 32'hF6000, 8'h00), none, CAUSE_MMIO_FAULT);
+    directed(make_syl(LS_LW, 32'hF7000, 8'h00), none, CAUSE_MMIO_FAULT);
     directed(make_syl(LS_LW, 32'hF5018, 8'h00), make_syl(LS_LB, 32'h1000, 8'h00), CAUSE_NONE);
 
     // Every trap register written and read back
