@@ -28,19 +28,23 @@ module cas_commit
     output loop_commit_t              loop_commit,
     output trap_req_t                 trap_req,
     output logic                      running,
+    output logic                      waiting,
     output logic                      stopped,
     output logic                      halted,
     output halt_cause_e               halt_cause,
     output logic         [ADDR_W-1:0] halt_pc,
     output logic                      trace_trap,
+    output logic                      trace_intr,
     output cause_e                    trace_cause,
+    output logic         [ADDR_W-1:0] trace_pc,
     output logic         [ADDR_W-1:0] trace_next_pc
 );
 
   typedef enum logic [1:0] {
     RUN_HALTED  = 2'd0,
     RUN_RUNNING = 2'd1,
-    RUN_STOPPED = 2'd2
+    RUN_STOPPED = 2'd2,
+    RUN_WAIT    = 2'd3
   } run_state_e;
 
   run_state_e               state_q;
@@ -61,12 +65,14 @@ module cas_commit
   logic        [       5:0] s_opcode;
   logic                     is_rett;
   logic                     is_trap;
+  logic                     is_wfi;
   logic                     is_setup;
   logic        [      31:0] trap_value;
 
   assign s_opcode   = ex2.slot[SLOT_S].op[27:22];
   assign is_rett    = ex2.slot[SLOT_S].present && (s_opcode == S_RETT);
   assign is_trap    = ex2.slot[SLOT_S].present && (s_opcode == S_TRAP);
+  assign is_wfi     = ex2.slot[SLOT_S].present && (s_opcode == S_WFI);
   assign is_setup   = ex2.slot[SLOT_S].present && (s_opcode == S_LOOPI || s_opcode == S_LOOPR);
   assign trap_value = {{20{ex2.slot[SLOT_S].op[11]}}, ex2.slot[SLOT_S].op[11:0]};
 
@@ -89,6 +95,8 @@ module cas_commit
       fault_cause = CAUSE_ILLEGAL;
     end else if (ex2.privileged) begin
       fault_cause = CAUSE_PRIVILEGED;
+    end else if (is_rett && trap_sts.cause_int && trap_sts.nest_empty) begin
+      fault_cause = CAUSE_NEST_FAULT;
     end else begin
       fault = 1'b0;
       for (int l = 0; l < 2; l++) begin
@@ -136,6 +144,13 @@ module cas_commit
   logic mask_miss;
   logic take_fault;
   logic double_fault;
+  logic waiting_now;
+  logic wait_go;
+  logic irq_ready;
+  logic take_irq;
+  logic wake;
+  logic wait_halt;
+  logic enter_wait;
 
   assign resolve = (state_q == RUN_RUNNING) && !ls_stall && !(ex2.valid && ls_hold);
   assign bp_stop = ex2.valid && ex2.bp_hit && !first_q;
@@ -143,9 +158,22 @@ module cas_commit
   assign sync_now = resolve && !halt_now && (loop_sync || sync_pend_q);
   assign mask_miss    = resolve && !halt_now && !sync_now && ex2.valid &&
       (ex2.tail != loop_eval.tail_mask);
-  assign take_fault = resolve && !halt_now && !sync_now && !mask_miss && ex2.valid && fault;
+
+  // The interrupt comes from controller flops and STATUS.IE only, so the take
+  // adds one AND level in front of the flush.
+  assign waiting_now = (state_q == RUN_WAIT);
+  assign wait_go = waiting_now && !ls_stall && !halt_pend_q;
+  assign irq_ready = trap_sts.irq_valid && trap_sts.ie && !step_mode_q;
+  assign take_irq = irq_ready && ((resolve && !halt_now && !sync_now && !mask_miss) || wait_go);
+  assign wake = wait_go && trap_sts.irq_valid && !trap_sts.ie;
+  assign wait_halt = waiting_now && halt_pend_q;
+
+  assign take_fault = resolve && !halt_now && !sync_now && !mask_miss && !take_irq && ex2.valid &&
+      fault;
   assign double_fault = take_fault && !trap_sts.ie;
-  assign commit = resolve && !halt_now && !sync_now && !mask_miss && ex2.valid && !fault;
+  assign commit = resolve && !halt_now && !sync_now && !mask_miss && !take_irq && ex2.valid &&
+      !fault;
+  assign enter_wait = commit && is_wfi && !step_mode_q;
 
   // --------------------------------------------------------------------------
   // Redirect and flush
@@ -164,14 +192,18 @@ module cas_commit
     end else if (resume_go) begin
       redirect    = 1'b1;
       redirect_pc = first_resume_q ? run_ctl.start_pc : halt_pc_q;
-    end else if (halt_now || double_fault) begin
+    end else if (halt_now || double_fault || wait_halt) begin
       redirect      = 1'b1;
       redirect_halt = 1'b1;
-    end else if (sync_now || mask_miss) begin
+    end else if (sync_now || mask_miss || wake) begin
       redirect = 1'b1;
-    end else if (take_fault) begin
+    end else if (take_fault || take_irq) begin
       redirect    = 1'b1;
       redirect_pc = trap_sts.tvec;
+    end else if (enter_wait) begin
+      redirect      = 1'b1;
+      redirect_halt = 1'b1;
+      redirect_pc   = next_pc;
     end else if (commit && (is_rett || is_trap || ls_sync || next_pc != ex2.next_pc)) begin
       redirect    = 1'b1;
       redirect_pc = next_pc;
@@ -183,9 +215,19 @@ module cas_commit
   // --------------------------------------------------------------------------
   // Trap entry, the one path every trap takes
   // --------------------------------------------------------------------------
+  logic [ADDR_W-1:0] irq_epc;
+
+  assign irq_epc = ex2.valid ? ex2.pc : arch_pc_q;
+
   always_comb begin
     trap_req = '0;
-    if (take_fault) begin
+    if (take_irq) begin
+      trap_req.trap       = 1'b1;
+      trap_req.intr       = 1'b1;
+      trap_req.irq_source = trap_sts.irq_source;
+      trap_req.epc        = irq_epc;
+      trap_req.tval       = irq_epc;
+    end else if (take_fault) begin
       trap_req.trap  = 1'b1;
       trap_req.fault = 1'b1;
       trap_req.cause = fault_cause;
@@ -221,7 +263,7 @@ module cas_commit
   // --------------------------------------------------------------------------
   logic retired;
 
-  assign retired = commit || (take_fault && !double_fault);
+  assign retired = commit || (take_fault && !double_fault) || take_irq;
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -244,13 +286,13 @@ module cas_commit
 
       if (commit) begin
         arch_pc_q <= next_pc;
-      end else if (take_fault && !double_fault) begin
+      end else if ((take_fault && !double_fault) || take_irq) begin
         arch_pc_q <= trap_sts.tvec;
       end
 
       if (retired) first_q <= 1'b0;
 
-      if (state_q == RUN_RUNNING && run_ctl.halt_req && !halt_pend_q) begin
+      if ((state_q == RUN_RUNNING || state_q == RUN_WAIT) && run_ctl.halt_req && !halt_pend_q) begin
         halt_pend_q  <= 1'b1;
         pend_cause_q <= HALT_DEBUG;
       end
@@ -285,6 +327,18 @@ module cas_commit
             step_mode_q  <= 1'b0;
             halt_cause_q <= halt_pend_q ? pend_cause_q : HALT_BREAK;
             halt_pc_q    <= arch_pc_q;
+          end else if (enter_wait) begin
+            state_q <= RUN_WAIT;
+          end
+        end
+        RUN_WAIT: begin
+          if (wait_halt) begin
+            state_q      <= RUN_HALTED;
+            halt_pend_q  <= 1'b0;
+            halt_cause_q <= pend_cause_q;
+            halt_pc_q    <= arch_pc_q;
+          end else if (take_irq || wake) begin
+            state_q <= RUN_RUNNING;
           end
         end
         default: ;
@@ -292,18 +346,22 @@ module cas_commit
     end
   end
 
-  assign running       = (state_q == RUN_RUNNING);
-  assign stopped       = (state_q == RUN_STOPPED);
-  assign halted        = (state_q == RUN_HALTED);
-  assign halt_cause    = halt_cause_q;
+  assign running = (state_q == RUN_RUNNING);
+  assign waiting = waiting_now;
+  assign stopped = (state_q == RUN_STOPPED);
+  assign halted = (state_q == RUN_HALTED);
+  assign halt_cause = halt_cause_q;
   // Until the first resume or a debug write, the next bundle is the start address
-  assign halt_pc       = first_resume_q ? run_ctl.start_pc : halt_pc_q;
+  assign halt_pc = first_resume_q ? run_ctl.start_pc : halt_pc_q;
 
   // --------------------------------------------------------------------------
   // Trace of the bundle leaving EX2
   // --------------------------------------------------------------------------
-  assign trace_trap    = take_fault || (commit && is_trap);
-  assign trace_cause   = take_fault ? fault_cause : ((commit && is_trap) ? CAUSE_TRAP : CAUSE_NONE);
-  assign trace_next_pc = take_fault ? (double_fault ? ex2.pc : trap_sts.tvec) : next_pc;
+  assign trace_trap = take_fault || take_irq || (commit && is_trap);
+  assign trace_intr = take_irq;
+  assign trace_cause = take_fault ? fault_cause : ((commit && is_trap) ? CAUSE_TRAP : CAUSE_NONE);
+  assign trace_pc = take_irq ? irq_epc : ex2.pc;
+  assign trace_next_pc = (take_fault || take_irq) ? (double_fault ? ex2.pc : trap_sts.tvec) :
+      next_pc;
 
 endmodule

@@ -105,7 +105,7 @@ module cas_dec_s
         dec.sr_addr[1] = syl[16:12];
       end
 
-      S_RETT: begin
+      S_RETT, S_WFI: begin
         dec.legal  = (syl[21:0] == '0);
         privileged = !priv;
       end

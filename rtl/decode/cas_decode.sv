@@ -233,6 +233,7 @@ module cas_decode
   logic    ex2_slow_hit;
   logic    ex1_wait_q;
   logic    running;
+  logic    waiting;
   logic    de_issue;
 
   cas_scoreboard u_scoreboard (
@@ -508,7 +509,9 @@ module cas_decode
   end
 
   logic          trace_trap;
+  logic          trace_intr;
   cause_e        trace_cause;
+  logic   [31:0] trace_pc;
   logic   [31:0] trace_next_pc;
 
   cas_commit u_commit (
@@ -532,12 +535,15 @@ module cas_decode
       .loop_commit  (loop_commit),
       .trap_req     (trap_req),
       .running      (running),
+      .waiting      (waiting),
       .stopped      (stopped),
       .halted       (halted_int),
       .halt_cause   (halt_cause),
       .halt_pc      (halt_pc),
       .trace_trap   (trace_trap),
+      .trace_intr   (trace_intr),
       .trace_cause  (trace_cause),
+      .trace_pc     (trace_pc),
       .trace_next_pc(trace_next_pc)
   );
 
@@ -667,7 +673,7 @@ module cas_decode
       cycle_q  <= '0;
     end else begin
       sticky_q <= sticky_next;
-      if (running) cycle_q <= cycle_q + 1'b1;
+      if (running || waiting) cycle_q <= cycle_q + 1'b1;
     end
   end
 
@@ -694,14 +700,16 @@ module cas_decode
   // Trace
   // --------------------------------------------------------------------------
   always_comb begin
-    trace           = '0;
-    trace.commit    = ex2_commit;
-    trace.trap      = trace_trap;
-    trace.cause     = trace_cause;
-    trace.pc        = ex2_q.pc;
-    trace.next_pc   = trace_next_pc;
-    trace.sticky_we = (sticky_next != sticky_q);
-    trace.sticky    = sticky_next;
+    trace            = '0;
+    trace.commit     = ex2_commit;
+    trace.trap       = trace_trap;
+    trace.intr       = trace_intr;
+    trace.irq_source = trace_intr ? trap_sts.irq_source : '0;
+    trace.cause      = trace_cause;
+    trace.pc         = trace_pc;
+    trace.next_pc    = trace_next_pc;
+    trace.sticky_we  = (sticky_next != sticky_q);
+    trace.sticky     = sticky_next;
     for (int w = 0; w < TRACE_SW && w < SW_PORTS; w++) begin
       trace.sw[w].we   = s_write[w].we;
       trace.sw[w].addr = s_write[w].addr;

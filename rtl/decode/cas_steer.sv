@@ -67,7 +67,7 @@ module cas_steer
   // Slot decoders
   // --------------------------------------------------------------------------
   slot_dec_t [SLOTS-1:0] dec;
-  logic                  rett_user;
+  logic                  user_privileged;
 
   cas_dec_s u_dec_s (
       .present   (slot_present[SLOT_S]),
@@ -75,7 +75,7 @@ module cas_steer
       .nsyl      (fb.nsyl),
       .priv      (priv),
       .dec       (dec[SLOT_S]),
-      .privileged(rett_user)
+      .privileged(user_privileged)
   );
 
   cas_dec_ls u_dec_ls0 (
@@ -169,10 +169,10 @@ module cas_steer
     bundle.tail        = fb.tail_mask;
     bundle.fetch_fault = fb.fetch_fault;
     bundle.illegal     = illegal && !fb.fetch_fault;
-    bundle.privileged  = rett_user && !illegal && !fb.fetch_fault;
+    bundle.privileged  = user_privileged && !illegal && !fb.fetch_fault;
     bundle.bp_hit      = bp_match;
     // A faulting bundle issues nothing and reads nothing
-    if (!(fb.fetch_fault || illegal || rett_user)) bundle.slot = dec;
+    if (!(fb.fetch_fault || illegal || user_privileged)) bundle.slot = dec;
   end
 
 endmodule
