@@ -17,5 +17,9 @@ bind cas_decode cas_decode_chk u_cas_decode_chk (
     .ex1       (ex1_q),
     .ex2       (ex2_q),
     .trap_req  (trap_req),
-    .arch_pc   (u_commit.arch_pc_q)
+    .arch_pc   (u_commit.arch_pc_q),
+    .trap_sts  (trap_sts),
+    .step_mode (u_commit.step_mode_q),
+    .running   (running),
+    .waiting   (waiting)
 );

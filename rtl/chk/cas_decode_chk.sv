@@ -24,7 +24,13 @@ module cas_decode_chk
     /* verilator lint_off UNUSEDSIGNAL */
     input trap_req_t                           trap_req,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic      [ADDR_W-1:0]              arch_pc
+    input logic      [ADDR_W-1:0]              arch_pc,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input trap_sts_t                           trap_sts,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic                                step_mode,
+    input logic                                running,
+    input logic                                waiting
 );
 
   // --------------------------------------------------------------------------
@@ -127,6 +133,31 @@ module cas_decode_chk
       ex2
   ))
   else $error("EX2 changed while held");
+
+  // --------------------------------------------------------------------------
+  // Interrupt entry and wait
+  // --------------------------------------------------------------------------
+  logic entry;
+
+  assign entry = trap_req.trap && trap_req.intr;
+
+  a_entry_state :
+  assert property (@(posedge clk) disable iff (rst)
+      entry |-> trap_sts.ie && trap_sts.irq_valid && !step_mode && (running || waiting))
+  else $error("interrupt entry outside a running, interruptible state");
+
+  a_entry_apart :
+  assert property (@(posedge clk) disable iff (rst) entry |=> !entry)
+  else $error("interrupt entries in consecutive cycles");
+
+  a_entry_replaces :
+  assert property (@(posedge clk) disable iff (rst)
+      entry |-> flush && !ex2_commit && !trap_req.fault && !trap_req.rett)
+  else $error("interrupt entry did not replace the bundle in EX2");
+
+  a_wait_empty :
+  assert property (@(posedge clk) disable iff (rst) waiting |-> !ex1.valid && !ex2.valid)
+  else $error("bundle in EX1 or EX2 during a wait for interrupt");
 
   a_hold_freezes_ex1 :
   assert property (@(posedge clk) disable iff (rst) ex1.valid && !ex1_adv && !flush |=> $stable(
