@@ -15,6 +15,7 @@ package cas_decode_tb_gen_pkg;
     int                 p_loop         = 8;
     int                 p_fault        = 6;
     int                 p_mul          = 15;
+    int                 p_wfi          = 0;
     bit                 use_mem        = 1;
     bit                 use_vec        = 1;
     int                 unit_count     = 60;
@@ -22,6 +23,7 @@ package cas_decode_tb_gen_pkg;
     int                 mbz_format     = 0;
     bit                 user_mode      = 0;
     bit                 build_n        = 0;
+    bit                 irq_handler    = 0;
 
     logic        [31:0] bundle_syl[$];
     logic        [31:0] s_used;
@@ -407,6 +409,14 @@ package cas_decode_tb_gen_pkg;
       return s | mbz_bits(fields[rnd(0, fields.size()-1)]);
     endfunction
 
+    // WFI alone or with a vector syllable that commits with it
+    function automatic void wfi_unit();
+      logic [31:0] wfi;
+      wfi = enc_r(S_WFI, 0, 0, 0);
+      if (chance(50)) emit('{wfi});
+      else shuffle_emit('{wfi, enc_v(CLS_V0, V_ADD, rnd(20, 25), rnd(1, 8), rnd(1, 8), 0, 0)});
+    endfunction
+
     // Every fault is preceded by the address where the handler resumes
     function automatic void fault_unit();
       int                 kind;
@@ -493,15 +503,21 @@ package cas_decode_tb_gen_pkg;
         if (pick < p_branch) branch_unit();
         else if (pick < p_branch + p_loop) loop_unit();
         else if (pick < p_branch + p_loop + p_fault) fault_unit();
+        else if (pick < p_branch + p_loop + p_fault + p_wfi) wfi_unit();
         else plain_bundle();
       end
       end_pc = addr;
       emit('{'0});
       emit('{enc_j(S_J, 0)});
 
-      // Trap handler: count, point EPC at the resume address, return
+      // Trap handler: count, point EPC at the resume address, return. An
+      // interrupt returns to the bundle it replaced, so its handler leaves EPC.
       addr = TVEC;
-      emit('{enc_i(S_ADDI, R_TRAPS, R_TRAPS, 1), enc_m(LS_SW, R_CONT, R_EPCA, 0, 0, 0)});
+      if (irq_handler) begin
+        emit('{enc_i(S_ADDI, R_TRAPS, R_TRAPS, 1)});
+      end else begin
+        emit('{enc_i(S_ADDI, R_TRAPS, R_TRAPS, 1), enc_m(LS_SW, R_CONT, R_EPCA, 0, 0, 0)});
+      end
       emit('{{1'b0, 3'(CLS_S), S_RETT, 22'd0}});
     endfunction
 

@@ -116,6 +116,10 @@ package cas_decode_tb_pkg;
     bit           ppriv;
     bit           stopped;
     bit           build_m;
+    // interrupt state: CAUSE.INTERRUPT and the depth of the priority stack
+    bit           cause_int;
+    int           depth;
+    bit           trap_sets_int;
 
     function new(bit ie_reset, bit priv_reset);
       foreach (r[i]) r[i] = '0;
@@ -136,6 +140,9 @@ package cas_decode_tb_pkg;
       ppriv   = 1'b0;
       stopped = 1'b0;
       build_m = 1'b1;
+      cause_int = 1'b0;
+      depth = 0;
+      trap_sets_int = 1'b0;
     endfunction
 
     function automatic logic [7:0] tail_mask(logic [31:0] addr);
@@ -212,7 +219,7 @@ package cas_decode_tb_pkg;
             S_JR, S_CALLR: return s[21:17] == 0 && s[11:0] == 0;
             6'h28, 6'h29, 6'h2A, 6'h2B, 6'h2C, 6'h2D, 6'h38, 6'h39, 6'h3A, 6'h3B, 6'h3C, 6'h3D:
             return 1;
-            S_RETT: return s[21:0] == 0;
+            S_RETT, S_WFI: return s[21:0] == 0;
             S_TRAP: return s[21:12] == 0;
             S_LOOPI: return int'(s[9:0]) > nsyl;
             S_LOOPR: return int'(s[9:0]) > nsyl && s[19:17] == 0 && s[11:10] == 0;
@@ -325,8 +332,32 @@ package cas_decode_tb_pkg;
       ie          = 0;
       ppriv       = priv;
       priv        = 1;
+      cause_int   = trap_sets_int;
       rec.next_pc = TVEC;
       pc          = TVEC;
+    endfunction
+
+    // Interrupt in place of the bundle at pc
+    function automatic void interrupt(output step_t result);
+      rec.trap           = 1;
+      rec.stop           = 0;
+      rec.nsw            = 0;
+      rec.pc             = pc;
+      rec.cause          = CAUSE_NONE;
+      rec.epc            = pc;
+      rec.tval           = pc;
+      rec.loads[0].valid = 0;
+      rec.loads[1].valid = 0;
+      epc                = pc;
+      pie                = ie;
+      ie                 = 0;
+      ppriv              = priv;
+      priv               = 1;
+      cause_int          = 1;
+      depth++;
+      rec.next_pc = TVEC;
+      pc          = TVEC;
+      result      = rec;
     endfunction
 
     function automatic void add_sw(int addr, logic [31:0] data);
@@ -425,8 +456,12 @@ package cas_decode_tb_pkg;
         enter_trap(CAUSE_ILLEGAL, pc, pc, 1);
         return;
       end
-      if (n_s == 1 && s_syl[27:22] == S_RETT && !priv) begin
+      if (n_s == 1 && (s_syl[27:22] == S_RETT || s_syl[27:22] == S_WFI) && !priv) begin
         enter_trap(CAUSE_PRIVILEGED, pc, pc, 1);
+        return;
+      end
+      if (n_s == 1 && s_syl[27:22] == S_RETT && cause_int && depth == 0) begin
+        enter_trap(CAUSE_NEST_FAULT, pc, pc, 1);
         return;
       end
       execute(n_s == 1, s_syl, n_ls, ls_syl, n_v0 == 1, v0_syl, n_v1 == 1, v1_syl, fall, tail);
@@ -612,6 +647,7 @@ package cas_decode_tb_pkg;
             w       = 0;
             is_rett = 1;
           end
+          S_WFI:   w = 0;
           S_TRAP: begin
             w       = 0;
             is_trap = 1;
@@ -827,6 +863,7 @@ package cas_decode_tb_pkg;
         next = epc;
         priv = ppriv;
         ie   = pie;
+        if (cause_int) depth--;
       end else if (is_trap) begin
         rec.trap  = 1;
         rec.cause = CAUSE_TRAP;
@@ -837,6 +874,7 @@ package cas_decode_tb_pkg;
         ie        = 0;
         ppriv     = priv;
         priv      = 1;
+        cause_int = trap_sets_int;
         next      = TVEC;
       end else
       if (redirect) begin

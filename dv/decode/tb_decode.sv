@@ -135,6 +135,9 @@ module tb_decode #(
   int p_sync = 0;
   bit ie_reset = 1;
   bit priv_reset = 1;
+  int p_irq = 0;
+  int p_irq_drop = 0;
+  bit nest_mode = 0;
 
   function automatic bit chance(int percent);
     return $urandom_range(99, 0) < percent;
@@ -426,15 +429,20 @@ module tb_decode #(
   // --------------------------------------------------------------------------
   logic pie;
   logic ppriv;
+  int   depth;
 
+  // The nest test leaves CAUSE.INTERRUPT set on every entry with an empty
+  // stack, so that the first RETT of the handler is a NEST_FAULT.
   always_ff @(posedge clk) begin
     if (rst) begin
       trap_sts      <= '0;
       trap_sts.priv <= priv_reset;
       trap_sts.ie   <= ie_reset;
       trap_sts.tvec <= TVEC;
+      trap_sts.nest_empty <= 1'b1;
       pie           <= 1'b0;
       ppriv         <= 1'b0;
+      depth         <= 0;
     end else begin
       if (epc_write) trap_sts.epc <= epc_data;
       if (trap_req.trap) begin
@@ -446,11 +454,30 @@ module tb_decode #(
           trap_sts.ie   <= 1'b0;
           ppriv         <= trap_sts.priv;
           trap_sts.priv <= 1'b1;
+          trap_sts.cause_int <= trap_req.intr || nest_mode;
+          if (trap_req.intr) begin
+            depth               <= depth + 1;
+            trap_sts.nest_empty <= 1'b0;
+          end
         end
       end
       if (trap_req.rett) begin
         trap_sts.priv <= ppriv;
         trap_sts.ie   <= pie;
+        if (trap_sts.cause_int && depth > 0) begin
+          depth               <= depth - 1;
+          trap_sts.nest_empty <= (depth == 1);
+        end
+      end
+
+      // Interrupt offer, dropped for a cycle after an entry as the controller does
+      if (trap_req.trap && trap_req.intr) begin
+        trap_sts.irq_valid <= 1'b0;
+      end else if (!trap_sts.irq_valid && chance(p_irq)) begin
+        trap_sts.irq_valid  <= 1'b1;
+        trap_sts.irq_source <= IRQ_SRC_W'($urandom_range(IRQ_SOURCES - 1, 0));
+      end else if (trap_sts.irq_valid && chance(p_irq_drop)) begin
+        trap_sts.irq_valid <= 1'b0;
       end
     end
   end
@@ -465,6 +492,11 @@ module tb_decode #(
   int                 mask_misses;
   int                 redirects;
   int                 cycles;
+  int                 interrupts;
+  int                 waits;
+  bit                 was_waiting;
+  bit                 was_offered;
+  cause_e             last_cause;
   load_t              expect_loads     [$];
   bit                 model_stopped;
   int                 count_forwards;
@@ -507,6 +539,15 @@ module tb_decode #(
       if (u_dut.u_commit.mask_miss) mask_misses++;
       if (redirect) redirects++;
 
+      // A wait ends only on an offered interrupt or a halt
+      if (u_dut.waiting && !was_waiting) waits++;
+      if (was_waiting && !u_dut.waiting && !was_offered && !halted)
+        fail("wait for interrupt ended without an offered interrupt");
+      if (u_dut.waiting && (trace.commit || trace.trap && !trace.intr))
+        fail("bundle retired during a wait for interrupt");
+      was_waiting = u_dut.waiting;
+      was_offered = trap_sts.irq_valid;
+
       // A forwarded count belongs to the next bundle to leave EX2, a LOOPR reading the model's
       // register; a flush drops it
       if (loop_count_seen) begin
@@ -542,7 +583,16 @@ module tb_decode #(
       end
       if (trace.commit || trace.trap) begin
         step_t rec;
-        model.step(rec);
+        if (trace.intr) begin
+          interrupts++;
+          if (!trap_sts.irq_valid || trace.irq_source != trap_sts.irq_source)
+            fail($sformatf("pc %h interrupt of source %0d that was not offered", trace.pc,
+                           trace.irq_source));
+          if (!trap_sts.ie) fail($sformatf("pc %h interrupt while IE is 0", trace.pc));
+          model.interrupt(rec);
+        end else begin
+          model.step(rec);
+        end
         if ($test$plusargs("verbose"))
           $display(
               "[%0t] pc %h commit %0d cause %0d trap %0d next %h %h",
@@ -571,6 +621,7 @@ module tb_decode #(
         if (rec.trap && trace.commit != (rec.cause == CAUSE_TRAP))
           fail($sformatf("pc %h commit %0d with cause %0d", trace.pc, trace.commit, rec.cause));
         model_stopped = rec.stop;
+        if (trace.trap) last_cause = trace.cause;
         if (rec.trap && (trap_req.epc != rec.epc || trap_req.tval != rec.tval ||
                          trap_req.cause != rec.cause || !trap_req.trap))
           fail($sformatf(
@@ -783,6 +834,24 @@ module tb_decode #(
       "fault", "user", "double": begin
         gen.p_fault = 30;
       end
+      "irq": begin
+        gen.p_fault     = 0;
+        gen.irq_handler = 1;
+        p_irq           = 2;
+        p_irq_drop      = 10;
+      end
+      "wfi": begin
+        gen.p_fault     = 0;
+        gen.p_wfi       = 10;
+        gen.irq_handler = 1;
+        p_irq           = 3;
+        p_irq_drop      = 30;
+      end
+      "nest": begin
+        gen.fault_kind = 12;
+        gen.p_fault    = 10;
+        nest_mode      = 1;
+      end
       default: ;
     endcase
     gen.user_mode = !priv_reset;
@@ -793,6 +862,7 @@ module tb_decode #(
     end
     model = new(ie_reset, priv_reset);
     model.build_m = BUILD_M;
+    model.trap_sets_int = nest_mode;
 
     run_ctl.start_pc = START_PC;
     run_ctl.bp_en[0] = 1'b1;
@@ -842,11 +912,13 @@ module tb_decode #(
       end
     end
 
-    if (test == "double") begin
+    if (test == "double" || test == "nest") begin
       // A double fault stops the core for good, without a halt
       int stop_commits;
       wait (model_stopped || cycles > WATCHDOG);
       if (!model_stopped) fail("model did not reach a double fault");
+      if (test == "nest" && last_cause != CAUSE_NEST_FAULT)
+        fail($sformatf("stopped on cause %0d, expected NEST_FAULT", last_cause));
       stop_commits = commits + traps;
       repeat (100) @(negedge clk);
       if (commits + traps != stop_commits) fail("bundles retired after a double fault");
@@ -864,8 +936,12 @@ module tb_decode #(
 
     $display("test %s: %0d commits, %0d traps, %0d cycles, %0d redirects, %0d mask refetches",
              test, commits, traps, cycles, redirects, mask_misses);
-    $display("loop count forwards %0d", count_forwards);
+    $display("loop count forwards %0d, %0d interrupts, %0d waits", count_forwards, interrupts,
+             waits);
     if (test == "loop" && count_forwards == 0) fail("no LOOPR count was forwarded");
+    if (test == "irq" && interrupts == 0) fail("no interrupt was taken");
+    if (test == "wfi" && waits == 0) fail("no wait for interrupt was entered");
+    if (test == "wfi" && ie_reset && interrupts == 0) fail("no interrupt was taken");
     if (errors == 0 && commits > 0) $display("TEST PASSED");
     else $display("TEST FAILED (%0d errors)", errors);
     $finish;
