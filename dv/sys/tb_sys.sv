@@ -38,6 +38,7 @@ module tb_sys #(
   logic         [        31:0] dbg_rdata;
   logic         [         3:0] dma_done;
   logic         [         3:0] dma_err;
+  logic                        doorbell;
   logic                        host_irq;
   logic                        halted;
   logic                        fault;
@@ -104,6 +105,7 @@ module tb_sys #(
       .dbg_rdata    (dbg_rdata),
       .dma_done     (dma_done),
       .dma_err      (dma_err),
+      .doorbell     (doorbell),
       .host_irq     (host_irq),
       .halted       (halted),
       .fault        (fault),
@@ -461,6 +463,14 @@ module tb_sys #(
   // --------------------------------------------------------------------------
   // Directed register tests
   // --------------------------------------------------------------------------
+  // Cycles with the core doorbell high, one per write of 1
+  int doorbell_cycles;
+
+  always @(posedge clk) begin
+    if (rst) doorbell_cycles <= 0;
+    else if (doorbell) doorbell_cycles <= doorbell_cycles + 1;
+  end
+
   task automatic core_access(bit we, bit [15:0] addr, bit [31:0] wdata, bit priv, output bit err,
                              output bit [31:0] rdata);
     logic e;
@@ -602,6 +612,28 @@ module tb_sys #(
     core_access(1'b1, 16'h0018, 1, 1'b1, err, rdata);
     check(!err, "core rings the doorbell");
     expect_read(32'h000F_0010, 32'h0000_0002, OKAY, "DOORBELL event");
+
+    // Core doorbell, one pulse for each write of 1 from either master
+    begin
+      int pulses;
+      pulses = doorbell_cycles;
+      core_access(1'b1, 16'h001C, 1, 1'b1, err, rdata);
+      check(!err, "core writes SYS_DOORBELL_C");
+      wait_cycles(2);
+      check(doorbell_cycles == pulses + 1, "one doorbell pulse for a core write of 1");
+      core_access(1'b1, 16'h001C, 0, 1'b1, err, rdata);
+      wait_cycles(2);
+      check(doorbell_cycles == pulses + 1, "no doorbell pulse for a write of 0");
+      core_access(1'b1, 16'h001C, 1, 1'b0, err, rdata);
+      check(err, "user write of SYS_DOORBELL_C refused");
+      wait_cycles(2);
+      check(doorbell_cycles == pulses + 1, "no doorbell pulse for a refused write");
+      expect_write(32'h000F_001C, 32'h0000_0001, OKAY, "host writes SYS_DOORBELL_C");
+      wait_cycles(2);
+      check(doorbell_cycles == pulses + 2, "one doorbell pulse for a host write of 1");
+      expect_read(32'h000F_001C, 0, OKAY, "SYS_DOORBELL_C reads as 0");
+      expect_read(32'h000F_0010, 32'h0000_0002, OKAY, "core doorbell leaves SYS_HIRQ_STATUS");
+    end
     expect_write(32'h000F_0014, 32'h0000_0001, OKAY, "enable FAULT only");
     check(!host_irq, "doorbell masked");
     run_sts.fault_addr = 32'h0001_2344;
