@@ -173,6 +173,46 @@
 #define CAS_TRAP_STATUS_PDOMAIN_MASK  (0x7u << 8)
 #define CAS_TRAP_DOMAIN_MASK      0x7u
 
+/* Trap causes, in CAUSE bits 4:0 */
+#define CAS_CAUSE_ILLEGAL         1u
+#define CAS_CAUSE_PRIVILEGED      2u
+#define CAS_CAUSE_FETCH_FAULT     3u
+#define CAS_CAUSE_MISALIGNED      4u
+#define CAS_CAUSE_LOAD_FAULT      5u
+#define CAS_CAUSE_STORE_FAULT     6u
+#define CAS_CAUSE_MMIO_FAULT      7u
+#define CAS_CAUSE_TRAP            8u
+#define CAS_CAUSE_MPU_CONFLICT    9u
+#define CAS_CAUSE_NEST_FAULT      10u
+
+/* -------------------------------------------------------------------------- */
+/* IRQ page                                                                   */
+/* -------------------------------------------------------------------------- */
+#define CAS_IRQ_PENDING           0x000u
+#define CAS_IRQ_ENABLE            0x004u
+#define CAS_IRQ_LEVEL             0x008u
+#define CAS_IRQ_ACTIVE            0x00Cu
+#define CAS_IRQ_PRIO(n)           (0x010u + 4u * (n))
+
+#define CAS_IRQ_SOURCES           25
+#define CAS_IRQ_SRC_EXT(n)        (n)
+#define CAS_IRQ_SRC_DMA_DONE(n)   (16 + (n))
+#define CAS_IRQ_SRC_DMA_ERR(n)    (20 + (n))
+#define CAS_IRQ_SRC_DOORBELL      24
+#define CAS_IRQ_BIT(s)            (1u << (s))
+#define CAS_IRQ_EXT_MASK          0x0000FFFFu
+#define CAS_IRQ_LATCHED_MASK      0x01FF0000u
+
+#define CAS_IRQ_LEVEL_MASK        0xFu
+#define CAS_IRQ_DEPTH_SHIFT       8
+#define CAS_IRQ_DEPTH_MASK        (0xFu << 8)
+#define CAS_IRQ_ACTIVE_MASK       0x0000FFFEu
+
+/* Priority of source s in IRQ_PRIO[s / 8] */
+#define CAS_IRQ_PRIO_REG(s)       CAS_IRQ_PRIO((s) / 8)
+#define CAS_IRQ_PRIO_SHIFT(s)     (4u * ((s) % 8))
+#define CAS_IRQ_PRIO_MASK         0xFu
+
 /* -------------------------------------------------------------------------- */
 /* DMA page                                                                   */
 /* -------------------------------------------------------------------------- */
