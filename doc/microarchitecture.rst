@@ -39,7 +39,8 @@ MPU and the system unit. ``cas_core`` groups the pipeline.
      - Eight interleaved 64-bit banks and the arbiter for LS0, LS1, DMA and
        host
    * - ``cas_mpu``
-     - 16 regions, five lookup ports, privilege, domain and trap registers
+     - 16 regions, five lookup ports, privilege, domain and trap registers,
+       and the interrupt controller ``cas_irq``
    * - ``cas_sys``
      - Host AXI4 slave, control register bus, system and debug registers
 
@@ -184,7 +185,91 @@ still depends on the bus's ready combinationally, because the bus can pass to
 the host or the MPU drain can begin in that cycle. Control-register reads
 return through EX3 and EX4 with the load latency.
 
-5 Verification hooks
+5 Interrupt controller
+======================
+
+``cas_irq`` is placed in ``cas_mpu`` beside the trap registers and answers the
+IRQ page through the MPU slave of the register bus. The block reset and the
+core reset both reset it. The 16 interrupt lines pass through a two-flop
+``cas_sync`` in ``cas_dsp``, and the synchronizer output is the pending bit of
+each external source. The DMA done and error pulses and the doorbell pulse of
+``SYS_DOORBELL_C`` set latched pending bits. A write of 1 to ``IRQ_PENDING``
+clears a latched bit unless an event of the same source arrives in that
+cycle.
+
+5.1 Selection
+-------------
+
+A comparator tree over the 25 sources, padded to 32 leaves, keeps at each
+node the enabled pending source of higher priority, and the lower-numbered
+source on a tie. Only the winner is compared with the interrupt level, so the
+level enters at the end of the path. The winner, its priority and the result
+of the comparison are registered once a cycle. The registered offer is
+withheld in the cycle after an IRQ page write or an interrupt entry, because
+it was selected from the state before them. The core sees the offer as
+``trap_sts.irq_valid`` and ``trap_sts.irq_source``, both taken from flops.
+
+5.2 Priority stack
+------------------
+
+Every entry raises the level, so the stack is kept as a bitmap of the active
+priorities 1 to 15 (``IRQ_ACTIVE``) rather than as an ordered list. An entry
+sets the bit of the priority registered with the winner, and a RETT with
+``TRAP_CAUSE.INTERRUPT`` set clears the highest bit. The level register is
+loaded with the highest bit of the next bitmap, so the selection compares
+against a flop. DEPTH is the number of set bits and is formed only for the
+register read. ``trap_sts.nest_empty`` is 1 while the bitmap is empty.
+
+The pop and NEST_FAULT use ``TRAP_CAUSE.INTERRUPT`` as the bundle in EX2
+leaves it. ``cas_mpu`` takes the value from a ``TRAP_CAUSE`` write on the bus
+in that cycle, ignoring ``commit``, which depends on the result, and
+otherwise from the register. This path reaches the commit decision
+combinationally, like the hold of a control-register write.
+
+5.3 Taking an interrupt
+-----------------------
+
+``cas_commit`` takes an interrupt when ``irq_valid`` and STATUS.IE are 1, no
+single step is in progress and the core is running or waiting. At the EX2
+resolve point the order is: debug halt or breakpoint, synchronizing or
+tail-mask refetch, interrupt, fault, commit. The interrupt uses the flush and
+the redirect to ``TRAP_TVEC`` that a fault uses. ``EPC`` and ``TVAL`` are the
+address of the bundle in EX2, or the architectural next address when EX2 is
+empty. ``cas_mpu`` enters the trap as for a fault, with ``TRAP_CAUSE`` set to
+bit 31 plus the source number, and ``cas_irq`` sets the active bit in the same
+cycle. The decision uses only flops of the controller and STATUS.IE, so it
+adds one gate level in front of the flush.
+
+The cycles below are numbered from the edge that first samples ``irq[n]``
+high, so cycle 1 follows that edge. The source is eligible, STATUS.IE is set
+and there is no hold or stall.
+
+=====  ==============================================================
+Cycle  Event
+=====  ==============================================================
+1      Line held in the first synchronizer flop
+2      Pending bit valid, selection tree evaluated
+3      Offer registered, interrupt taken in EX2, redirect to TVEC
+8      Handler's first bundle in EX2
+=====  ==============================================================
+
+An event of an internal source is latched at the edge that ends its pulse
+and enters the table at cycle 2, so its handler reaches EX2 in the seventh
+cycle after that edge.
+
+5.4 Wait for interrupt
+----------------------
+
+A committed WFI puts the run control in a wait state and redirects fetch with
+the halt flag, so fetch stops as it does for a halt, and EX1 and EX2 are
+empty during the wait. An offer ends the wait. With STATUS.IE set the
+interrupt is taken with ``EPC`` equal to the next address of the WFI bundle,
+and otherwise fetch restarts at that address. A halt request during the wait
+halts the core with that address as its halt address. In a single step WFI
+commits and the core halts without waiting. CYCLE keeps counting during the
+wait.
+
+6 Verification hooks
 ====================
 
 ``cas_decode`` drives a ``trace_t`` structure that reports each committed or
