@@ -435,25 +435,25 @@ module tb_decode #(
   // stack, so that the first RETT of the handler is a NEST_FAULT.
   always_ff @(posedge clk) begin
     if (rst) begin
-      trap_sts      <= '0;
-      trap_sts.priv <= priv_reset;
-      trap_sts.ie   <= ie_reset;
-      trap_sts.tvec <= TVEC;
+      trap_sts            <= '0;
+      trap_sts.priv       <= priv_reset;
+      trap_sts.ie         <= ie_reset;
+      trap_sts.tvec       <= TVEC;
       trap_sts.nest_empty <= 1'b1;
-      pie           <= 1'b0;
-      ppriv         <= 1'b0;
-      depth         <= 0;
+      pie                 <= 1'b0;
+      ppriv               <= 1'b0;
+      depth               <= 0;
     end else begin
       if (epc_write) trap_sts.epc <= epc_data;
       if (trap_req.trap) begin
         if (trap_req.fault && !trap_sts.ie) begin
           trap_sts.stopped <= 1'b1;
         end else begin
-          trap_sts.epc  <= trap_req.epc;
-          pie           <= trap_sts.ie;
-          trap_sts.ie   <= 1'b0;
-          ppriv         <= trap_sts.priv;
-          trap_sts.priv <= 1'b1;
+          trap_sts.epc       <= trap_req.epc;
+          pie                <= trap_sts.ie;
+          trap_sts.ie        <= 1'b0;
+          ppriv              <= trap_sts.priv;
+          trap_sts.priv      <= 1'b1;
           trap_sts.cause_int <= trap_req.intr || nest_mode;
           if (trap_req.intr) begin
             depth               <= depth + 1;
@@ -586,8 +586,8 @@ module tb_decode #(
         if (trace.intr) begin
           interrupts++;
           if (!trap_sts.irq_valid || trace.irq_source != trap_sts.irq_source)
-            fail($sformatf("pc %h interrupt of source %0d that was not offered", trace.pc,
-                           trace.irq_source));
+            fail($sformatf(
+                 "pc %h interrupt of source %0d that was not offered", trace.pc, trace.irq_source));
           if (!trap_sts.ie) fail($sformatf("pc %h interrupt while IE is 0", trace.pc));
           model.interrupt(rec);
         end else begin

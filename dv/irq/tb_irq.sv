@@ -22,19 +22,19 @@ module tb_irq;
   // --------------------------------------------------------------------------
   // Unit
   // --------------------------------------------------------------------------
-  cas_regbus_if             mpu_rb ();
-  cas_mpu_if                lookup    [5] ();
-  trap_req_t                trap_req;
-  trap_sts_t                trap_sts;
-  logic      [IRQ_EXT-1:0]  ext;
-  logic      [        3:0]  dma_done;
-  logic      [        3:0]  dma_err;
-  logic                     doorbell;
-  logic                     mpu_lock;
-  logic                     mpu_changed;
-  logic                     fault;
-  logic      [       31:0]  fault_addr;
-  logic      [       31:0]  fault_synd;
+  cas_regbus_if mpu_rb ();
+  cas_mpu_if lookup[5] ();
+  trap_req_t               trap_req;
+  trap_sts_t               trap_sts;
+  logic      [IRQ_EXT-1:0] ext;
+  logic      [        3:0] dma_done;
+  logic      [        3:0] dma_err;
+  logic                    doorbell;
+  logic                    mpu_lock;
+  logic                    mpu_changed;
+  logic                    fault;
+  logic      [       31:0] fault_addr;
+  logic      [       31:0] fault_synd;
 
   cas_mpu u_dut (
       .clk         (clk),
@@ -90,14 +90,14 @@ module tb_irq;
   // Reference model: latched sources, settings and an ordered stack
   // --------------------------------------------------------------------------
   logic [IRQ_SOURCES-1:IRQ_EXT] m_latched;
-  logic [    IRQ_SOURCES-1:0]   m_enable;
-  logic [                3:0]   m_prio         [IRQ_SOURCES];
-  logic [                3:0]   m_level;
-  logic [                3:0]   m_saved        [$];
+  logic [      IRQ_SOURCES-1:0] m_enable;
+  logic [                  3:0] m_prio      [IRQ_SOURCES];
+  logic [                  3:0] m_level;
+  logic [                  3:0] m_saved     [          $];
   bit                           m_cause_int;
   bit                           m_lock;
   bit                           exp_valid;
-  logic [      IRQ_SRC_W-1:0]   exp_source;
+  logic [        IRQ_SRC_W-1:0] exp_source;
   bit                           quiet;
 
   int                           errors;
@@ -207,7 +207,7 @@ module tb_irq;
         mpu_rb.addr  = TRAP_PAGE | 16'(TRAP_STATUS);
         mpu_rb.wdata = 32'h0000_0005;
       end else if (pick < 12) begin
-        mpu_rb.addr = TRAP_PAGE | 16'(TRAP_CAUSE);
+        mpu_rb.addr  = TRAP_PAGE | 16'(TRAP_CAUSE);
         mpu_rb.wdata = {chance(50), 26'd0, 5'($urandom_range(24, 0))};
       end else if (pick < 13 && !m_lock && chance(20)) begin
         mpu_rb.addr  = MPU_PAGE | 16'(MPU_CTRL);
@@ -243,12 +243,22 @@ module tb_irq;
       if (trap_sts.irq_valid !== exp_valid) begin
         fail($sformatf("irq_valid %b, model %b", trap_sts.irq_valid, exp_valid));
         if (errors == 1)
-          $display("DBG level %0d/%0d active %h/%h enable %h/%h pend %h/%h src %0d quiet %b",
-                   u_dut.u_irq.level_q, m_level, u_dut.u_irq.active_q, m_active(),
-                   u_dut.u_irq.enable_q, m_enable, u_dut.u_irq.pending, {m_latched, ext},
-                   exp_source, u_dut.u_irq.quiet_q);
-      end
-      else if (exp_valid && trap_sts.irq_source !== exp_source)
+          $display(
+              "DBG level %0d/%0d active %h/%h enable %h/%h pend %h/%h src %0d quiet %b",
+              u_dut.u_irq.level_q,
+              m_level,
+              u_dut.u_irq.active_q,
+              m_active(),
+              u_dut.u_irq.enable_q,
+              m_enable,
+              u_dut.u_irq.pending,
+              {
+                m_latched, ext
+              },
+              exp_source,
+              u_dut.u_irq.quiet_q
+          );
+      end else if (exp_valid && trap_sts.irq_source !== exp_source)
         fail($sformatf("irq_source %0d, model %0d", trap_sts.irq_source, exp_source));
       if (trap_sts.nest_empty !== (m_saved.size() == 0))
         fail($sformatf("nest_empty %b with %0d saved levels", trap_sts.nest_empty, m_saved.size()));
@@ -262,14 +272,19 @@ module tb_irq;
             (mpu_rb.we && mpu_rb.host && m_lock);
         if (!mpu_rb.ready) fail("IRQ page access not ready");
         if (mpu_rb.err !== model_err)
-          fail($sformatf("IRQ page %s at %h err %b, model %b", mpu_rb.we ? "write" : "read", offset,
-                         mpu_rb.err, model_err));
+          fail($sformatf(
+               "IRQ page %s at %h err %b, model %b",
+               mpu_rb.we ? "write" : "read",
+               offset,
+               mpu_rb.err,
+               model_err
+               ));
         if (model_err) refusals++;
         if (!mpu_rb.we && !model_err) begin
           reads++;
           if (mpu_rb.rdata !== m_read(offset))
-            fail($sformatf("IRQ page read at %h = %h, model %h", offset, mpu_rb.rdata,
-                           m_read(offset)));
+            fail($sformatf(
+                 "IRQ page read at %h = %h, model %h", offset, mpu_rb.rdata, m_read(offset)));
         end
         page_write = mpu_rb.we && mpu_rb.commit && !model_err;
       end
@@ -313,9 +328,20 @@ module tb_irq;
 
       pop = trap_req.rett && m_cause_int && m_saved.size() > 0;
       if ($test$plusargs("verbose") && (entry || trap_req.rett))
-        $display("[%0t] %s src %0d model level %0d depth %0d dut level %0d sel_prio %0d cause_int %b/%b prio %0d/%0d",
-                 $time, entry ? "entry" : "rett", trap_req.irq_source, m_level, m_saved.size(),
-                 u_dut.u_irq.level_q, u_dut.u_irq.sel_prio_q, m_cause_int, u_dut.cause_int_d, m_prio[trap_req.irq_source], u_dut.u_irq.prio_q[trap_req.irq_source]);
+        $display(
+            "[%0t] %s src %0d model level %0d depth %0d dut level %0d sel_prio %0d cause_int %b/%b prio %0d/%0d",
+            $time,
+            entry ? "entry" : "rett",
+            trap_req.irq_source,
+            m_level,
+            m_saved.size(),
+            u_dut.u_irq.level_q,
+            u_dut.u_irq.sel_prio_q,
+            m_cause_int,
+            u_dut.cause_int_d,
+            m_prio[trap_req.irq_source],
+            u_dut.u_irq.prio_q[trap_req.irq_source]
+        );
       if (entry) begin
         entries++;
         if (!trap_sts.irq_valid) fail("bench entry without an offer");
@@ -349,8 +375,8 @@ module tb_irq;
     @(negedge clk);
     drive_cycle();
     repeat (4) @(negedge clk);
-    rst      = 1'b0;
-    core_rst = 1'b0;
+    rst        = 1'b0;
+    core_rst   = 1'b0;
     allow_take = 1'b1;
 
     for (int c = 0; c < cycles_total; c++) begin
