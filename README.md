@@ -22,9 +22,9 @@ at a target clock of 307.2 MHz.
               |   |       |                  |        ACS                  |   |
               |   |       +------------------------------------------------+   |
               |   +------ cas_dma: 4 channels, read pool, write staging --+--> |--> m_axi_* (M)
-              | cas_mpu: 16 regions, 5 lookup ports, privilege, traps     |    |--> m_ahb_* (N)
+              | cas_mpu: 16 regions, 5 lookup ports, traps, interrupts    |    |--> m_ahb_* (N)
               +---------------------------------------------------------------+
-  irq[15:0] -->  (not read in this release)
+  irq[15:0] -->  synchronizer --> cas_mpu interrupt controller
 ```
 
 ## Features that work now
@@ -50,6 +50,8 @@ at a target clock of 307.2 MHz.
   element-mode tail masks, and a 64-bundle loop buffer.
 - MPU with 16 regions, supervisor and per-domain user permissions, lock, and
   ordering of MPU writes against accesses in flight.
+- Interrupt controller with 16 synchronized lines, DMA done and error events
+  and a core doorbell, 4-bit priorities, nesting on a priority stack, and WFI.
 - Host AXI4 slave with INCR, WRAP and FIXED bursts and narrow transfers, the
   control register bus with a bounded host wait, debug halt, resume, step,
   breakpoints and register access.
@@ -129,8 +131,6 @@ The synthesized netlists of both builds are proved equal to the RTL.
 
 The known issues are listed below, one line each with its reason.
 
-- The interrupt controller is not part of this release: the interrupt lines
-  are not read, the IRQ page is unmapped and `SYS_DOORBELL_C` has no effect.
 - At the top level the channel of a DMA grant is not observable, so the
   DMA share under full load is measured as bytes moved per channel. The share
   of bank cycles is measured in the DMA unit bench.
