@@ -834,7 +834,7 @@ module tb_decode #(
       "fault", "user", "double": begin
         gen.p_fault = 30;
       end
-      "irq": begin
+      "irq", "debug_irq": begin
         gen.p_fault     = 0;
         gen.irq_handler = 1;
         p_irq           = 2;
@@ -876,7 +876,7 @@ module tb_decode #(
 
     pulse("resume");
 
-    if (test == "debug") begin
+    if (test == "debug" || test == "debug_irq") begin
       // Halt, poke a register the program never writes, step, then resume
       for (int round = 0; round < 6; round++) begin
         repeat ($urandom_range(120, 20)) @(negedge clk);
@@ -939,7 +939,7 @@ module tb_decode #(
     $display("loop count forwards %0d, %0d interrupts, %0d waits", count_forwards, interrupts,
              waits);
     if (test == "loop" && count_forwards == 0) fail("no LOOPR count was forwarded");
-    if (test == "irq" && interrupts == 0) fail("no interrupt was taken");
+    if ((test == "irq" || test == "debug_irq") && interrupts == 0) fail("no interrupt was taken");
     if (test == "wfi" && waits == 0) fail("no wait for interrupt was entered");
     if (test == "wfi" && ie_reset && interrupts == 0) fail("no interrupt was taken");
     if (errors == 0 && commits > 0) $display("TEST PASSED");
