@@ -220,11 +220,11 @@ loaded with the highest bit of the next bitmap, so the selection compares
 against a flop. DEPTH is the number of set bits and is formed only for the
 register read. ``trap_sts.nest_empty`` is 1 while the bitmap is empty.
 
-The pop and NEST_FAULT use ``TRAP_CAUSE.INTERRUPT`` as the bundle in EX2
-leaves it. ``cas_mpu`` takes the value from a ``TRAP_CAUSE`` write on the bus
-in that cycle, ignoring ``commit``, which depends on the result, and
-otherwise from the register. This path reaches the commit decision
-combinationally, like the hold of a control-register write.
+The pop and NEST_FAULT both use ``TRAP_CAUSE.INTERRUPT`` as it stood before
+the RETT bundle, which ``cas_mpu`` exports from its register as
+``trap_sts.cause_int``. A ``TRAP_CAUSE`` write in the same bundle therefore
+takes effect after the return, and no path runs from the register bus into
+the commit decision.
 
 5.3 Taking an interrupt
 -----------------------

@@ -321,12 +321,13 @@ module tb_irq;
       end
       m_latched |= {doorbell, dma_err, dma_done};
 
+      // A return pops on CAUSE.INTERRUPT from before a write in the same cycle
+      pop = trap_req.rett && m_cause_int && m_saved.size() > 0;
       if (mpu_rb.req && mpu_rb.we && mpu_rb.commit && !mpu_rb.err) begin
         if (mpu_rb.addr == (TRAP_PAGE | 16'(TRAP_CAUSE))) m_cause_int = mpu_rb.wdata[31];
         if (mpu_rb.addr == (MPU_PAGE | 16'(MPU_CTRL)) && mpu_rb.wdata[1]) m_lock = 1'b1;
       end
 
-      pop = trap_req.rett && m_cause_int && m_saved.size() > 0;
       if ($test$plusargs("verbose") && (entry || trap_req.rett))
         $display(
             "[%0t] %s src %0d model level %0d depth %0d dut level %0d sel_prio %0d cause_int %b/%b prio %0d/%0d",

@@ -232,18 +232,12 @@ module cas_mpu
   logic                   double_fault;
   logic                   entry;
   logic                   pop;
-  logic                   cause_write;
-  logic                   cause_int_next;
 
   assign double_fault = trap_req.trap && trap_req.fault && !ie_q && !stopped_q;
   assign entry        = trap_req.trap && trap_req.intr && !stopped_q;
-  assign pop          = trap_req.rett && !stopped_q && cause_int_d;
-
-  // CAUSE.INTERRUPT as a RETT in EX2 will see it. The write on the bus in
-  // this cycle is included without its commit, which may depend on this value.
-  assign cause_write = mpu_rb.req && mpu_rb.we && mpu_rb.ready && !mpu_rb.err && on_trap &&
-      trap_reg == TRAP_CAUSE;
-  assign cause_int_next = cause_write ? mpu_rb.wdata[INT_BIT] : cause_int_q;
+  // A RETT pops on CAUSE.INTERRUPT as it stood before its bundle, so that a
+  // TRAP_CAUSE write in the same bundle does not reach the pop or NEST_FAULT.
+  assign pop          = trap_req.rett && !stopped_q && cause_int_q;
 
   // Register writes first, then trap entry or return on top, because a TRAP
   // or RETT bundle commits its other syllables before it changes mode.
@@ -354,7 +348,7 @@ module cas_mpu
   assign trap_sts.tvec    = {tvec_q, 2'b00};
   assign trap_sts.epc     = {epc_q, 2'b00};
   assign trap_sts.stopped = stopped_q;
-  assign trap_sts.cause_int = cause_int_next;
+  assign trap_sts.cause_int = cause_int_q;
 
   // ==========================================================================
   // Interrupt controller
