@@ -151,7 +151,6 @@ class cas_isa_model;
   logic  [ 31:0] irq_prio    [    4];
   logic  [  3:0] irq_level;
   logic  [  3:0] irq_stack   [    $];
-  bit            irq_pending_loose;
   bit            waiting;
   bit            wfi_seen;
 
@@ -182,7 +181,6 @@ class cas_isa_model;
     dtcm_touched = new[dtcm_size];
     foreach (itcm[index]) itcm[index] = 32'h0;
     irq_lines         = '0;
-    irq_pending_loose = 0;
     for (int state = 0; state < 8; state++) begin
       for (int u = 0; u < 2; u++) begin
         int s1 = (state >> 2) & 1;
@@ -655,8 +653,7 @@ class cas_isa_model;
       cas_pkg::PAGE_IRQ: begin
         case (reg_offset)
           cas_pkg::IRQ_PENDING: begin
-            rdata     = {7'd0, irq_pending()};
-            any_value = irq_pending_loose;
+            rdata = {7'd0, irq_pending()};
             if (write && apply) irq_latched[24:16] &= ~wdata[24:16];
           end
           cas_pkg::IRQ_ENABLE: begin
@@ -964,7 +961,9 @@ class cas_isa_model;
     logic [31:0] ctrl_wdata;
     bit mpu_write;
     bit nest_fault;
+    logic [31:0] cause_before;
 
+    cause_before = cause_reg;
     flags        = '0;
     nest_fault   = 0;
     wfi_seen     = 0;
@@ -995,18 +994,13 @@ class cas_isa_model;
         priv_fault = 1;
     end
 
-    // RETT of an interrupt with nothing to pop, judged on TRAP_CAUSE as the
-    // bundle's own store leaves it
+    // RETT of an interrupt with nothing to pop. The check and the pop both
+    // use TRAP_CAUSE as it stood before the bundle, whatever the bundle's own
+    // store writes there.
     for (int index = 0; index < count; index++) begin
-      if (syl[index].slot == SLOT_S && syl[index].entry.name == "RETT" && priv) begin
-        logic [31:0] cause_after = cause_reg;
-        for (int slot = 0; slot < ls_index; slot++) begin
-          if (ls[slot].control && ls[slot].store && ls[slot].fault == cas_pkg::CAUSE_NONE &&
-              ls[slot].addr[15:0] == {cas_pkg::PAGE_TRAP, cas_pkg::TRAP_CAUSE})
-            cause_after = r[ls[slot].d.rd] & 32'h8000_001F;
-        end
-        if (cause_after[31] && irq_stack.size() == 0) nest_fault = 1;
-      end
+      if (syl[index].slot == SLOT_S && syl[index].entry.name == "RETT" && priv &&
+          cause_before[31] && irq_stack.size() == 0)
+        nest_fault = 1;
     end
 
     // Cause in priority order
@@ -1160,7 +1154,7 @@ class cas_isa_model;
       priv   = ppriv;
       ie     = pie;
       domain = pdomain;
-      if (cause_reg[31]) begin
+      if (cause_before[31]) begin
         irq_level   = irq_stack.pop_back();
         rec.irq_pop = 1;
       end

@@ -524,11 +524,20 @@ module tb_model_selftest;
     rec = model.step();
     expect_value("second RETT pops", {rec.irq_pop, model.irq_level_value()}, {1'b1, 32'h0});
 
-    // NEST_FAULT changes nothing
+    // INTERRUPT written by the RETT bundle itself neither faults nor pops,
+    // because both use TRAP_CAUSE from before the bundle
     model.pc = nest_start;
     model.ie = 1;
     model.cause_reg = 32'h0;
     rec = step_to(nest_bundle);
+    rec = model.step();
+    expect_value("RETT after its own INTERRUPT write", {rec.trap, rec.commit, rec.irq_pop}, 3'b010);
+    expect_value("CAUSE written by the RETT bundle", model.cause_reg, 32'h8000_0002);
+
+    // NEST_FAULT changes nothing
+    model.pc = nest_bundle;
+    model.ie = 1;
+    model.cause_reg = 32'h8000_0001;
     rec = model.step();
     expect_value("NEST_FAULT", {rec.trap, rec.commit, 5'(rec.cause)}, {2'b10, 5'd10});
     expect_value("NEST_FAULT leaves CAUSE at its code", model.cause_reg, 32'd10);
