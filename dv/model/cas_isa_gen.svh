@@ -27,6 +27,17 @@ class cas_gen;
   cas_prog            prog;
   logic        [31:0] dtcm_words    [DATA_WORDS];
 
+  // Interrupt handler: stack and per-source action words in the DTCM, out of
+  // the data area. An action word holds CLEAR (bit 0, W1C of the pending
+  // bit), MASK (bit 1, clear the enable bit), NEST (bit 2, set STATUS.IE for
+  // the body) and a delay count in bits 31:16.
+  localparam logic [31:0] IRQ_STACK = 32'h0000_E000;
+  localparam logic [31:0] IRQ_ACTIONS = 32'h0000_E800;
+  localparam int R_SP = 0;
+  localparam int ACT_CLEAR = 1;
+  localparam int ACT_MASK = 2;
+  localparam int ACT_NEST = 4;
+
   // Shares in percent
   int                 illegal_share               = 3;
   int                 fault_share                 = 4;
@@ -770,6 +781,233 @@ class cas_gen;
     prog.li(R_ADDR, cas_pkg::CTRL_BASE + 32'h4000);
     prog.one(cas_enc::u("MOVI", R_SCRATCH, 1));
     prog.one(cas_enc::m_imm("SW", R_SCRATCH, R_ADDR, 0));
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Interrupt handler
+  // --------------------------------------------------------------------------
+  // One vector for faults and interrupts. Faults step EPC over the faulting
+  // bundle by r27 bytes as in the plain prologue. An interrupt saves r28 to
+  // r31, EPC, STATUS and CAUSE on a stack at r0, which no generated syllable
+  // writes, so the handler can be nested. Branch tests compare with r0 because
+  // no register holds zero: a shifted flag is 0 or all ones, and r0 lies
+  // between the two.
+  static function void skip_unless(cas_prog p, int bit_index, string label);
+    p.one(cas_enc::i("SLLI", 28, 31, 31 - bit_index));
+    p.one(cas_enc::i("SRAI", 28, 28, 31));
+    p.add_ref(cas_enc::b("BGEU", R_SP, 28, 0), label, FIX_B);
+    p.stop();
+  endfunction
+
+  static function void pop(cas_prog p, int rd);
+    p.one(cas_enc::i("ADDI", R_SP, R_SP, -4));
+    p.one(cas_enc::m_imm("LW", rd, R_SP, 0));
+  endfunction
+
+  static function void irq_handler(cas_prog p, string prefix = "");
+    logic [31:0] trap_page = cas_pkg::CTRL_BASE + 32'h5000;
+    logic [31:0] irq_page = cas_pkg::CTRL_BASE + 32'h6000;
+    p.label({prefix, "handler"});
+    p.one(cas_enc::m_imm("SW", 31, R_SP, 1));
+    p.one(cas_enc::m_imm("SW", 30, R_SP, 1));
+    p.li(30, trap_page + 32'(cas_pkg::TRAP_CAUSE));
+    p.one(cas_enc::m_imm("LW", 31, 30, 0));
+    p.add_ref(cas_enc::b("BLTU", R_SP, 31, 0), {prefix, "irq_entry"}, FIX_B);
+    p.stop();
+    pop(p, 30);
+    pop(p, 31);
+
+    // Fault or TRAP
+    p.li(R_ADDR, trap_page);
+    p.one(cas_enc::m_imm("LW", R_SCRATCH, R_ADDR, 0));
+    p.one(cas_enc::r("ADD", R_SCRATCH, R_SCRATCH, R_SKIP));
+    p.one(cas_enc::m_imm("SW", R_SCRATCH, R_ADDR, 0));
+    p.one(cas_enc::rett());
+
+    // Interrupt: save, then r31 = CAUSE and r29 = the source's bit
+    p.label({prefix, "irq_entry"});
+    p.one(cas_enc::m_imm("SW", 29, R_SP, 1));
+    p.one(cas_enc::m_imm("SW", 28, R_SP, 1));
+    p.li(30, trap_page);
+    p.one(cas_enc::m_imm("LW", 29, 30, 3));
+    p.one(cas_enc::m_imm("SW", 29, R_SP, 1));
+    p.one(cas_enc::m_imm("LW", 28, 30, 0));
+    p.one(cas_enc::m_imm("SW", 28, R_SP, 1));
+    p.one(cas_enc::m_imm("SW", 31, R_SP, 1));
+    p.one(cas_enc::i("ANDI", 31, 31, 31));
+    p.one(cas_enc::u("MOVI", 29, 1));
+    p.one(cas_enc::r("SLL", 29, 29, 31));
+
+    // Action word of the source
+    p.one(cas_enc::i("SLLI", 31, 31, 2));
+    p.one(cas_enc::u("MOVI", 28, int'(IRQ_ACTIONS)));
+    p.one(cas_enc::r("ADD", 30, 31, 28));
+    p.one(cas_enc::m_imm("LW", 31, 30, 0));
+    p.li(30, irq_page);
+
+    // Clear, mask, nest
+    skip_unless(p, 0, {prefix, "irq_no_clear"});
+    p.one(cas_enc::m_imm("SW", 29, 30, 0));
+    p.label({prefix, "irq_no_clear"});
+    skip_unless(p, 1, {prefix, "irq_no_mask"});
+    p.one(cas_enc::i("ADDI", 30, 30, int'(cas_pkg::IRQ_ENABLE)));
+    p.one(cas_enc::m_imm("LW", 28, 30, 0));
+    p.one(cas_enc::r("OR", 28, 28, 29));
+    p.one(cas_enc::r("XOR", 28, 28, 29));
+    p.one(cas_enc::m_imm("SW", 28, 30, 0));
+    p.label({prefix, "irq_no_mask"});
+    skip_unless(p, 2, {prefix, "irq_no_nest"});
+    p.li(30, trap_page + 32'(cas_pkg::TRAP_STATUS));
+    p.one(cas_enc::m_imm("LW", 28, 30, 0));
+    p.one(cas_enc::i("ORI", 28, 28, 1));
+    p.one(cas_enc::m_imm("SW", 28, 30, 0));
+    p.label({prefix, "irq_no_nest"});
+
+    // Delay, counted down to r0
+    p.one(cas_enc::i("SRLI", 28, 31, 16));
+    p.one(cas_enc::r("ADD", 28, 28, R_SP));
+    p.add_ref(cas_enc::b("BEQ", 28, R_SP, 0), {prefix, "irq_delay_done"}, FIX_B);
+    p.stop();
+    p.label({prefix, "irq_delay"});
+    p.one(cas_enc::i("ADDI", 28, 28, -1));
+    p.add_ref(cas_enc::b("BNE", 28, R_SP, 0), {prefix, "irq_delay"}, FIX_B);
+    p.stop();
+    p.label({prefix, "irq_delay_done"});
+
+    // Restore STATUS first, so IE is clear for the rest
+    p.li(30, trap_page + 32'(cas_pkg::TRAP_STATUS));
+    pop(p, 31);
+    pop(p, 28);
+    p.one(cas_enc::m_imm("SW", 28, 30, -2));
+    p.one(cas_enc::m_imm("SW", 31, 30, -1));
+    pop(p, 29);
+    p.one(cas_enc::m_imm("SW", 29, 30, 0));
+    pop(p, 28);
+    pop(p, 29);
+    pop(p, 30);
+    pop(p, 31);
+    p.one(cas_enc::rett());
+  endfunction
+
+  // Enable and priorities written by the core
+  static function void irq_config(cas_prog p, logic [24:0] enable, logic [31:0] prio[4]);
+    p.li(R_ADDR, cas_pkg::CTRL_BASE + 32'h6000 + 32'(cas_pkg::IRQ_PRIO));
+    foreach (prio[index]) begin
+      p.li(R_SCRATCH, prio[index]);
+      p.one(cas_enc::m_imm("SW", R_SCRATCH, R_ADDR, 1));
+    end
+    p.li(R_ADDR, cas_pkg::CTRL_BASE + 32'h6000 + 32'(cas_pkg::IRQ_ENABLE));
+    p.li(R_SCRATCH, {7'd0, enable});
+    p.one(cas_enc::m_imm("SW", R_SCRATCH, R_ADDR, 0));
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Random programs with interrupts
+  // --------------------------------------------------------------------------
+  // The prologue sets up the stack, writes an action word for every source
+  // and random priorities, and enables a random set of sources. The body
+  // re-enables that set now and then, because handlers mask their sources.
+  logic [24:0] irq_enable_set;
+  logic [31:0] irq_prio_set  [4];
+  logic [31:0] irq_action_set[25];
+
+  function void irq_prologue();
+    prog.li(R_SP, IRQ_STACK);
+    foreach (irq_action_set[source]) begin
+      bit external = (source < 16);
+      logic [31:0] action = ACT_CLEAR;
+      if (!external || chance(70)) action |= ACT_MASK;
+      if (chance(35)) action |= ACT_NEST;
+      action |= 32'(range(0, 40)) << 16;
+      irq_action_set[source] = action;
+      prog.li(R_ADDR, IRQ_ACTIONS + 32'(4 * source));
+      prog.li(R_SCRATCH, action);
+      prog.one(cas_enc::m_imm("SW", R_SCRATCH, R_ADDR, 0));
+    end
+    foreach (irq_prio_set[index]) begin
+      for (int nibble = 0; nibble < 8; nibble++)
+      irq_prio_set[index][4*nibble+:4] = chance(10) ? 4'd0 : 4'(range(1, 15));
+    end
+    irq_prio_set[3] &= 32'hF;
+    irq_enable_set = '0;
+    for (int source = 0; source < 25; source++) irq_enable_set[source] = chance(80);
+    irq_config(prog, irq_enable_set, irq_prio_set);
+  endfunction
+
+  function void irq_reenable_bundle();
+    prog.li(R_ADDR, cas_pkg::CTRL_BASE + 32'h6000 + 32'(cas_pkg::IRQ_ENABLE));
+    prog.li(R_SCRATCH, {7'd0, irq_enable_set});
+    prog.one(cas_enc::m_imm("SW", R_SCRATCH, R_ADDR, 0));
+    bundle_done();
+  endfunction
+
+  function cas_prog program_random_irq(int bundles);
+    prog = new();
+    s_history.delete();
+    v_history.delete();
+    prologue_irq();
+    for (int count = 0; count < bundles; count++) begin
+      int choice = range(0, 99);
+      if (choice < 3) begin
+        flush_labels();
+        irq_reenable_bundle();
+      end else if (choice < 3 + illegal_share) begin
+        flush_labels();
+        illegal_bundle();
+      end else if (choice < 3 + illegal_share + fault_share) begin
+        flush_labels();
+        fault_bundle();
+      end else if (choice < 3 + illegal_share + fault_share + branch_share) begin
+        branch_bundle();
+      end else if (choice < 3 + illegal_share + fault_share + branch_share + loop_share) begin
+        flush_labels();
+        loop_bundle(0, 0);
+      end else begin
+        random_bundle();
+      end
+    end
+    flush_labels();
+    prog.label("end");
+    prog.one(cas_enc::j("J", 0));
+    prog.finish();
+    return prog;
+  endfunction
+
+  // The plain prologue with the interrupt handler in place of the trap
+  // handler, and the controller set up before the pointers are loaded
+  function void prologue_irq();
+    prog.add_ref(cas_enc::j("J", 0), "start", FIX_J);
+    prog.stop();
+    irq_handler(prog);
+    prog.label("start");
+    prog.li(R_ADDR, cas_pkg::CTRL_BASE + 32'h5010);
+    prog.li(R_SCRATCH, prog.addr_of("handler"));
+    prog.one(cas_enc::m_imm("SW", R_SCRATCH, R_ADDR, 0));
+    irq_prologue();
+    prog.li(R_ADDR, cas_pkg::CTRL_BASE + 32'h500C);
+    prog.one(cas_enc::u("MOVI", R_SCRATCH, 1));
+    prog.one(cas_enc::m_imm("SW", R_SCRATCH, R_ADDR, 0));
+    foreach (pointer_uses[index]) pointer_uses[index] = 0;
+    reload_pointer(1);
+    reload_pointer(4);
+    reload_pointer(5);
+    reload_pointer(R_VPTR);
+    reload_pointer(R_CIRC);
+    reload_pointer(R_BREV);
+    prog.li(R_DESC, {16'h0100, 16'h6000});
+    prog.li(R_STEP, 32'(8 * (chance(50) ? range(1, 4) : -range(1, 4))));
+    prog.li(R_BREV_STEP, 32'd1 << range(0, 6));
+    prog.one(cas_enc::u("MOVI", R_SKIP, 0));
+    for (int index = 0; index < 32; index += 2) begin
+      prog.add(cas_enc::m_imm("VLD", index, 1, 1));
+      prog.add(cas_enc::m_imm("VLD", index + 1, 4, 1));
+      prog.stop();
+    end
+    for (int index = 10; index < 27; index++) prog.one(cas_enc::m_imm("LW", index, 5, 1));
+    for (int index = 1; index < 8; index++) prog.one(cas_enc::pmov(index, 10 + index));
+    reload_pointer(1);
+    reload_pointer(4);
+    reload_pointer(5);
   endfunction
 
   function cas_prog program_random(int bundles);
