@@ -2,6 +2,21 @@
 // cas_tb_coverage.svh : functional cover points of committed bundles
 // ============================================================================
 class cas_coverage;
+  // Conditions met by an interrupt entry
+  localparam int CTX_PLAIN = 0;
+  localparam int CTX_FAULT = 1;
+  localparam int CTX_LOOP_END = 2;
+  localparam int CTX_MASKED_TAIL = 3;
+  localparam int CTX_REFUSAL = 4;
+  localparam int CTX_HOLD = 5;
+  localparam int CTX_WFI = 6;
+  localparam int CTX_TVEC = 7;
+
+  // Scenarios a test declares while it raises interrupts
+  localparam int SCENARIO_NONE = 0;
+  localparam int SCENARIO_REFUSAL = 1;
+  localparam int SCENARIO_HOLD = 2;
+
   int syllables;
   int slot_mix;
   int cause;
@@ -19,6 +34,10 @@ class cas_coverage;
   int scalar_written[32];
   int vector_written[32];
   int samples;
+  int irq_source;
+  int irq_depth;
+  int irq_context;
+  int irq_entries;
 
   // The simulator does not take ignored values out of an array bin, so the
   // array bins below list the reachable values and the ignore bins only name
@@ -72,7 +91,35 @@ class cas_coverage;
     x_distance_kind: cross cp_distance, cp_kind;
   endgroup
 
+  // Interrupt entries. The fault bin is sampled when the bundle that an
+  // entry replaced faults after the return, and the WFI bin also when a WFI
+  // with IE clear wakes without an entry.
+  covergroup irq_cg;
+    cp_source: coverpoint irq_source {bins source[] = {[0 : 24]};}
+    cp_depth: coverpoint irq_depth {bins depth[] = {[1 : 3]};}
+  endgroup
+
+  covergroup irq_context_cg;
+    cp_context: coverpoint irq_context {
+      bins plain = {CTX_PLAIN};
+      bins fault = {CTX_FAULT};
+      bins loop_end = {CTX_LOOP_END};
+      bins masked_tail = {CTX_MASKED_TAIL};
+      bins refusal = {CTX_REFUSAL};
+      bins hold = {CTX_HOLD};
+      bins wfi = {CTX_WFI};
+      bins tvec = {CTX_TVEC};
+    }
+  endgroup
+
+  covergroup nest_fault_cg;
+    cp_nest_fault: coverpoint cause {bins nest_fault = {10};}
+  endgroup
+
   function new();
+    irq_cg         = new();
+    irq_context_cg = new();
+    nest_fault_cg  = new();
     bundle_cg = new();
     trap_cg   = new();
     loop_cg   = new();
@@ -82,6 +129,28 @@ class cas_coverage;
       scalar_written[index] = -1000;
       vector_written[index] = -1000;
     end
+  endfunction
+
+  function void sample_irq_context(int condition);
+    irq_context = condition;
+    irq_context_cg.sample();
+  endfunction
+
+  function void sample_irq(int source, int depth, bit masked_tail, bit loop_end, bit wfi_wake,
+                           bit after_tvec, int scenario);
+    bit plain = 1;
+    irq_entries++;
+    irq_source = source;
+    irq_depth  = depth;
+    irq_cg.sample();
+    if (masked_tail) sample_irq_context(CTX_MASKED_TAIL);
+    if (loop_end) sample_irq_context(CTX_LOOP_END);
+    if (wfi_wake) sample_irq_context(CTX_WFI);
+    if (after_tvec) sample_irq_context(CTX_TVEC);
+    if (scenario == SCENARIO_REFUSAL) sample_irq_context(CTX_REFUSAL);
+    if (scenario == SCENARIO_HOLD) sample_irq_context(CTX_HOLD);
+    if (masked_tail || loop_end || wfi_wake || after_tvec || scenario != SCENARIO_NONE) plain = 0;
+    if (plain) sample_irq_context(CTX_PLAIN);
   endfunction
 
   function void source(int index, bit vector);
@@ -102,7 +171,8 @@ class cas_coverage;
     bundle_cg.sample();
     if (rec.trap) begin
       cause = int'(rec.cause);
-      trap_cg.sample();
+      if (rec.cause == cas_pkg::CAUSE_NEST_FAULT) nest_fault_cg.sample();
+      else trap_cg.sample();
     end
     if (rec.setup) begin
       setup_elem  = rec.setup_elem;

@@ -7,6 +7,7 @@ class cas_env;
   localparam logic [31:0] LOOP = cas_pkg::CTRL_BASE + 32'h3000;
   localparam logic [31:0] MPU = cas_pkg::CTRL_BASE + 32'h4000;
   localparam logic [31:0] TRAP = cas_pkg::CTRL_BASE + 32'h5000;
+  localparam logic [31:0] IRQ = cas_pkg::CTRL_BASE + 32'h6000;
   localparam int DATA_WORDS = cas_gen::DATA_WORDS;
 
   virtual cas_tb_ctl_if ctl;
@@ -21,6 +22,7 @@ class cas_env;
   int                   checks;
   longint               run_cycles;
   bit                   dma_used;
+  bit                   irq_used;
 
   function new(virtual cas_tb_ctl_if ctl, virtual cas_tb_axi_if axi, virtual cas_tb_dma_if dma,
                bit build_m, int seed);
@@ -58,6 +60,7 @@ class cas_env;
     repeat (cycles) @(negedge ctl.clk);
     ctl.rst_n = 1'b1;
     model.block_reset();
+    sb.irq_reset();
     sb.clear();
   endtask
 
@@ -65,8 +68,23 @@ class cas_env;
     host.poke(SYS + 32'(cas_pkg::SYS_CTRL), 32'd1);
     host.poke(SYS + 32'(cas_pkg::SYS_CTRL), 32'd0);
     model.core_reset();
+    sb.irq_reset();
     sb.clear();
   endtask
+
+  // --------------------------------------------------------------------------
+  // Interrupt lines, followed by the model
+  // --------------------------------------------------------------------------
+  function void set_line(int line, bit value);
+    if (sb.verbose) $display("%0d line %0d set to %0d", ctl.cycle, line, value);
+    ctl.irq[line]         = value;
+    model.irq_lines[line] = value;
+  endfunction
+
+  function void set_lines(logic [15:0] value);
+    ctl.irq         = value;
+    model.irq_lines = value;
+  endfunction
 
   // --------------------------------------------------------------------------
   // Debug access
@@ -241,6 +259,7 @@ class cas_env;
     end
     host.peek(MPU + 32'(cas_pkg::MPU_CTRL), value);
     expect_equal("MPU_CTRL", value, model.mpu_ctrl);
+    if (irq_used) compare_irq();
     if (model.stopped) begin
       host.peek(SYS + 32'(cas_pkg::SYS_FAULT_ADDR), value);
       expect_equal("SYS_FAULT_ADDR", value, model.fault_addr);
@@ -263,6 +282,25 @@ class cas_env;
         host.peek(addr, value);
         expect_equal($sformatf("DTCM %08h", addr), value, model.get_dtcm_word(addr));
       end
+    end
+  endtask
+
+  // The IRQ page. Pending bits are compared only once no event is armed.
+  task automatic compare_irq();
+    logic [31:0] value;
+    if (sb.irq_armed == 0) begin
+      host.peek(IRQ + 32'(cas_pkg::IRQ_PENDING), value);
+      expect_equal("IRQ_PENDING", value, {7'd0, model.irq_pending()});
+    end
+    host.peek(IRQ + 32'(cas_pkg::IRQ_ENABLE), value);
+    expect_equal("IRQ_ENABLE", value, {7'd0, model.irq_enable});
+    host.peek(IRQ + 32'(cas_pkg::IRQ_LEVEL), value);
+    expect_equal("IRQ_LEVEL", value, model.irq_level_value());
+    host.peek(IRQ + 32'(cas_pkg::IRQ_ACTIVE), value);
+    expect_equal("IRQ_ACTIVE", value, model.irq_active());
+    for (int index = 0; index < 4; index++) begin
+      host.peek(IRQ + 32'(cas_pkg::IRQ_PRIO) + 32'(4 * index), value);
+      expect_equal($sformatf("IRQ_PRIO[%0d]", index), value, model.irq_prio[index]);
     end
   endtask
 

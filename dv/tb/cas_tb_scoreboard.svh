@@ -2,12 +2,54 @@
 // cas_tb_scoreboard.svh : commit trace against the reference model
 // ============================================================================
 
+// An interrupt entry in the trace is judged against the model and the
+// bench's own record of the stimulus, then applied to the model. A source
+// counts as possibly pending in a cycle if its line was high, its event was
+// latched in the model, or the bench had armed an event whose time it cannot
+// see (a DMA transfer in flight). Selection works on registered state, the
+// external lines pass a synchronizer, and a committed write reaches the
+// selection two cycles later, so the entry is judged over the last
+// IRQ_WINDOW cycles. Each condition of the taken source (pending, enabled
+// above the level, STATUS.IE set) must have held in one of them, not
+// necessarily the same one, and no source that beats it may have been surely
+// eligible, with IE set, in all of them.
+//
+// A source that stays surely eligible with STATUS.IE set must be taken
+// within IRQ_TAKE_BOUND cycles. Only cycles that commit or trap a bundle are
+// counted, because the pipeline holds (a control-register access in EX2, a
+// DTCM refusal, a refetch, a halt) show as cycles without a bundle and the
+// interrupt waits for them. While the model waits in WFI every cycle counts.
+// A WFI with IE clear must let the next bundle commit within WFI_WAKE_BOUND
+// cycles of a source becoming eligible. The ISA gives no figure for that
+// wake, so the bound is the bench's own choice of twice the latency.
+//
 // Register writes are matched per register in program order, because loads
 // write back after their bundle has committed. A queued write equal to the
 // register's current value may be absent from the trace, so merges with an
 // empty mask are not held against the design. Every traced write must still
 // find a queued write of the same register, whatever its value.
 class cas_scoreboard;
+  localparam int IRQ_LATENCY = 8;
+  localparam int IRQ_WINDOW = IRQ_LATENCY;
+  localparam int IRQ_TAKE_BOUND = IRQ_LATENCY;
+  localparam int WFI_WAKE_BOUND = 2 * IRQ_LATENCY;
+  localparam int IRQ_HISTORY = 2 * IRQ_WINDOW;
+
+  typedef struct {
+    longint      cycle;
+    int          source;
+    logic [31:0] pc;
+    logic [31:0] next_pc;
+    logic [3:0]  level_before;
+    int          depth;
+    bit          masked_tail;
+    bit          loop_end;
+    bit          wfi_wake;
+    bit          after_tvec;
+    int          scenario;
+    longint      handler_cycle;
+  } irq_event_t;
+
   cas_isa_model         model;
   cas_coverage          coverage;
   reg_write_t           s_queue          [32]         [$];
@@ -31,10 +73,33 @@ class cas_scoreboard;
   bit                   verbose;
   bit                   quiet;
 
+  // Interrupt stimulus and history
+  longint               now;
+  logic         [ 24:0] irq_armed;
+  logic         [ 24:0] irq_claimed;
+  logic         [ 24:0] sure_history     [IRQ_HISTORY];
+  logic         [ 24:0] pending_history  [IRQ_HISTORY];
+  logic         [ 24:0] allowed_history  [IRQ_HISTORY];
+  bit                   ie_history       [IRQ_HISTORY];
+  int                   history_fill;
+  int                   history_head;
+  int                   eligible_cycles;
+  bit                   irq_check_off;
+  int                   scenario;
+  longint               tvec_cycle;
+  logic         [ 31:0] tvec_seen;
+  logic         [ 31:0] return_pc;
+  bit                   return_watch;
+  irq_event_t           irq_log          [$];
+  int                   irq_pops;
+  int                   irq_late;
+
   function new(cas_isa_model model, cas_coverage coverage);
     this.model    = model;
     this.coverage = coverage;
     max_errors    = 20;
+    irq_armed     = '0;
+    irq_claimed   = '0;
     clear();
   endfunction
 
@@ -50,6 +115,15 @@ class cas_scoreboard;
       p_seen[index] = '0;
     end
     sticky_queue.delete();
+    irq_log.delete();
+    history_fill    = 0;
+    history_head    = 0;
+    eligible_cycles = 0;
+    irq_pops        = 0;
+    irq_late        = 0;
+    return_watch    = 0;
+    tvec_cycle      = -1000;
+    tvec_seen       = (model != null) ? model.tvec : '0;
     sticky_seen = '0;
     done        = 0;
     armed       = 0;
@@ -72,13 +146,22 @@ class cas_scoreboard;
   // One cycle of the trace
   // --------------------------------------------------------------------------
   function void sample (cas_pkg::trace_t trace);
+    bit was_waiting;
     if (!armed) begin
       if (!quiet && (trace.commit || trace.trap)) begin
         error($sformatf("bundle %08h traced while no program runs", trace.pc));
       end
+      history_fill = 0;
       return;
     end
-    if (trace.commit || trace.trap) bundle(trace);
+    record_history();
+    was_waiting = model.waiting;
+    if (trace.intr) irq_entry(trace);
+    else if (trace.commit || trace.trap) begin
+      if (was_waiting && !done) wfi_wake();
+      bundle(trace);
+    end
+    if (!done) take_bound(trace, was_waiting);
     foreach (trace.sw[index]) begin
       if (trace.sw[index].we) match_scalar(int'(trace.sw[index].addr), trace.sw[index].data);
     end
@@ -116,7 +199,7 @@ class cas_scoreboard;
     end
     rec  = model.step();
     last = rec;
-    if (verbose) $display("commit %s", rec.describe());
+    if (verbose) $display("%0d commit %s", now, rec.describe());
     commits++;
     if (mark_index.exists(rec.pc)) mark_index[rec.pc].push_back(model.bundles);
     if (rec.pc !== trace.pc) begin
@@ -138,6 +221,22 @@ class cas_scoreboard;
       error($sformatf("pc %08h traced next %08h, model: %s", trace.pc, trace.next_pc, rec.describe()
             ));
     end
+    if (irq_log.size() > 0 && irq_log[$].handler_cycle < 0 && rec.pc == irq_log[$].next_pc)
+      irq_log[$].handler_cycle = now;
+    if (return_watch && rec.pc == return_pc) begin
+      return_watch = 0;
+      if (rec.trap && rec.cause != cas_pkg::CAUSE_TRAP && coverage != null)
+        coverage.sample_irq_context(cas_coverage::CTX_FAULT);
+    end
+    if (rec.irq_pop) begin
+      irq_pops++;
+      return_pc    = rec.next_pc;
+      return_watch = 1;
+    end
+    if (model.tvec != tvec_seen) begin
+      tvec_seen  = model.tvec;
+      tvec_cycle = now;
+    end
     if (rec.trap) begin
       traps++;
       cause_count[int'(rec.cause)] = cause_count.exists(int'(rec.cause)) ?
@@ -149,6 +248,197 @@ class cas_scoreboard;
     if (rec.sticky_change) sticky_queue.push_back(rec.sticky);
     if (coverage != null) coverage.sample(rec);
     if (model.pc == stop_pc) done = 1;
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Interrupt stimulus
+  // --------------------------------------------------------------------------
+  // An armed source may become pending at a time the bench cannot see. The
+  // bench disarms it once the event is over, and the event is latched in the
+  // model then unless an entry has already claimed it.
+  function void arm(int source);
+    irq_armed[source]   = 1'b1;
+    irq_claimed[source] = 1'b0;
+  endfunction
+
+  function void disarm(int source, bit occurred);
+    irq_armed[source] = 1'b0;
+    if (occurred && !irq_claimed[source]) model.irq_latched[source] = 1'b1;
+  endfunction
+
+  function void irq_reset();
+    irq_armed   = '0;
+    irq_claimed = '0;
+    history_fill = 0;
+  endfunction
+
+  function void record_history();
+    logic [24:0] sure = model.irq_pending();
+    history_head                = (history_head + 1) % IRQ_HISTORY;
+    sure_history[history_head]    = model.irq_eligible(sure);
+    pending_history[history_head] = sure | irq_armed;
+    allowed_history[history_head] = model.irq_eligible('1);
+    ie_history[history_head]    = model.ie;
+    if (history_fill < IRQ_HISTORY) history_fill++;
+  endfunction
+
+  function int history_index(int age);
+    return (history_head - age + IRQ_HISTORY) % IRQ_HISTORY;
+  endfunction
+
+  function bit beats(int rival, int source);
+    logic [3:0] rival_prio = model.irq_priority(rival);
+    logic [3:0] source_prio = model.irq_priority(source);
+    return rival_prio > source_prio || (rival_prio == source_prio && rival < source);
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Interrupt entry
+  // --------------------------------------------------------------------------
+  function void irq_entry(cas_pkg::trace_t trace);
+    int source = int'(trace.irq_source);
+    int depth = (history_fill < IRQ_WINDOW + 1) ? history_fill : IRQ_WINDOW + 1;
+    bit possible = 0;
+    int rival = -1;
+    irq_event_t entry;
+    cas_commit rec;
+    if (done) begin
+      error($sformatf("interrupt %0d traced after the end of the program", source));
+      return;
+    end
+    if (model.stopped) begin
+      error($sformatf("interrupt %0d traced after the model stopped on a double fault", source));
+      return;
+    end
+    if (source >= cas_pkg::IRQ_SOURCES) begin
+      error($sformatf("interrupt of source %0d, which does not exist", source));
+      return;
+    end
+
+    // Legal at this point
+    begin
+      bit was_pending = 0;
+      bit was_allowed = 0;
+      bit had_ie = 0;
+      for (int age = 0; age < depth; age++) begin
+        int index = history_index(age);
+        if (pending_history[index][source]) was_pending = 1;
+        if (allowed_history[index][source]) was_allowed = 1;
+        if (ie_history[index]) had_ie = 1;
+      end
+      possible = was_pending && was_allowed && had_ie;
+    end
+    for (int other = 0; other < cas_pkg::IRQ_SOURCES; other++) begin
+      bit always_sure = (depth > IRQ_WINDOW);
+      if (other == source || !beats(other, source)) continue;
+      for (int age = 0; age < depth; age++) begin
+        int index = history_index(age);
+        if (!ie_history[index] || !sure_history[index][other]) always_sure = 0;
+      end
+      if (always_sure && rival < 0) rival = other;
+    end
+    if (!possible) begin
+      error($sformatf(
+            "interrupt %0d at pc %08h not eligible in the last %0d cycles: IE %0d, pending %07h, enable %07h, priority %0d, level %0d",
+            source,
+            trace.pc,
+            depth,
+            model.ie,
+            model.irq_pending() | irq_armed,
+            model.irq_enable,
+            model.irq_priority(source),
+            model.irq_level
+            ));
+    end
+    if (rival >= 0) begin
+      error($sformatf(
+            "interrupt %0d (priority %0d) taken while source %0d (priority %0d) was eligible throughout",
+            source,
+            model.irq_priority(source),
+            rival,
+            model.irq_priority(rival)
+            ));
+    end
+
+    // Apply it
+    if (irq_armed[source] && !model.irq_latched[source]) begin
+      model.irq_latched[source] = 1'b1;
+      irq_claimed[source]       = 1'b1;
+    end
+    entry.cycle        = now;
+    entry.source       = source;
+    entry.level_before = model.irq_level;
+    entry.wfi_wake     = model.waiting;
+    entry.after_tvec   = (now - tvec_cycle <= IRQ_WINDOW);
+    entry.scenario     = scenario;
+    entry.handler_cycle = -1;
+    rec                = model.interrupt(source);
+    last               = rec;
+    commits++;
+    entry.pc          = rec.pc;
+    entry.next_pc     = rec.next_pc;
+    entry.depth       = model.irq_stack.size();
+    entry.masked_tail = rec.in_loop;
+    entry.loop_end    = rec.loop_end;
+    irq_log.push_back(entry);
+    eligible_cycles = 0;
+    if (verbose) $display("%0d interrupt %s", now, rec.describe());
+    if (trace.pc !== rec.pc) begin
+      error($sformatf("interrupt %0d traced at pc %08h, model expects %08h", source, trace.pc,
+                      rec.pc));
+    end
+    if (trace.commit !== 1'b0 || trace.trap !== 1'b1) begin
+      error($sformatf("interrupt %0d traced with commit %0d trap %0d", source, trace.commit,
+                      trace.trap));
+    end
+    if (trace.next_pc !== rec.next_pc) begin
+      error($sformatf("interrupt %0d traced next %08h, model: %s", source, trace.next_pc,
+                      rec.describe()));
+    end
+    if (coverage != null) coverage.sample_irq(entry.source, entry.depth, entry.masked_tail,
+                                               entry.loop_end, entry.wfi_wake, entry.after_tvec,
+                                               entry.scenario);
+  endfunction
+
+  // A WFI with IE clear wakes only for an eligible source. A test that
+  // halts the core in WFI clears the model's wait itself.
+  function void wfi_wake();
+    int depth = (history_fill < IRQ_WINDOW + 1) ? history_fill : IRQ_WINDOW + 1;
+    logic [24:0] was_pending = '0;
+    logic [24:0] was_allowed = '0;
+    bit possible;
+    for (int age = 0; age < depth; age++) begin
+      was_pending |= pending_history[history_index(age)];
+      was_allowed |= allowed_history[history_index(age)];
+    end
+    possible = (was_pending & was_allowed) != 0;
+    if (!possible) error($sformatf("core left WFI at %08h with no eligible source", model.pc));
+    else if (coverage != null) coverage.sample_irq_context(cas_coverage::CTX_WFI);
+  endfunction
+
+  // An eligible source left untaken for longer than the bound
+  function void take_bound(cas_pkg::trace_t trace, bit was_waiting);
+    bit counted = trace.commit || trace.trap || was_waiting;
+    bit due = (model.ie || was_waiting) && sure_history[history_head] != 0 &&
+        (ie_history[history_head] || was_waiting) && !model.stopped;
+    if (trace.intr || !due || irq_check_off) begin
+      eligible_cycles = 0;
+      return;
+    end
+    if (counted) eligible_cycles++;
+    if (eligible_cycles > ((was_waiting && !ie_history[history_head]) ? WFI_WAKE_BOUND :
+                           IRQ_TAKE_BOUND)) begin
+      irq_late++;
+      error($sformatf(
+            "source %0d eligible for %0d counted cycles without an entry (IE %0d, WFI %0d, pc %08h)",
+            model.irq_winner(sure_history[history_head]),
+            eligible_cycles,
+            model.ie,
+            was_waiting,
+            model.pc
+            ));
+      eligible_cycles = 0;
+    end
   endfunction
 
   // --------------------------------------------------------------------------

@@ -50,7 +50,10 @@ module tb_cas_top;
   always @(posedge ctl.clk) reset_taken <= !ctl.rst_n;
 
   always @(negedge ctl.clk) begin
-    if (env != null && ctl.rst_n === 1'b1) env.sb.sample(trace);
+    if (env != null && ctl.rst_n === 1'b1) begin
+      env.sb.now = ctl.cycle;
+      env.sb.sample(trace);
+    end
     if (reset_taken === 1'b1 && ctl.rst_n === 1'b0 && (axi.awready || axi.wready || axi.arready))
     begin
       port_errors++;
