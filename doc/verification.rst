@@ -29,8 +29,9 @@ File                               Contents
                                    labels
 ``dv/model/cas_isa_model.svh``     Reference model: registers, STICKY, loops and tail masks,
                                    privilege and domain, trap registers, MPU, control
-                                   registers seen by the core, DTCM and ITCM
-``dv/model/cas_isa_gen.svh``       Random bundle generator
+                                   registers seen by the core, interrupt controller and
+                                   priority stack, WFI, DTCM and ITCM
+``dv/model/cas_isa_gen.svh``       Random bundle generator, interrupt handler
 ``dv/model/tb_model_selftest.sv``  Known-answer checks of the model, no RTL
 ``dv/tb/cas_tb_host.svh``          Host AXI4 master with random backpressure on all channels
 ``dv/tb/cas_tb_scoreboard.svh``    Trace against model
@@ -39,6 +40,7 @@ File                               Contents
 ``dv/tb/cas_tb_tests.svh``         Scenarios selected by ``+test=NAME``
 ``dv/tb/cas_tb_tests_mem.svh``     Scenarios of the memory path, the MPU and the register
                                    bus, with the host load and the arbiter watch
+``dv/tb/cas_tb_tests_irq.svh``     Interrupt scenarios
 ``dv/tb/tb_cas_top.sv``            Top, clock, port monitors, cycle watchdog
 ``dv/tb/bench.vlt``                Lint waivers of the bench, each with its reason
 ``dv/tb/n/bench.f``                The same bench compiled for build N
@@ -72,6 +74,29 @@ A bundle traced after the program's end, before the start, or after a double
 fault is an error. The bundle that double-faults may be left out of the trace,
 since the core then stops.
 
+An interrupt entry is traced with commit 0, trap 1, ``intr`` 1 and the source
+in ``irq_source``, at the pc of the replaced bundle and with TVEC as next pc.
+The scoreboard judges it against the model and its own record of the
+stimulus: the lines it drives, the events latched in the model (a doorbell
+or an IRQ page write by the core, a doorbell written by the host), and the
+DMA events it has armed but cannot time. Selection, the line synchronizer and
+the two-cycle delay of a committed write make the design lag the model, so
+each entry is judged over the last 8 cycles, the latency of ISA section 9.5
+(``IRQ_WINDOW``). The source must have been pending, enabled above the level
+and under STATUS.IE in that window, each condition in at least one cycle, and
+no source that beats it may have been eligible under IE in every cycle of
+it. The entry is then applied to the model, and the traced pc and next pc
+must match. An armed event that an entry claims is latched in the model at
+that point. Otherwise it is latched when the bench sees the channel stop.
+
+A source that stays eligible under IE must be entered within 8 counted
+cycles (``IRQ_TAKE_BOUND``). A cycle counts when it commits or traps a
+bundle. A hold in EX2, a DTCM refusal, a refetch or a halt shows as a cycle
+without a bundle, so holds lengthen the bound by their own length. While the
+model waits in WFI every cycle counts. A WFI with IE clear must let its next
+bundle commit within 16 cycles of a source becoming eligible
+(``WFI_WAKE_BOUND``), and must not wake without one.
+
 1.3 Random programs
 -------------------
 
@@ -86,6 +111,16 @@ TRAP syllables, faulting accesses and about 3 percent illegal bundles. A trap
 handler steps the saved pc over the faulting bundle. The model self-test runs
 40 generated programs and requires that every planned trap, and no other, is
 taken.
+
+With the interrupt option (test ``random_irq``) the prologue installs the
+shared interrupt handler, writes a random action word for every source
+(clear its pending bit, mask it, set IE for nesting, delay loop), random
+priorities and a random enable set, and about 3 percent of the bundles
+enable that set again. The handler saves r28 to r31, EPC, STATUS and CAUSE on
+a stack at r0, which no generated syllable writes. While the program runs,
+the bench raises random lines for 1 to 300 cycles, writes the doorbell and
+starts DMA transfers that complete or are aborted, with their events armed
+as described in section 1.2.
 
 With the MPU option (test ``random_mpu``) the prologue enables the MPU. Region 0
 lets the supervisor execute the ITCM, regions 1 to 3 split the DTCM at two
@@ -160,6 +195,38 @@ top_n_dtcm_load         tb/n      207   ``+test=dtcm_load +seed=207``
 top_n_mpu_sync          tb/n      208   ``+test=mpu_sync +seed=208``
 top_n_host_mpu          tb/n      209   ``+test=host_mpu +seed=209``
 top_n_random_mpu        tb/n      210   ``+test=random_mpu +seed=210``
+top_irq_sources         tb        41    ``+test=irq_sources +seed=41``
+top_irq_priority        tb        42    ``+test=irq_priority +seed=42``
+top_irq_nesting         tb        43    ``+test=irq_nesting +seed=43``
+top_irq_lines           tb        44    ``+test=irq_lines +seed=44``
+top_irq_tail_itcm       tb        45    ``+test=irq_tail_itcm +seed=45``
+top_irq_tail_buffer     tb        46    ``+test=irq_tail_buffer +seed=46``
+top_irq_refusal         tb        47    ``+test=irq_refusal +seed=47``
+top_irq_hold            tb        48    ``+test=irq_hold +seed=48``
+top_irq_tvec            tb        49    ``+test=irq_tvec +seed=49``
+top_irq_fault           tb        50    ``+test=irq_fault +seed=50``
+top_irq_wfi             tb        51    ``+test=irq_wfi +seed=51``
+top_irq_wfi_debug       tb        52    ``+test=irq_wfi_debug +seed=52``
+top_irq_core_reset      tb        53    ``+test=irq_core_reset +seed=53``
+top_irq_latency         tb        54    ``+test=irq_latency +seed=54``
+top_random_irq_1        tb        121   ``+test=random_irq +seed=121``
+top_random_irq_2        tb        122   ``+test=random_irq +seed=122``
+top_random_irq_3        tb        123   ``+test=random_irq +seed=123``
+top_n_irq_sources       tb/n      241   ``+test=irq_sources +seed=241``
+top_n_irq_priority      tb/n      242   ``+test=irq_priority +seed=242``
+top_n_irq_nesting       tb/n      243   ``+test=irq_nesting +seed=243``
+top_n_irq_lines         tb/n      244   ``+test=irq_lines +seed=244``
+top_n_irq_tail_itcm     tb/n      245   ``+test=irq_tail_itcm +seed=245``
+top_n_irq_tail_buffer   tb/n      246   ``+test=irq_tail_buffer +seed=246``
+top_n_irq_refusal       tb/n      247   ``+test=irq_refusal +seed=247``
+top_n_irq_hold          tb/n      248   ``+test=irq_hold +seed=248``
+top_n_irq_tvec          tb/n      249   ``+test=irq_tvec +seed=249``
+top_n_irq_fault         tb/n      250   ``+test=irq_fault +seed=250``
+top_n_irq_wfi           tb/n      251   ``+test=irq_wfi +seed=251``
+top_n_irq_wfi_debug     tb/n      252   ``+test=irq_wfi_debug +seed=252``
+top_n_irq_core_reset    tb/n      253   ``+test=irq_core_reset +seed=253``
+top_n_irq_latency       tb/n      254   ``+test=irq_latency +seed=254``
+top_n_random_irq        tb/n      221   ``+test=random_irq +seed=221``
 ======================  ========  ====  ==========================================
 
 The bench ``tb/n`` is the same bench compiled with ``CAS_TB_BUILD_N`` against
@@ -277,6 +344,51 @@ host_narrow             Byte and halfword write bursts of every type into the DT
                         and random strobes, 36 reads of sizes 1, 2 and 4 of every type each
                         read twice, and the whole area read twice as words
 random_mpu              Generated programs of 400 bundles with the MPU option of section 1.3
+irq_sources             Each of the 16 lines, DMA completion and DMA error (by ABORT) of every
+                        channel through real transfers, and a doorbell written by the host,
+                        each entered exactly once
+irq_priority            Six sources pending while IE is clear, among them a doorbell written
+                        by the core, a source at priority 0 and a disabled one, entered in
+                        the order of the bench's own table (priority, then lower number)
+irq_nesting             Lines at priorities 3, 6 and 9 preempting to depth 3 with IE set in
+                        their handlers, then a line at priority 6 that must wait for the
+                        handler of equal priority to return, depths and levels at entry
+irq_lines               A line that rises and falls while a higher handler runs with IE
+                        clear is never entered, a line held high is entered again after each
+                        of three returns, eight one-cycle pulses
+irq_tail_itcm           Element loop of count 13 with an 80-bundle body, the line raised
+                        when the model enters the masked tail iteration, run with and
+                        without the interrupt. The entry must fall in the tail iteration,
+                        and both final states must agree outside the trap registers
+irq_tail_buffer         The same with a 24-bundle body and count 51, so the body runs
+                        six times before the tail
+irq_refusal             30 line entries while both slots load and store on bank 0 and the
+                        host and DMA channel 0 write it. At least one entry must come within
+                        8 cycles of a waiting load-store request (``wait_cycles``)
+irq_hold                30 line entries while a control-register write waits in EX2 behind
+                        bank-0 stores under host load. At least one entry must replace the
+                        control write
+irq_tvec                ``TRAP_TVEC`` written in the bundle before the STATUS write that
+                        lets a pending line in, which must use the new vector, then a
+                        priority write and a TVEC write in consecutive bundles
+irq_fault               A line enabled 0 to 4 bundles before a misaligned load, a load
+                        fault or an illegal bundle, 15 times. At least one entry must
+                        replace the faulting bundle, and the fault must follow the return.
+                        Then a RETT after ``TRAP_CAUSE.INTERRUPT`` is written, with an
+                        empty stack, which must raise NEST_FAULT
+irq_wfi                 WFI woken with IE set (entry, EPC after the WFI) and with IE clear
+                        (no entry, execution goes on), no bundle during either wait, and a
+                        WFI with a source already eligible
+irq_wfi_debug           Debug halt during a WFI (DBG_STATUS, DBG_PC after the WFI) and a
+                        single step of a WFI bundle
+irq_core_reset          Core reset at depth 3 with a latched doorbell: SLVERR from the TRAP
+                        and IRQ pages during the reset, a doorbell lost in it, every IRQ
+                        register at reset with the line still high shown pending, then a
+                        new program entered from level 0 at priority 1
+irq_latency             Six entries from a hold-free loop, each timed from the sampling edge
+                        of the line to the handler's first bundle in EX2, target 8 cycles
+random_irq              Generated programs of 400 bundles with the interrupt option of
+                        section 1.3
 ======================  =====================================================================
 
 4 Cover points
@@ -299,6 +411,13 @@ access_cg       Address bits 3:0, bank, size, load or store, size crossed with
                 make trap), store crossed with bank
 hazard_cg       Distance from the last write of a source register, 1 to 8 and
                 further, scalar or vector, crossed
+irq_cg          Source of each interrupt entry (0 to 24), stack depth after the
+                entry (1, 2 and 3)
+irq_context_cg  Condition met by an entry: none, fault in the replaced bundle
+                (sampled when it faults after the return), loop-end bundle, masked
+                tail iteration, refusal scenario, hold scenario, WFI wake (also a
+                WFI with IE clear that wakes), within 8 cycles of a TVEC change
+nest_fault_cg   Cause NEST_FAULT (code 10)
 ==============  ===================================================================
 
 5 Corner cases
@@ -311,7 +430,7 @@ mapped to tests below.
 Case                                                    Test
 ======================================================  ===========================================
 Trip counts 0 and 1, nested loops ending on one bundle  loops
-Interrupt inside a masked tail iteration                Not covered: no interrupt controller yet
+Interrupt inside a masked tail iteration                irq_tail_itcm, irq_tail_buffer (M and N)
 MPU reprogramming while a DMA channel is in flight      dma_mpu_reprogram (M and N)
 Unaligned load crossing into a denied region            mpu, mpu_sync (every 2-byte offset)
 Metrics pinned at saturation across normalization       turbo
@@ -320,10 +439,11 @@ Review 1, refused DTCM request under saturation         dtcm_refusal, with host 
 Review 2, element counts 0, 1, 5, 8, 13 and by MMIO     loops, loops_host
 Review 3, MPU shrink and loop-register read             mpu, loops, mpu_sync (shrink of the next
                                                         bundle and of the next load, trap-vector
-                                                        write followed by a trap). A trap-vector
-                                                        write followed by an interrupt is not
-                                                        covered
-Review 4 and 5, interrupts in buffered loops            Not covered: no interrupt controller yet
+                                                        write followed by a trap), irq_tvec
+                                                        (followed by an interrupt)
+Review 4 and 5, interrupts in buffered loops            irq_tail_buffer, random_irq. Whether the
+                                                        body was replayed from the loop buffer is
+                                                        not observed
 Review 6, MPU write with DMA in flight                  dma_mpu_reprogram (M and N)
 Review 7, masked tail store at a region limit           mpu, mpu_sync (1 to 7 lanes)
 Review 8, turbo kernel cycles per bit                   Not covered here
@@ -359,13 +479,22 @@ goes to the specification's owner before it is called a design fault.
    generator leaves every other unused field at zero.
 #. A bundle that holds TRAP is traced with both commit and trap set.
 #. ``DBG_PC`` reads ``SYS_START_PC`` after a core reset.
+#. The interrupt latency of ISA section 9.5 is counted in cycles from the
+   one that the sampling edge starts up to and including the cycle in which
+   the handler's first bundle is in EX2. Counting edges after the sampling
+   edge instead gives one cycle less.
+#. A WFI in the bundle that ends a loop body saves the next bundle to
+   execute, not the fall-through address. No test places a WFI there.
+#. A WFI single-stepped or interrupted by a debug halt does not wait again
+   after the resume.
 
 7 Status
 ========
 
-The model self-test (``model_selftest``) passes with 141 checks, including 40
+The model self-test (``model_selftest``) passes with 166 checks, including 40
 generated programs of 7,405 bundles in which 166 planned traps and no others
-were taken. Before the RTL top existed, the bench was run against a
+were taken, and 25 known-answer checks of the IRQ page, the priority stack,
+interrupt entry, NEST_FAULT, WFI and the core reset of the controller. Before the RTL top existed, the bench was run against a
 behavioural stand-in that executes the model behind the same ports. That run
 proves only the bench's own plumbing, and a fault planted in the stand-in's
 trace was caught by the scoreboard.
@@ -376,6 +505,25 @@ builds except ``loop_overhead``, which is listed as a known failure. Its nest
 with an inner body of 1 bundle took 33 cycles for 23 bundles, against the
 target of 0 overhead cycles, while the bodies of 8 and 64 bundles took no extra
 cycle. Each failure has been handed over as a short case.
+
+The interrupt tests of section 3 and ``random_irq`` were run on both builds
+with the test runner of ``make test``, selected on their own together with
+``smoke``, ``traps``, ``random`` and ``dma_done_irq``, and all of them passed.
+The whole list has not been run since they were added. The measured figures
+are listed below (tests ``top_irq_latency``, ``top_irq_wfi``,
+``top_irq_refusal``, ``top_irq_hold`` and ``top_irq_fault`` with their build N
+twins).
+
+==========================================================  ======  ======  ======
+Figure                                                      M       N       Target
+==========================================================  ======  ======  ======
+Interrupt latency, six rounds each (cycles)                 8       8       8
+Interrupt entry after the sampling edge (cycle)             3       3
+Next bundle after a WFI woken with IE clear (cycle)         9       9
+Entries within 8 cycles of a waiting request, of 30         29      30
+Entries replacing the held control write, of 30             9       2
+Entries replacing a faulting bundle, of 15                  3       3
+==========================================================  ======  ======  ======
 
 7.1 DTCM load target
 --------------------
@@ -438,8 +586,33 @@ The following limits of the bench are known:
 * The system memory answers within 2 to 12 cycles in ``dma_load``, so at most
   3 DMA writes were outstanding. No AXI or AHB error response is given.
 
-The following are not built yet: the host interrupt and doorbell, interrupts,
-and arbiter wait bounds under DMA load.
+The interrupt checks have the following limits:
+
+* Each condition of an entry (pending, enabled above the level, IE) is
+  checked somewhere in the 8-cycle window, not in one cycle together. An
+  entry made from a stale mix of them inside the window passes.
+* DMA events are timed only between the START (or ABORT) and the bench's
+  next read of a stopped channel. The latency of internal sources (7 cycles
+  from the event) is not measured.
+* The bound on an untaken interrupt counts only cycles that commit or trap a
+  bundle, so a pipeline that stops committing for good is caught only by the
+  cycle watchdog. The 16-cycle bound on a WFI with IE clear is the bench's
+  own choice, and 9 cycles were measured (``irq_wfi``).
+* Whether ``irq_tail_buffer`` ran from the loop buffer is not observed, and
+  the refusal and hold scenarios are judged from ``wait_cycles`` and from the
+  replaced bundle, not from a probe of EX2 or EX3.
+* Every program runs its interrupts in supervisor mode. No entry from user
+  mode, no host write of the IRQ page, no IRQ page write refused under
+  ``MPU_CTRL.LOCK``, no event meeting its own W1C clear, no interrupt during
+  a single step with a source eligible, and no MPU-write hold meeting an
+  interrupt is tested.
+* ``make coverage`` has not been run since the interrupt tests were added.
+  A coverage run of those 32 tests alone (the test runner with
+  ``--coverage``) hit every bin of ``irq_cg``, ``irq_context_cg`` and
+  ``nest_fault_cg``.
+
+The following are not built yet: the host interrupt and doorbell, and arbiter
+wait bounds under DMA load.
 
 8 Coverage
 ==========

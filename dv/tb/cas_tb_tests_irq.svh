@@ -1136,8 +1136,10 @@ class cas_irq_tests extends cas_dma_tests;
     env.set_lines('0);
     foreach (channel_state[channel]) if (channel_state[channel] != 0) dma_settle(
         channel, channel_state[channel] == 2);
-    $display("random_irq: %0d bundles, %0d traps, %0d interrupts, %0d returns, %0d stimulus events",
-             env.sb.commits, env.sb.traps, env.sb.irq_log.size(), env.sb.irq_pops, events);
+    $display(
+        "random_irq: %0d bundles, %0d traps, %0d interrupts, %0d returns, depth %0d at the end, %0d stimulus events",
+        env.sb.commits, env.sb.traps, env.sb.irq_log.size(), env.sb.irq_pops,
+        env.model.irq_stack.size(), events);
     env.checks++;
     if (env.sb.irq_log.size() == 0) env.error("random_irq: no interrupt was taken");
     if (reached) env.compare_state();
