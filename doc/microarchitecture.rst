@@ -255,7 +255,8 @@ Cycle  Event
 
 An event of an internal source is latched at the edge that ends its pulse
 and enters the table at cycle 2, so its handler reaches EX2 in the seventh
-cycle after that edge.
+cycle after that edge. ``make test`` measures the external figure in the test
+``top_irq_latency``.
 
 5.4 Wait for interrupt
 ----------------------
