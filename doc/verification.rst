@@ -507,9 +507,9 @@ target of 0 overhead cycles, while the bodies of 8 and 64 bundles took no extra
 cycle. Each failure has been handed over as a short case.
 
 The interrupt tests of section 3 and ``random_irq`` were run on both builds
-with the test runner of ``make test``, selected on their own together with
-``smoke``, ``traps``, ``random`` and ``dma_done_irq``, and all of them passed.
-The whole list has not been run since they were added. The measured figures
+with the test runner of ``make test``, together with every other top-level
+test and the model self-test (87 tests), and all of them passed. The unit
+benches of the list were not part of that run. The measured figures
 are listed below (tests ``top_irq_latency``, ``top_irq_wfi``,
 ``top_irq_refusal``, ``top_irq_hold`` and ``top_irq_fault`` with their build N
 twins).
@@ -606,6 +606,10 @@ The interrupt checks have the following limits:
   ``MPU_CTRL.LOCK``, no event meeting its own W1C clear, no interrupt during
   a single step with a source eligible, and no MPU-write hold meeting an
   interrupt is tested.
+* The host driver serves one write caller and one read caller at a time,
+  so no test writes through the host while the host load runs. The
+  interrupt lines of ``irq_refusal`` and ``irq_hold`` therefore fall as soon
+  as their entry is traced instead of being masked and enabled again.
 * ``make coverage`` has not been run since the interrupt tests were added.
   A coverage run of those 32 tests alone (the test runner with
   ``--coverage``) hit every bin of ``irq_cg``, ``irq_context_cg`` and

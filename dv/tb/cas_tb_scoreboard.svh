@@ -92,7 +92,6 @@ class cas_scoreboard;
   bit                   return_watch;
   irq_event_t           irq_log          [$];
   int                   irq_pops;
-  int                   irq_late;
 
   function new(cas_isa_model model, cas_coverage coverage);
     this.model    = model;
@@ -120,7 +119,6 @@ class cas_scoreboard;
     history_head    = 0;
     eligible_cycles = 0;
     irq_pops        = 0;
-    irq_late        = 0;
     return_watch    = 0;
     tvec_cycle      = -1000;
     tvec_seen       = (model != null) ? model.tvec : '0;
@@ -267,18 +265,18 @@ class cas_scoreboard;
   endfunction
 
   function void irq_reset();
-    irq_armed   = '0;
-    irq_claimed = '0;
+    irq_armed    = '0;
+    irq_claimed  = '0;
     history_fill = 0;
   endfunction
 
   function void record_history();
     logic [24:0] sure = model.irq_pending();
-    history_head                = (history_head + 1) % IRQ_HISTORY;
+    history_head                  = (history_head + 1) % IRQ_HISTORY;
     sure_history[history_head]    = model.irq_eligible(sure);
     pending_history[history_head] = sure | irq_armed;
     allowed_history[history_head] = model.irq_eligible('1);
-    ie_history[history_head]    = model.ie;
+    ie_history[history_head]      = model.ie;
     if (history_fill < IRQ_HISTORY) history_fill++;
   endfunction
 
@@ -428,7 +426,6 @@ class cas_scoreboard;
     if (counted) eligible_cycles++;
     if (eligible_cycles > ((was_waiting && !ie_history[history_head]) ? WFI_WAKE_BOUND :
                            IRQ_TAKE_BOUND)) begin
-      irq_late++;
       error($sformatf(
             "source %0d eligible for %0d counted cycles without an entry (IE %0d, WFI %0d, pc %08h)",
             model.irq_winner(sure_history[history_head]),
