@@ -1068,6 +1068,580 @@ class cas_irq_tests extends cas_dma_tests;
   endtask
 
   // --------------------------------------------------------------------------
+  // Entry from user mode in a non-zero domain
+  // --------------------------------------------------------------------------
+  // The user code leaves through RETT with PDOMAIN set. The handler loads
+  // TRAP_STATUS into r29, which the scoreboard matches against the model. A
+  // control-register load after the returns must fault with PRIVILEGED.
+  localparam logic [2:0] USER_DOMAIN = 3'd5;
+
+  task automatic irq_user();
+    cas_prog prog;
+    logic [31:0] user_code;
+    logic [31:0] status_in_handler = {21'd0, USER_DOMAIN, 4'd0, 4'b0110};
+    int sources[4] = '{4, DOORBELL, 4, DOORBELL};
+    bit seen;
+    enable           = '0;
+    enable[4]        = 1;
+    enable[DOORBELL] = 1;
+    prio[4]          = 3;
+    prio[DOORBELL]   = 6;
+    actions[4]        = ACT_CLEAR | (32'd60 << 16);
+    actions[DOORBELL] = ACT_CLEAR;
+    prog = irq_frame(0);
+    prog.add_ref(cas_enc::j("J", 0), "leave", FIX_J);
+    prog.stop();
+
+    // User code
+    user_code = prog.here();
+    for (int pass = 0; pass < 3; pass++) busy_loop(prog, 1000, $sformatf("user_busy_%0d", pass));
+    prog.li(R_ADDR, env.TRAP + 32'(cas_pkg::TRAP_SCRATCH));
+    prog.one(cas_enc::u("MOVI", R_SKIP, 4));
+    prog.one(cas_enc::m_imm("LW", 20, R_ADDR, 0));
+    prog.one(cas_enc::u("MOVI", R_SKIP, 0));
+    prog.one(cas_enc::i("ADDI", 21, 21, 1));
+    prog.add_ref(cas_enc::j("J", 0), "done", FIX_J);
+    prog.stop();
+
+    // Into user mode with IE from PIE
+    prog.label("leave");
+    prog.li(R_ADDR, env.TRAP + 32'(cas_pkg::TRAP_STATUS));
+    prog.li(R_SCRATCH, {21'd0, USER_DOMAIN, 8'h02});
+    prog.one(cas_enc::m_imm("SW", R_SCRATCH, R_ADDR, 0));
+    prog.li(R_ADDR, env.TRAP + 32'(cas_pkg::TRAP_EPC));
+    prog.li(R_SCRATCH, user_code);
+    prog.one(cas_enc::m_imm("SW", R_SCRATCH, R_ADDR, 0));
+    prog.one(cas_enc::rett());
+    prog.label("done");
+    edge_data();
+    start(prog);
+
+    wait_pc("irq_user", user_code, STEP_CYCLES, seen);
+    foreach (sources[round]) begin
+      int source = sources[round];
+      int taken = entries_of(source);
+      longint start_cycle = env.ctl.cycle;
+      cycles(gen.range(30, 200));
+      env.expect_equal($sformatf("irq_user: round %0d, model in user mode before the event", round),
+                       {env.model.priv, env.model.domain}, {1'b0, USER_DOMAIN});
+      if (source == DOORBELL) host_doorbell();
+      else env.set_line(source, 1);
+      wait_entry("irq_user", source, taken + 1, 2000, seen);
+      if (source < 16) env.set_line(source, 0);
+      if (!seen) break;
+      env.expect_equal($sformatf("irq_user: round %0d, STATUS after the entry", round),
+                       env.model.status_value(), status_in_handler);
+      env.expect_equal($sformatf("irq_user: round %0d, domain after the entry", round),
+                       env.model.domain, USER_DOMAIN);
+      while (env.sb.irq_pops < env.sb.irq_log.size() && env.ctl.cycle - start_cycle < STEP_CYCLES)
+      @(negedge env.ctl.clk);
+      env.expect_equal($sformatf("irq_user: round %0d, privilege and domain after RETT", round),
+                       {env.model.priv, env.model.domain}, {1'b0, USER_DOMAIN});
+    end
+    run_to_end(prog, 200000);
+    env.expect_equal("irq_user: entries", env.sb.irq_log.size(), 4);
+    env.expect_equal("irq_user: PRIVILEGED traps after the returns",
+                     env.sb.cause_count.exists(int'(cas_pkg::CAUSE_PRIVILEGED)) ?
+                     env.sb.cause_count[int'(cas_pkg::CAUSE_PRIVILEGED)] : 0, 1);
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Host access to the IRQ page and its lock
+  // --------------------------------------------------------------------------
+  // The core stays halted. Every access is made from this one thread,
+  // because the host driver takes one caller at a time.
+  task automatic host_irq_write(string what, logic [11:0] offset, logic [31:0] value,
+                                logic [1:0] expected);
+    logic [ 1:0] resp;
+    logic [31:0] unused;
+    bit          any;
+    env.host.write32(IRQ + 32'(offset), value, resp);
+    env.expect_equal($sformatf("%s: write response", what), resp, expected);
+    if (expected == RESP_OKAY)
+      void'(env.model.ctrl_access({cas_pkg::PAGE_IRQ, offset}, 1, value, unused, 1, any));
+  endtask
+
+  task automatic host_irq_read(string what, logic [11:0] offset, logic [31:0] expected);
+    logic [31:0] value;
+    logic [ 1:0] resp;
+    env.host.read32(IRQ + 32'(offset), value, resp);
+    env.expect_equal($sformatf("%s: read of %03h", what, offset), {resp, value}, {RESP_OKAY,
+                     expected});
+  endtask
+
+  task automatic irq_host_page();
+    logic [11:0] prio_offset[4];
+    logic [11:0] unmapped[4] = '{12'h020, 12'h024, 12'h100, 12'hFFC};
+    logic [31:0] value;
+    logic [1:0] resp;
+    logic [24:0] latched;
+    bit seen;
+    foreach (prio_offset[index]) prio_offset[index] = cas_pkg::IRQ_PRIO + 12'(4 * index);
+    env.irq_used = 1;
+
+    // Reset values
+    host_irq_read("reset", cas_pkg::IRQ_PENDING, 32'h0);
+    host_irq_read("reset", cas_pkg::IRQ_ENABLE, 32'h0);
+    host_irq_read("reset", cas_pkg::IRQ_LEVEL, 32'h0);
+    host_irq_read("reset", cas_pkg::IRQ_ACTIVE, 32'h0);
+    foreach (prio_offset[index]) host_irq_read("reset", prio_offset[index], 32'h0);
+
+    // Enable and priorities, masks taken from the register table
+    host_irq_write("IRQ_ENABLE all ones", cas_pkg::IRQ_ENABLE, 32'hFFFF_FFFF, RESP_OKAY);
+    host_irq_read("IRQ_ENABLE all ones", cas_pkg::IRQ_ENABLE, 32'h01FF_FFFF);
+    foreach (prio_offset[index]) begin
+      host_irq_write("IRQ_PRIO all ones", prio_offset[index], 32'hFFFF_FFFF, RESP_OKAY);
+      host_irq_read("IRQ_PRIO all ones", prio_offset[index], (index == 3) ? 32'hF : 32'hFFFF_FFFF);
+    end
+    for (int round = 0; round < 8; round++) begin
+      logic [31:0] data = env.host.next();
+      int index = gen.range(0, 3);
+      host_irq_write("IRQ_ENABLE", cas_pkg::IRQ_ENABLE, data, RESP_OKAY);
+      host_irq_read("IRQ_ENABLE", cas_pkg::IRQ_ENABLE, data & 32'h01FF_FFFF);
+      data = env.host.next();
+      host_irq_write("IRQ_PRIO", prio_offset[index], data, RESP_OKAY);
+      host_irq_read("IRQ_PRIO", prio_offset[index], (index == 3) ? (data & 32'hF) : data);
+    end
+    env.compare_irq();
+
+    // Read-only registers and unmapped offsets
+    host_irq_write("IRQ_LEVEL", cas_pkg::IRQ_LEVEL, 32'h0000_0F0F, RESP_SLVERR);
+    host_irq_write("IRQ_ACTIVE", cas_pkg::IRQ_ACTIVE, 32'h0000_FFFE, RESP_SLVERR);
+    host_irq_read("after read-only writes", cas_pkg::IRQ_LEVEL, 32'h0);
+    host_irq_read("after read-only writes", cas_pkg::IRQ_ACTIVE, 32'h0);
+    foreach (unmapped[index]) begin
+      host_irq_write($sformatf("unmapped %03h", unmapped[index]), unmapped[index], 32'hFFFF_FFFF,
+                     RESP_SLVERR);
+      env.host.read32(IRQ + 32'(unmapped[index]), value, resp);
+      env.expect_equal($sformatf("unmapped %03h: read response", unmapped[index]), resp,
+                       RESP_SLVERR);
+    end
+    env.compare_irq();
+
+    // Latched sources from the doorbell and DMA, lines high on the EXT bits
+    host_doorbell();
+    for (int channel = 0; channel < CHANNELS; channel += 2) begin
+      dma_done_start(channel);
+      dma_settle(channel, 0);
+    end
+    env.sysmem.latency_min = 30;
+    env.sysmem.latency_max = 60;
+    dma_error_start(1);
+    dma_settle(1, 1);
+    env.set_lines(16'hA5C3);
+    cycles(4);
+    latched                   = '0;
+    latched[DOORBELL]         = 1;
+    latched[DONE_BASE]        = 1;
+    latched[DONE_BASE+2]      = 1;
+    latched[ERR_BASE+1]       = 1;
+    host_irq_read("latched sources", cas_pkg::IRQ_PENDING, {7'd0, latched | 25'h0A5C3});
+    env.compare_irq();
+
+    // W1C: zeros and EXT bits change nothing, then one bit at a time
+    host_irq_write("IRQ_PENDING zeros", cas_pkg::IRQ_PENDING, 32'h0, RESP_OKAY);
+    host_irq_write("IRQ_PENDING EXT bits", cas_pkg::IRQ_PENDING, 32'h0000_FFFF, RESP_OKAY);
+    host_irq_read("after EXT writes", cas_pkg::IRQ_PENDING, {7'd0, latched | 25'h0A5C3});
+    host_irq_write("IRQ_PENDING DMA_DONE(2)", cas_pkg::IRQ_PENDING, 32'h0004_0000, RESP_OKAY);
+    latched[DONE_BASE+2] = 0;
+    host_irq_read("after clearing DMA_DONE(2)", cas_pkg::IRQ_PENDING, {7'd0, latched | 25'h0A5C3});
+    host_irq_write("IRQ_PENDING every bit", cas_pkg::IRQ_PENDING, 32'hFFFF_FFFF, RESP_OKAY);
+    latched = '0;
+    host_irq_read("after clearing all", cas_pkg::IRQ_PENDING, 32'h0000_A5C3);
+    env.set_lines('0);
+    cycles(4);
+    host_irq_read("lines low", cas_pkg::IRQ_PENDING, 32'h0);
+    env.compare_irq();
+
+    // Lock: writes refused, reads and the doorbell still work
+    env.host.write32(env.MPU + 32'(cas_pkg::MPU_CTRL), 32'h2, resp);
+    env.expect_equal("MPU_CTRL.LOCK write response", resp, RESP_OKAY);
+    env.model.mpu_ctrl = 32'h2;
+    host_irq_write("locked IRQ_ENABLE", cas_pkg::IRQ_ENABLE, ~env.model.irq_enable, RESP_SLVERR);
+    foreach (prio_offset[index])
+      host_irq_write("locked IRQ_PRIO", prio_offset[index], ~env.model.irq_prio[index], RESP_SLVERR);
+    host_irq_write("locked IRQ_LEVEL", cas_pkg::IRQ_LEVEL, 32'h1, RESP_SLVERR);
+    host_irq_write("locked IRQ_ACTIVE", cas_pkg::IRQ_ACTIVE, 32'h2, RESP_SLVERR);
+    host_irq_write("locked unmapped", 12'h020, 32'h1, RESP_SLVERR);
+    env.compare_irq();
+    host_doorbell();
+    host_irq_read("doorbell under the lock", cas_pkg::IRQ_PENDING, 32'h0100_0000);
+    host_irq_write("locked IRQ_PENDING", cas_pkg::IRQ_PENDING, 32'hFFFF_FFFF, RESP_SLVERR);
+    host_irq_read("after a locked W1C", cas_pkg::IRQ_PENDING, 32'h0100_0000);
+    env.compare_irq();
+
+    // Core reset: TRAP and IRQ pages refused, IRQ state back to reset
+    env.host.poke(env.SYS + 32'(cas_pkg::SYS_CTRL), 32'd1);
+    cycles(4);
+    env.host.read32(IRQ + 32'(cas_pkg::IRQ_ENABLE), value, resp);
+    env.expect_equal("IRQ read in core reset", resp, RESP_SLVERR);
+    env.host.write32(IRQ + 32'(cas_pkg::IRQ_ENABLE), 32'h1, resp);
+    env.expect_equal("IRQ write in core reset", resp, RESP_SLVERR);
+    env.host.read32(env.TRAP + 32'(cas_pkg::TRAP_STATUS), value, resp);
+    env.expect_equal("TRAP read in core reset", resp, RESP_SLVERR);
+    env.host.write32(env.TRAP + 32'(cas_pkg::TRAP_SCRATCH), 32'h1234, resp);
+    env.expect_equal("TRAP write in core reset", resp, RESP_SLVERR);
+    env.host.poke(env.SYS + 32'(cas_pkg::SYS_DOORBELL_C), 32'd1);
+    env.host.poke(env.SYS + 32'(cas_pkg::SYS_CTRL), 32'd0);
+    env.model.core_reset();
+    env.sb.irq_reset();
+    cycles(8);
+    host_irq_read("after the core reset", cas_pkg::IRQ_PENDING, 32'h0);
+    host_irq_read("after the core reset", cas_pkg::IRQ_ENABLE, 32'h0);
+    env.host.peek(env.TRAP + 32'(cas_pkg::TRAP_SCRATCH), value);
+    env.expect_equal("TRAP_SCRATCH after the core reset", value, env.model.scratch);
+    env.compare_irq();
+
+    // Core writes are not affected by the lock
+    begin
+      cas_prog prog = new();
+      prog.li(R_ADDR, IRQ + 32'(cas_pkg::IRQ_ENABLE));
+      prog.li(20, 32'h0123_4567);
+      prog.one(cas_enc::m_imm("SW", 20, R_ADDR, 0));
+      prog.one(cas_enc::m_imm("LW", 21, R_ADDR, 0));
+      prog.li(R_ADDR, IRQ + 32'(cas_pkg::IRQ_PRIO));
+      prog.one(cas_enc::m_imm("SW", 20, R_ADDR, 0));
+      prog.one(cas_enc::m_imm("LW", 22, R_ADDR, 0));
+      finish(prog);
+      env.load_random_data(gen);
+      env.run_and_compare(prog);
+      env.expect_equal("core write of IRQ_ENABLE under the lock", env.model.r[21], 32'h0123_4567 &
+                       32'h01FF_FFFF);
+    end
+  endtask
+
+  // --------------------------------------------------------------------------
+  // W1C meeting a new DMA_DONE event
+  // --------------------------------------------------------------------------
+  // The done pulse is not visible at the top, so each attempt brackets it by
+  // channel STATUS reads around the W1C. Idle before the W1C means the event
+  // came first and the clear must win. Busy after the W1C response means the
+  // event came after, and the bit must be set. Otherwise the event fell
+  // inside the W1C access, where the bench cannot order the two, and either
+  // outcome is accepted and counted.
+  task automatic irq_clear_race();
+    int counts[3] = '{0, 0, 0};
+    int set_in_window = 0;
+    int attempts = 80;
+    env.irq_used = 1;
+    env.sysmem.latency_min = 10;
+    env.sysmem.latency_max = 40;
+    for (int attempt = 0; attempt < attempts; attempt++) begin
+      int channel = attempt % CHANNELS;
+      int source = DONE_BASE + channel;
+      logic [31:0] status_first;
+      logic [31:0] status_last;
+      logic [31:0] status;
+      logic [31:0] pending;
+      logic [1:0] resp;
+      int order;
+      dma_done_start(channel);
+      cycles(gen.range(0, 90));
+      env.host.peek(chan_reg(channel, DMA_STATUS), status_first);
+      env.host.write32(IRQ + 32'(cas_pkg::IRQ_PENDING), 32'(1) << source, resp);
+      env.host.peek(chan_reg(channel, DMA_STATUS), status_last);
+      env.expect_equal($sformatf("attempt %0d: W1C response", attempt), resp, RESP_OKAY);
+      wait_channel(channel, 50000, status);
+      env.sb.disarm(source, 0);
+      cycles(4);
+      env.host.peek(IRQ + 32'(cas_pkg::IRQ_PENDING), pending);
+      order = (status_first[0] === 1'b0) ? 0 : (status_last[0] === 1'b1) ? 2 : 1;
+      counts[order]++;
+      env.checks++;
+      case (order)
+        0:
+        if (pending[source])
+          env.error($sformatf("irq_clear_race: attempt %0d, DMA_DONE(%0d) set after an earlier event",
+                              attempt, channel));
+        2:
+        if (!pending[source])
+          env.error($sformatf("irq_clear_race: attempt %0d, DMA_DONE(%0d) lost a later event",
+                              attempt, channel));
+        default: if (pending[source]) set_in_window++;
+      endcase
+      env.model.irq_latched[source] = pending[source];
+
+      // Leave the bit clear for the next attempt of the channel
+      env.host.poke(IRQ + 32'(cas_pkg::IRQ_PENDING), 32'(1) << source);
+      env.model.irq_latched[source] = 1'b0;
+    end
+    $display("irq_clear_race: %0d attempts, event first %0d, W1C first %0d, unordered %0d (%0d set)",
+             attempts, counts[0], counts[2], counts[1], set_in_window);
+    env.checks++;
+    if (counts[0] == 0 || counts[2] == 0)
+      env.error("irq_clear_race: the offsets did not cover both orders");
+    env.compare_irq();
+
+    // The core reads the page back
+    begin
+      cas_prog prog = new();
+      prog.li(R_ADDR, IRQ);
+      prog.one(cas_enc::m_imm("LW", 20, R_ADDR, 1));
+      prog.one(cas_enc::m_imm("LW", 21, R_ADDR, 0));
+      finish(prog);
+      env.load_random_data(gen);
+      env.run_and_compare(prog);
+    end
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Single step with an eligible source
+  // --------------------------------------------------------------------------
+  task automatic irq_step();
+    cas_prog prog;
+    logic [31:0] stop_at;
+    logic [31:0] value;
+    int commits;
+    int entries;
+    bit seen;
+    bit left_halt;
+    enable     = '0;
+    enable[7]  = 1;
+    prio[7]    = 4;
+    actions[7] = ACT_MASK;
+    prog = irq_frame();
+    busy_loop(prog, 100, "settle");
+    stop_at = prog.here();
+    for (int index = 0; index < 12; index++)
+      prog.one(cas_enc::i("ADDI", 20 + index % 4, 20 + index % 4, index + 1));
+    busy_loop(prog, 200, "after_step");
+    edge_data();
+    start(prog);
+    env.host.poke(env.DBG + 32'(cas_pkg::DBG_BP_ADDR) + 32'h8, stop_at);
+    env.host.poke(env.DBG + 32'(cas_pkg::DBG_BP_CTRL) + 32'h8, 32'd1);
+    env.wait_stop(STEP_CYCLES, left_halt);
+    cycles(8);
+    env.expect_equal("irq_step: model at the breakpoint", env.model.pc, stop_at);
+    env.expect_equal("irq_step: IE at the breakpoint", env.model.ie, 1'b1);
+    env.host.poke(env.DBG + 32'(cas_pkg::DBG_BP_CTRL) + 32'h8, 32'd0);
+
+    // Line high while halted, then steps
+    env.sb.irq_check_off = 1;
+    env.set_line(7, 1);
+    cycles(60);
+    env.expect_equal("irq_step: entries while halted", env.sb.irq_log.size(), 0);
+    for (int step = 0; step < 6; step++) begin
+      logic [31:0] pc_first = env.model.pc;
+      commits = env.sb.commits;
+      entries = env.sb.irq_log.size();
+      env.host.poke(env.DBG + 32'(cas_pkg::DBG_CTRL), 32'd4);
+      cycles(60);
+      env.expect_equal($sformatf("irq_step: step %0d halted", step), env.ctl.halted, 1'b1);
+      env.expect_equal($sformatf("irq_step: bundles in step %0d", step), env.sb.commits - commits,
+                       1);
+      env.expect_equal($sformatf("irq_step: entries in step %0d", step), env.sb.irq_log.size(),
+                       entries);
+      env.expect_equal($sformatf("irq_step: model after step %0d", step), env.model.pc,
+                       pc_first + 32'd4);
+      env.host.peek(env.DBG + 32'(cas_pkg::DBG_STATUS), value);
+      env.expect_equal($sformatf("irq_step: DBG_STATUS after step %0d", step), value, 32'h5);
+      env.host.peek(env.DBG + 32'(cas_pkg::DBG_PC), value);
+      env.expect_equal($sformatf("irq_step: DBG_PC after step %0d", step), value, env.model.pc);
+    end
+
+    // Resume: the entry replaces the next bundle
+    value = env.model.pc;
+    env.sb.irq_check_off = 0;
+    env.host.poke(env.DBG + 32'(cas_pkg::DBG_CTRL), 32'd2);
+    wait_entry("irq_step", 7, 1, 200, seen);
+    env.set_line(7, 0);
+    if (seen) env.expect_equal("irq_step: EPC of the entry after the resume", env.sb.irq_log[0].pc,
+                               value);
+    run_to_end(prog, 100000);
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Interrupt against an MPU write held by DMA traffic
+  // --------------------------------------------------------------------------
+  // Region 0 grants everything, so the MPU is on without denying anything.
+  // The loop rewrites the limit of region 1 with a new value each pass while
+  // channel 0 streams from slow memory, which holds each write in EX2. The
+  // handler of this test loads region 1 into r28, so a write made by a
+  // replaced bundle shows as a register mismatch in the scoreboard. The
+  // bundle after the write reads the register back.
+  task automatic irq_mpu_hold();
+    cas_prog prog;
+    logic [31:0] region = env.MPU + 32'h110;
+    logic [31:0] write_bundle;
+    int replaced = 0;
+    desc_t desc;
+    bit seen;
+    enable = '0;
+    for (int line = 0; line < 3; line++) begin
+      enable[line] = 1;
+      prio[line]   = 2 + line;
+    end
+    prog = new();
+    prog.add_ref(cas_enc::j("J", 0), "start", FIX_J);
+    prog.stop();
+    prog.label("handler");
+    prog.li(30, region);
+    prog.one(cas_enc::m_imm("LW", 28, 30, 1));
+    prog.one(cas_enc::m_imm("LW", 28, 30, 0));
+    prog.one(cas_enc::u("MOVI", 31, 40));
+    prog.one(cas_enc::u("MOVI", 29, 0));
+    prog.label("handler_delay");
+    prog.one(cas_enc::i("ADDI", 31, 31, -1));
+    prog.add_ref(cas_enc::b("BNE", 31, 29, 0), "handler_delay", FIX_B);
+    prog.stop();
+    prog.one(cas_enc::m_imm("LW", 28, 30, 0));
+    prog.one(cas_enc::rett());
+    prog.label("start");
+    prog.li(R_ADDR, env.TRAP + 32'(cas_pkg::TRAP_TVEC));
+    prog.li(R_SCRATCH, prog.addr_of("handler"));
+    prog.one(cas_enc::m_imm("SW", R_SCRATCH, R_ADDR, 0));
+    begin
+      logic [31:0] words[4];
+      prio_words(words);
+      cas_gen::irq_config(prog, enable, words);
+    end
+    mpu_region(prog, 0, 32'h0, 32'hFFFF_FFC0, 3'b111, 24'hFF_FFFF);
+    mpu_region(prog, 1, 32'h4000, 32'h4000, 3'b011, 24'h0);
+    prog.li(R_ADDR, env.MPU);
+    prog.one(cas_enc::u("MOVI", 20, 1));
+    prog.one(cas_enc::m_imm("SW", 20, R_ADDR, 0));
+    set_ie(prog, 1);
+
+    // Each pass writes a new limit and reads it back
+    prog.li(25, region + 32'h4);
+    prog.li(26, 32'h0000_4000);
+    prog.add_ref(cas_enc::loopi(0, 0, 400, 0), "rewrite_end", FIX_END);
+    prog.stop();
+    prog.one(cas_enc::i("ADDI", 26, 26, 64));
+    write_bundle = prog.here();
+    prog.one(cas_enc::m_imm("SW", 26, 25, 0));
+    prog.one(cas_enc::m_imm("LW", 27, 25, 0));
+    prog.one(cas_enc::r("ADD", 23, 23, 27));
+    prog.label("rewrite_end");
+    prog.li(24, env.MPU);
+    prog.one(cas_enc::u("MOVI", 20, 0));
+    prog.one(cas_enc::m_imm("SW", 20, 24, 0));
+    finish(prog);
+
+    // Channel 0 copies from slow system memory into its area without end
+    env.load_random_data(gen);
+    env.sysmem.latency_min = 30;
+    env.sysmem.latency_max = 70;
+    desc.dir        = 1;
+    desc.src        = SYSTEM_AREA + 32'h6_0000;
+    desc.dst        = DMA_AREA;
+    desc.row_len    = 64;
+    desc.row_count  = 16;
+    desc.src_stride = 256;
+    desc.dst_stride = 0;
+    desc.irq        = 0;
+    desc.last       = 0;
+    desc.next       = DESC_AREA;
+    fill_source(desc);
+    write_desc(DESC_AREA, desc);
+    setup_channel(0, DESC_AREA, 4, 0);
+    env.dma_used = 1;
+    start_channel(0);
+    env.irq_used = 1;
+    env.load_program(prog);
+    env.begin_run(prog);
+
+    // Lines rise while no handler runs and fall once entered
+    for (int round = 0; round < 40; round++) begin
+      int line = gen.range(0, 2);
+      longint start_cycle = env.ctl.cycle;
+      while (env.sb.irq_pops < env.sb.irq_log.size() && env.ctl.cycle - start_cycle < STEP_CYCLES)
+      @(negedge env.ctl.clk);
+      if (env.sb.done) break;
+      cycles(gen.range(5, 90));
+      env.set_line(line, 1);
+      wait_entry("irq_mpu_hold", line, entries_of(line) + 1, STEP_CYCLES, seen);
+      env.set_line(line, 0);
+      if (!seen) break;
+    end
+    run_to_end(prog, 400000);
+    env.sb.arm(ERR_BASE);
+    env.host.poke(chan_reg(0, DMA_CTRL), 32'd2);
+    dma_settle(0, 1);
+
+    foreach (env.sb.irq_log[index]) if (env.sb.irq_log[index].pc == write_bundle) replaced++;
+    $display("irq_mpu_hold: %0d entries, %0d replaced the MPU write", env.sb.irq_log.size(),
+             replaced);
+    for (int word = 0; word < 4; word++) begin
+      logic [31:0] value;
+      logic [31:0] expected[4];
+      expected = '{env.model.rgn_base[1], env.model.rgn_limit[1], env.model.rgn_sup[1],
+                   env.model.rgn_user[1]};
+      env.host.peek(region + 32'(4 * word), value);
+      env.expect_equal($sformatf("irq_mpu_hold: region 1 word %0d", word), value, expected[word]);
+    end
+    env.expect_equal("irq_mpu_hold: final limit", env.model.rgn_limit[1], 32'h4000 + 32'(64 * 400));
+    env.checks++;
+    if (env.sb.irq_log.size() < 20)
+      env.error($sformatf("irq_mpu_hold: only %0d entries", env.sb.irq_log.size()));
+    env.checks++;
+    if (replaced == 0) env.error("irq_mpu_hold: no entry replaced the MPU write");
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Latency of the core-written doorbell
+  // --------------------------------------------------------------------------
+  // The event cycle is the cycle in which the store to SYS_DOORBELL_C is
+  // traced as committed. The figure is the count of cycles from it to the
+  // cycle in which the handler's first bundle is traced in EX2.
+  localparam int INTERNAL_LATENCY_TARGET = 7;
+
+  task automatic irq_latency_internal();
+    cas_prog prog;
+    logic [31:0] rings[8];
+    int figures[$];
+    bit seen;
+    enable           = '0;
+    enable[DOORBELL] = 1;
+    prio[DOORBELL]   = 2;
+    actions[DOORBELL] = ACT_CLEAR;
+    prog = irq_frame();
+    prog.li(24, env.SYS + 32'(cas_pkg::SYS_DOORBELL_C));
+    prog.one(cas_enc::u("MOVI", 25, 1));
+    foreach (rings[round]) begin
+      busy_loop(prog, 40 + 7 * round, $sformatf("quiet_%0d", round));
+      rings[round] = prog.here();
+      prog.one(cas_enc::m_imm("SW", 25, 24, 0));
+      for (int index = 0; index < 40; index++)
+        prog.one(cas_enc::i("ADDI", 20 + index % 4, 20 + index % 4, 1));
+    end
+    edge_data();
+    start(prog);
+    for (int round = 0; round < 8; round++) begin
+      longint event_cycle = -1;
+      longint start_cycle = env.ctl.cycle;
+      int seen_commits = env.sb.commits;
+      while (event_cycle < 0 && env.ctl.cycle - start_cycle < STEP_CYCLES) begin
+        @(negedge env.ctl.clk);
+        if (env.sb.commits != seen_commits && env.sb.last != null && !env.sb.last.intr &&
+            env.sb.last.pc == rings[round])
+          event_cycle = env.sb.now;
+        seen_commits = env.sb.commits;
+      end
+      if (event_cycle < 0) begin
+        env.error("irq_latency_internal: the doorbell store never committed");
+        break;
+      end
+      wait_entry("irq_latency_internal", DOORBELL, round + 1, 500, seen);
+      if (!seen) break;
+      while (env.sb.irq_log[$].handler_cycle < 0 && env.ctl.cycle - event_cycle < 500)
+      @(negedge env.ctl.clk);
+      begin
+        cas_scoreboard::irq_event_t entry = env.sb.irq_log[$];
+        int latency = int'(entry.handler_cycle - event_cycle);
+        $display("irq_latency_internal: round %0d, store in cycle %0d, entry +%0d, handler in EX2 +%0d",
+                 round, event_cycle, int'(entry.cycle - event_cycle), latency);
+        figures.push_back(latency);
+        env.expect_equal($sformatf("irq_latency_internal: latency of round %0d", round), latency,
+                         INTERNAL_LATENCY_TARGET);
+      end
+    end
+    $display("irq_latency_internal: measured %p, target %0d cycles", figures,
+             INTERNAL_LATENCY_TARGET);
+    run_to_end(prog, 100000);
+  endtask
+
+  // --------------------------------------------------------------------------
   // Random programs with interrupt stimulus
   // --------------------------------------------------------------------------
   task automatic random_irq(int bundles);
@@ -1166,6 +1740,12 @@ class cas_irq_tests extends cas_dma_tests;
       "irq_core_reset": irq_core_reset();
       "irq_latency": irq_latency();
       "random_irq": random_irq(400);
+      "irq_user": irq_user();
+      "irq_host_page": irq_host_page();
+      "irq_clear_race": irq_clear_race();
+      "irq_step": irq_step();
+      "irq_mpu_hold": irq_mpu_hold();
+      "irq_latency_internal": irq_latency_internal();
       default: super.run_test(name, known);
     endcase
   endtask
