@@ -146,88 +146,100 @@ urgent, from the RESUME until the core halts.
 A test is selected with ``+test=NAME`` and ``+seed=N``, and ``+verbose`` prints
 every bundle as the model commits it. The test list entries are given below.
 
-======================  ========  ====  ==========================================
-Name                    Bench     Seed  Plusargs
-======================  ========  ====  ==========================================
-model_selftest          model     1
-top_smoke               tb        1     ``+test=smoke +seed=1``
-top_scalar_alu          tb        2     ``+test=scalar_alu +seed=2``
-top_scalar_branch       tb        3     ``+test=scalar_branch +seed=3``
-top_csr_pred            tb        4     ``+test=csr_pred +seed=4``
-top_ls_modes            tb        5     ``+test=ls_modes +seed=5``
-top_vector_ops          tb        6     ``+test=vector_ops +seed=6``
-top_turbo               tb        7     ``+test=turbo +seed=7``
-top_hazards             tb        8     ``+test=hazards +seed=8``
-top_illegal             tb        9     ``+test=illegal +seed=9``
-top_traps               tb        10    ``+test=traps +seed=10``
-top_mpu                 tb        11    ``+test=mpu +seed=11``
-top_loops               tb        12    ``+test=loops +seed=12``
-top_loops_host          tb        13    ``+test=loops_host +seed=13``
-top_loop_overhead       tb        14    ``+test=loop_overhead +seed=14``
-top_reset_first_access  tb        15    ``+test=reset_first_access +seed=15``
-top_reset_block         tb        16    ``+test=reset_block_traffic +seed=16``
-top_reset_core          tb        17    ``+test=reset_core_traffic +seed=17``
-top_host_reread         tb        18    ``+test=host_reread +seed=18``
-top_debug_control       tb        19    ``+test=debug_control +seed=19``
-top_host_bursts         tb        20    ``+test=host_bursts +seed=20``
-top_host_traffic        tb        21    ``+test=host_traffic +seed=21``
-top_random_1            tb        101   ``+test=random +seed=101``
-top_random_2            tb        102   ``+test=random +seed=102``
-top_random_3            tb        103   ``+test=random +seed=103``
-top_random_long         tb        104   ``+test=random_long +seed=104``
-top_dtcm_load           tb        22    ``+test=dtcm_load +seed=22``
-top_dtcm_refusal        tb        23    ``+test=dtcm_refusal +seed=23``
-top_ls_overlap          tb        24    ``+test=ls_overlap +seed=24``
-top_regbus_starve       tb        25    ``+test=regbus_starve +seed=25``
-top_mpu_sync            tb        26    ``+test=mpu_sync +seed=26``
-top_host_mpu            tb        27    ``+test=host_mpu +seed=27``
-top_host_narrow         tb        28    ``+test=host_narrow +seed=28``
-top_random_mpu_1        tb        111   ``+test=random_mpu +seed=111``
-top_random_mpu_2        tb        112   ``+test=random_mpu +seed=112``
-top_random_mpu_3        tb        113   ``+test=random_mpu +seed=113``
-top_n_smoke             tb/n      201   ``+test=smoke +seed=201``
-top_n_turbo             tb/n      202   ``+test=turbo +seed=202``
-top_n_illegal           tb/n      203   ``+test=illegal +seed=203``
-top_n_traps             tb/n      204   ``+test=traps +seed=204``
-top_n_mpu               tb/n      205   ``+test=mpu +seed=205``
-top_n_random            tb/n      206   ``+test=random +seed=206``
-top_n_dtcm_load         tb/n      207   ``+test=dtcm_load +seed=207``
-top_n_mpu_sync          tb/n      208   ``+test=mpu_sync +seed=208``
-top_n_host_mpu          tb/n      209   ``+test=host_mpu +seed=209``
-top_n_random_mpu        tb/n      210   ``+test=random_mpu +seed=210``
-top_irq_sources         tb        41    ``+test=irq_sources +seed=41``
-top_irq_priority        tb        42    ``+test=irq_priority +seed=42``
-top_irq_nesting         tb        43    ``+test=irq_nesting +seed=43``
-top_irq_lines           tb        44    ``+test=irq_lines +seed=44``
-top_irq_tail_itcm       tb        45    ``+test=irq_tail_itcm +seed=45``
-top_irq_tail_buffer     tb        46    ``+test=irq_tail_buffer +seed=46``
-top_irq_refusal         tb        47    ``+test=irq_refusal +seed=47``
-top_irq_hold            tb        48    ``+test=irq_hold +seed=48``
-top_irq_tvec            tb        49    ``+test=irq_tvec +seed=49``
-top_irq_fault           tb        50    ``+test=irq_fault +seed=50``
-top_irq_wfi             tb        51    ``+test=irq_wfi +seed=51``
-top_irq_wfi_debug       tb        52    ``+test=irq_wfi_debug +seed=52``
-top_irq_core_reset      tb        53    ``+test=irq_core_reset +seed=53``
-top_irq_latency         tb        54    ``+test=irq_latency +seed=54``
-top_random_irq_1        tb        121   ``+test=random_irq +seed=121``
-top_random_irq_2        tb        122   ``+test=random_irq +seed=122``
-top_random_irq_3        tb        123   ``+test=random_irq +seed=123``
-top_n_irq_sources       tb/n      241   ``+test=irq_sources +seed=241``
-top_n_irq_priority      tb/n      242   ``+test=irq_priority +seed=242``
-top_n_irq_nesting       tb/n      243   ``+test=irq_nesting +seed=243``
-top_n_irq_lines         tb/n      244   ``+test=irq_lines +seed=244``
-top_n_irq_tail_itcm     tb/n      245   ``+test=irq_tail_itcm +seed=245``
-top_n_irq_tail_buffer   tb/n      246   ``+test=irq_tail_buffer +seed=246``
-top_n_irq_refusal       tb/n      247   ``+test=irq_refusal +seed=247``
-top_n_irq_hold          tb/n      248   ``+test=irq_hold +seed=248``
-top_n_irq_tvec          tb/n      249   ``+test=irq_tvec +seed=249``
-top_n_irq_fault         tb/n      250   ``+test=irq_fault +seed=250``
-top_n_irq_wfi           tb/n      251   ``+test=irq_wfi +seed=251``
-top_n_irq_wfi_debug     tb/n      252   ``+test=irq_wfi_debug +seed=252``
-top_n_irq_core_reset    tb/n      253   ``+test=irq_core_reset +seed=253``
-top_n_irq_latency       tb/n      254   ``+test=irq_latency +seed=254``
-top_n_random_irq        tb/n      221   ``+test=random_irq +seed=221``
-======================  ========  ====  ==========================================
+==========================  ========  ====  ==========================================
+Name                        Bench     Seed  Plusargs
+==========================  ========  ====  ==========================================
+model_selftest              model     1
+top_smoke                   tb        1     ``+test=smoke +seed=1``
+top_scalar_alu              tb        2     ``+test=scalar_alu +seed=2``
+top_scalar_branch           tb        3     ``+test=scalar_branch +seed=3``
+top_csr_pred                tb        4     ``+test=csr_pred +seed=4``
+top_ls_modes                tb        5     ``+test=ls_modes +seed=5``
+top_vector_ops              tb        6     ``+test=vector_ops +seed=6``
+top_turbo                   tb        7     ``+test=turbo +seed=7``
+top_hazards                 tb        8     ``+test=hazards +seed=8``
+top_illegal                 tb        9     ``+test=illegal +seed=9``
+top_traps                   tb        10    ``+test=traps +seed=10``
+top_mpu                     tb        11    ``+test=mpu +seed=11``
+top_loops                   tb        12    ``+test=loops +seed=12``
+top_loops_host              tb        13    ``+test=loops_host +seed=13``
+top_loop_overhead           tb        14    ``+test=loop_overhead +seed=14``
+top_reset_first_access      tb        15    ``+test=reset_first_access +seed=15``
+top_reset_block             tb        16    ``+test=reset_block_traffic +seed=16``
+top_reset_core              tb        17    ``+test=reset_core_traffic +seed=17``
+top_host_reread             tb        18    ``+test=host_reread +seed=18``
+top_debug_control           tb        19    ``+test=debug_control +seed=19``
+top_host_bursts             tb        20    ``+test=host_bursts +seed=20``
+top_host_traffic            tb        21    ``+test=host_traffic +seed=21``
+top_random_1                tb        101   ``+test=random +seed=101``
+top_random_2                tb        102   ``+test=random +seed=102``
+top_random_3                tb        103   ``+test=random +seed=103``
+top_random_long             tb        104   ``+test=random_long +seed=104``
+top_dtcm_load               tb        22    ``+test=dtcm_load +seed=22``
+top_dtcm_refusal            tb        23    ``+test=dtcm_refusal +seed=23``
+top_ls_overlap              tb        24    ``+test=ls_overlap +seed=24``
+top_regbus_starve           tb        25    ``+test=regbus_starve +seed=25``
+top_mpu_sync                tb        26    ``+test=mpu_sync +seed=26``
+top_host_mpu                tb        27    ``+test=host_mpu +seed=27``
+top_host_narrow             tb        28    ``+test=host_narrow +seed=28``
+top_random_mpu_1            tb        111   ``+test=random_mpu +seed=111``
+top_random_mpu_2            tb        112   ``+test=random_mpu +seed=112``
+top_random_mpu_3            tb        113   ``+test=random_mpu +seed=113``
+top_n_smoke                 tb/n      201   ``+test=smoke +seed=201``
+top_n_turbo                 tb/n      202   ``+test=turbo +seed=202``
+top_n_illegal               tb/n      203   ``+test=illegal +seed=203``
+top_n_traps                 tb/n      204   ``+test=traps +seed=204``
+top_n_mpu                   tb/n      205   ``+test=mpu +seed=205``
+top_n_random                tb/n      206   ``+test=random +seed=206``
+top_n_dtcm_load             tb/n      207   ``+test=dtcm_load +seed=207``
+top_n_mpu_sync              tb/n      208   ``+test=mpu_sync +seed=208``
+top_n_host_mpu              tb/n      209   ``+test=host_mpu +seed=209``
+top_n_random_mpu            tb/n      210   ``+test=random_mpu +seed=210``
+top_irq_sources             tb        41    ``+test=irq_sources +seed=41``
+top_irq_priority            tb        42    ``+test=irq_priority +seed=42``
+top_irq_nesting             tb        43    ``+test=irq_nesting +seed=43``
+top_irq_lines               tb        44    ``+test=irq_lines +seed=44``
+top_irq_tail_itcm           tb        45    ``+test=irq_tail_itcm +seed=45``
+top_irq_tail_buffer         tb        46    ``+test=irq_tail_buffer +seed=46``
+top_irq_refusal             tb        47    ``+test=irq_refusal +seed=47``
+top_irq_hold                tb        48    ``+test=irq_hold +seed=48``
+top_irq_tvec                tb        49    ``+test=irq_tvec +seed=49``
+top_irq_fault               tb        50    ``+test=irq_fault +seed=50``
+top_irq_wfi                 tb        51    ``+test=irq_wfi +seed=51``
+top_irq_wfi_debug           tb        52    ``+test=irq_wfi_debug +seed=52``
+top_irq_core_reset          tb        53    ``+test=irq_core_reset +seed=53``
+top_irq_latency             tb        54    ``+test=irq_latency +seed=54``
+top_irq_user                tb        61    ``+test=irq_user +seed=61``
+top_irq_host_page           tb        62    ``+test=irq_host_page +seed=62``
+top_irq_clear_race          tb        63    ``+test=irq_clear_race +seed=63``
+top_irq_step                tb        64    ``+test=irq_step +seed=64``
+top_irq_mpu_hold            tb        65    ``+test=irq_mpu_hold +seed=65``
+top_irq_latency_internal    tb        66    ``+test=irq_latency_internal +seed=66``
+top_random_irq_1            tb        121   ``+test=random_irq +seed=121``
+top_random_irq_2            tb        122   ``+test=random_irq +seed=122``
+top_random_irq_3            tb        123   ``+test=random_irq +seed=123``
+top_n_irq_sources           tb/n      241   ``+test=irq_sources +seed=241``
+top_n_irq_priority          tb/n      242   ``+test=irq_priority +seed=242``
+top_n_irq_nesting           tb/n      243   ``+test=irq_nesting +seed=243``
+top_n_irq_lines             tb/n      244   ``+test=irq_lines +seed=244``
+top_n_irq_tail_itcm         tb/n      245   ``+test=irq_tail_itcm +seed=245``
+top_n_irq_tail_buffer       tb/n      246   ``+test=irq_tail_buffer +seed=246``
+top_n_irq_refusal           tb/n      247   ``+test=irq_refusal +seed=247``
+top_n_irq_hold              tb/n      248   ``+test=irq_hold +seed=248``
+top_n_irq_tvec              tb/n      249   ``+test=irq_tvec +seed=249``
+top_n_irq_fault             tb/n      250   ``+test=irq_fault +seed=250``
+top_n_irq_wfi               tb/n      251   ``+test=irq_wfi +seed=251``
+top_n_irq_wfi_debug         tb/n      252   ``+test=irq_wfi_debug +seed=252``
+top_n_irq_core_reset        tb/n      253   ``+test=irq_core_reset +seed=253``
+top_n_irq_latency           tb/n      254   ``+test=irq_latency +seed=254``
+top_n_irq_user              tb/n      261   ``+test=irq_user +seed=261``
+top_n_irq_host_page         tb/n      262   ``+test=irq_host_page +seed=262``
+top_n_irq_clear_race        tb/n      263   ``+test=irq_clear_race +seed=263``
+top_n_irq_step              tb/n      264   ``+test=irq_step +seed=264``
+top_n_irq_mpu_hold          tb/n      265   ``+test=irq_mpu_hold +seed=265``
+top_n_irq_latency_internal  tb/n      266   ``+test=irq_latency_internal +seed=266``
+top_n_random_irq            tb/n      221   ``+test=random_irq +seed=221``
+==========================  ========  ====  ==========================================
 
 The bench ``tb/n`` is the same bench compiled with ``CAS_TB_BUILD_N`` against
 ``cas_top_n``. Its model refuses the turbo opcodes, so the turbo test there
@@ -387,6 +399,28 @@ irq_core_reset          Core reset at depth 3 with a latched doorbell: SLVERR fr
                         new program entered from level 0 at priority 1
 irq_latency             Six entries from a hold-free loop, each timed from the sampling edge
                         of the line to the handler's first bundle in EX2, target 8 cycles
+irq_user                Two lines and two host doorbells entered from user mode in domain
+                        5. The handler's load of ``TRAP_STATUS`` is matched against the
+                        model (PPRIV 0, PDOMAIN 5, supervisor), and a control-register load
+                        after the returns must trap with PRIVILEGED
+irq_host_page           Host access to the IRQ page with the core halted: reset values,
+                        field masks of ``IRQ_ENABLE`` and ``IRQ_PRIO``, W1C of latched
+                        bits from a doorbell and real DMA events, EXT bits not cleared,
+                        SLVERR for ``IRQ_LEVEL``, ``IRQ_ACTIVE`` and unmapped offsets.
+                        Under ``MPU_CTRL.LOCK`` every write is refused and changes nothing
+                        while reads and ``SYS_DOORBELL_C`` still work. TRAP and IRQ
+                        accesses get SLVERR during a core reset
+irq_clear_race          80 W1C writes of a DMA_DONE bit at varied offsets from the start of
+                        a short descriptor, judged by channel STATUS reads on each side of
+                        the write
+irq_step                Six single steps with a line eligible and IE set, one bundle and
+                        no entry each, then the entry at the first bundle after the resume
+irq_mpu_hold            40 line entries while a loop rewrites an MPU region limit that
+                        DMA traffic from slow memory holds in EX2. The handler and the
+                        next bundle read the region back, and the region is compared at
+                        the end
+irq_latency_internal    Eight doorbells written by the core, each timed from the commit of
+                        the store to the handler's first bundle in EX2, target 7 cycles
 random_irq              Generated programs of 400 bundles with the interrupt option of
                         section 1.3
 ======================  =====================================================================
@@ -506,13 +540,17 @@ with an inner body of 1 bundle took 33 cycles for 23 bundles, against the
 target of 0 overhead cycles, while the bodies of 8 and 64 bundles took no extra
 cycle. Each failure has been handed over as a short case.
 
-The interrupt tests of section 3 and ``random_irq`` were run on both builds
-with the test runner of ``make test``, together with every other top-level
-test and the model self-test (87 tests), and all of them passed. The unit
-benches of the list were not part of that run. The measured figures
-are listed below (tests ``top_irq_latency``, ``top_irq_wfi``,
-``top_irq_refusal``, ``top_irq_hold`` and ``top_irq_fault`` with their build N
-twins).
+The interrupt tests of section 3 up to ``irq_latency`` and ``random_irq``
+were run on both builds with the test runner of ``make test``, together with
+every other top-level test and the model self-test (87 tests), and all of
+them passed. The unit benches of the list were not part of that run. The
+tests from ``irq_user`` to ``irq_latency_internal`` were added later and run
+on both builds with the same runner, together with ``top_irq_sources``,
+``top_irq_nesting`` and both smoke tests (16 tests), and all of them passed.
+The measured figures are listed below (tests ``top_irq_latency``,
+``top_irq_wfi``, ``top_irq_refusal``, ``top_irq_hold``, ``top_irq_fault``,
+``top_irq_latency_internal``, ``top_irq_mpu_hold`` and ``top_irq_clear_race``
+with their build N twins).
 
 ==========================================================  ======  ======  ======
 Figure                                                      M       N       Target
@@ -523,6 +561,11 @@ Next bundle after a WFI woken with IE clear (cycle)         9       9
 Entries within 8 cycles of a waiting request, of 30         29      30
 Entries replacing the held control write, of 30             9       2
 Entries replacing a faulting bundle, of 15                  3       3
+Core doorbell latency, eight rounds each (cycles)           7       7       7
+Entries replacing the held MPU write, of 40                 16      29
+W1C attempts with the event first, of 80                    25      38
+W1C attempts with the W1C first, of 80                      43      30
+W1C attempts not ordered by the bench, of 80 (bit set)      12 (5)  12 (6)
 ==========================================================  ======  ======  ======
 
 7.1 DTCM load target
@@ -592,8 +635,11 @@ The interrupt checks have the following limits:
   checked somewhere in the 8-cycle window, not in one cycle together. An
   entry made from a stale mix of them inside the window passes.
 * DMA events are timed only between the START (or ABORT) and the bench's
-  next read of a stopped channel. The latency of internal sources (7 cycles
-  from the event) is not measured.
+  next read of a stopped channel. The latency of internal sources is
+  measured only for the doorbell written by the core
+  (``irq_latency_internal``), whose event is the traced commit of its store.
+  The DMA_DONE pulse is not visible at the top, so its latency is not
+  measured.
 * The bound on an untaken interrupt counts only cycles that commit or trap a
   bundle, so a pipeline that stops committing for good is caught only by the
   cycle watchdog. The 16-cycle bound on a WFI with IE clear is the bench's
@@ -601,11 +647,19 @@ The interrupt checks have the following limits:
 * Whether ``irq_tail_buffer`` ran from the loop buffer is not observed, and
   the refusal and hold scenarios are judged from ``wait_cycles`` and from the
   replaced bundle, not from a probe of EX2 or EX3.
-* Every program runs its interrupts in supervisor mode. No entry from user
-  mode, no host write of the IRQ page, no IRQ page write refused under
-  ``MPU_CTRL.LOCK``, no event meeting its own W1C clear, no interrupt during
-  a single step with a source eligible, and no MPU-write hold meeting an
-  interrupt is tested.
+* ``irq_clear_race`` cannot place the W1C in the cycle of the DMA event.
+  Each attempt brackets the event by channel STATUS reads, so the rule is
+  checked only where the order is known (event before the W1C, or after
+  its response). In the attempts whose event fell inside the W1C access
+  either outcome is accepted and only counted. The bracket assumes that
+  STATUS shows the channel idle no earlier than the done pulse. The
+  doorbell is not used, because its write and the W1C both pass the
+  register bus one at a time and never meet in one cycle.
+* ``irq_mpu_hold`` sees the hold only as entries at the MPU write bundle. A
+  write made by a replaced bundle is caught through the region value that
+  the handler loads before the bundle runs again.
+* ``irq_user`` checks the domain through PDOMAIN in the handler and
+  ``TRAP_DOMAIN`` at the end, not through MPU permissions of the domain.
 * The host driver serves one write caller and one read caller at a time,
   so no test writes through the host while the host load runs. The
   interrupt lines of ``irq_refusal`` and ``irq_hold`` therefore fall as soon
