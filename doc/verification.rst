@@ -30,8 +30,9 @@ File                               Contents
                                    labels
 ``dv/model/cas_isa_model.svh``     Reference model: registers, STICKY, loops and tail masks,
                                    privilege and domain, trap registers, MPU, control
-                                   registers seen by the core, DTCM and ITCM
-``dv/model/cas_isa_gen.svh``       Random bundle generator
+                                   registers seen by the core, interrupt controller and
+                                   priority stack, WFI, DTCM and ITCM
+``dv/model/cas_isa_gen.svh``       Random bundle generator, interrupt handler
 ``dv/model/tb_model_selftest.sv``  Known-answer checks of the model, no RTL
 ``dv/tb/cas_tb_host.svh``          Host AXI4 master with random backpressure on all channels
 ``dv/tb/cas_tb_scoreboard.svh``    Trace against model
@@ -44,6 +45,7 @@ File                               Contents
 ``dv/tb/cas_tb_arbmon.sv``         Arbiter monitor: waits, bank cycles and port rules
 ``dv/tb/cas_tb_tests_loop.svh``    Loop overhead sweep and loop-buffer tag scenarios, timed
                                    from the commit trace
+``dv/tb/cas_tb_tests_irq.svh``     Interrupt scenarios
 ``dv/tb/tb_cas_top.sv``            Top, clock, port monitors, cycle watchdog
 ``dv/tb/bench.vlt``                Lint waivers of the bench, each with its reason
 ``dv/tb/n/bench.f``                The same bench compiled for build N
@@ -77,6 +79,29 @@ A bundle traced after the program's end, before the start, or after a double
 fault is an error. The bundle that double-faults may be left out of the trace,
 since the core then stops.
 
+An interrupt entry is traced with commit 0, trap 1, ``intr`` 1 and the source
+in ``irq_source``, at the pc of the replaced bundle and with TVEC as next pc.
+The scoreboard judges it against the model and its own record of the
+stimulus: the lines it drives, the events latched in the model (a doorbell
+or an IRQ page write by the core, a doorbell written by the host), and the
+DMA events it has armed but cannot time. Selection, the line synchronizer and
+the two-cycle delay of a committed write make the design lag the model, so
+each entry is judged over the last 8 cycles, the latency of ISA section 9.5
+(``IRQ_WINDOW``). The source must have been pending, enabled above the level
+and under STATUS.IE in that window, each condition in at least one cycle, and
+no source that beats it may have been eligible under IE in every cycle of
+it. The entry is then applied to the model, and the traced pc and next pc
+must match. An armed event that an entry claims is latched in the model at
+that point. Otherwise it is latched when the bench sees the channel stop.
+
+A source that stays eligible under IE must be entered within 8 counted
+cycles (``IRQ_TAKE_BOUND``). A cycle counts when it commits or traps a
+bundle. A hold in EX2, a DTCM refusal, a refetch or a halt shows as a cycle
+without a bundle, so holds lengthen the bound by their own length. While the
+model waits in WFI every cycle counts. A WFI with IE clear must let its next
+bundle commit within 16 cycles of a source becoming eligible
+(``WFI_WAKE_BOUND``), and must not wake without one.
+
 1.3 Random programs
 -------------------
 
@@ -91,6 +116,16 @@ TRAP syllables, faulting accesses and about 3 percent illegal bundles. A trap
 handler steps the saved pc over the faulting bundle. The model self-test runs
 40 generated programs and requires that every planned trap, and no other, is
 taken.
+
+With the interrupt option (test ``random_irq``) the prologue installs the
+shared interrupt handler, writes a random action word for every source
+(clear its pending bit, mask it, set IE for nesting, delay loop), random
+priorities and a random enable set, and about 3 percent of the bundles
+enable that set again. The handler saves r28 to r31, EPC, STATUS and CAUSE on
+a stack at r0, which no generated syllable writes. While the program runs,
+the bench raises random lines for 1 to 300 cycles, writes the doorbell and
+starts DMA transfers that complete or are aborted, with their events armed
+as described in section 1.2.
 
 With the MPU option (test ``random_mpu``) the prologue enables the MPU. Region 0
 lets the supervisor execute the ITCM, regions 1 to 3 split the DTCM at two
@@ -152,8 +187,7 @@ and counts the grants where the probed channel differs.
 A test is selected with ``+test=NAME`` and ``+seed=N``, and ``+verbose`` prints
 every bundle as the model commits it. The test list entries are given below.
 
-======================  ========  ====  ==========================================
-Name                    Bench     Seed  Plusargs
+======================  ========  ====  ===================================Name                    Bench     Seed  Plusargs
 ======================  ========  ====  ==========================================
 model_selftest          model     1
 top_smoke               tb        1     ``+test=smoke +seed=1``
@@ -208,6 +242,101 @@ top_n_loop_sweep        tb/n      241   ``+test=loop_sweep +seed=241``
 top_n_lbuf_tags         tb/n      242   ``+test=lbuf_tags +seed=242``
 top_n_loop_sweep_strict tb/n      243   ``+test=loop_sweep_strict +seed=241``
 ======================  ========  ====  ==========================================
+=======
+==========================  ========  ====  ==========================================
+Name                        Bench     Seed  Plusargs
+==========================  ========  ====  ==========================================
+model_selftest              model     1
+top_smoke                   tb        1     ``+test=smoke +seed=1``
+top_scalar_alu              tb        2     ``+test=scalar_alu +seed=2``
+top_scalar_branch           tb        3     ``+test=scalar_branch +seed=3``
+top_csr_pred                tb        4     ``+test=csr_pred +seed=4``
+top_ls_modes                tb        5     ``+test=ls_modes +seed=5``
+top_vector_ops              tb        6     ``+test=vector_ops +seed=6``
+top_turbo                   tb        7     ``+test=turbo +seed=7``
+top_hazards                 tb        8     ``+test=hazards +seed=8``
+top_illegal                 tb        9     ``+test=illegal +seed=9``
+top_traps                   tb        10    ``+test=traps +seed=10``
+top_mpu                     tb        11    ``+test=mpu +seed=11``
+top_loops                   tb        12    ``+test=loops +seed=12``
+top_loops_host              tb        13    ``+test=loops_host +seed=13``
+top_loop_overhead           tb        14    ``+test=loop_overhead +seed=14``
+top_reset_first_access      tb        15    ``+test=reset_first_access +seed=15``
+top_reset_block             tb        16    ``+test=reset_block_traffic +seed=16``
+top_reset_core              tb        17    ``+test=reset_core_traffic +seed=17``
+top_host_reread             tb        18    ``+test=host_reread +seed=18``
+top_debug_control           tb        19    ``+test=debug_control +seed=19``
+top_host_bursts             tb        20    ``+test=host_bursts +seed=20``
+top_host_traffic            tb        21    ``+test=host_traffic +seed=21``
+top_random_1                tb        101   ``+test=random +seed=101``
+top_random_2                tb        102   ``+test=random +seed=102``
+top_random_3                tb        103   ``+test=random +seed=103``
+top_random_long             tb        104   ``+test=random_long +seed=104``
+top_dtcm_load               tb        22    ``+test=dtcm_load +seed=22``
+top_dtcm_refusal            tb        23    ``+test=dtcm_refusal +seed=23``
+top_ls_overlap              tb        24    ``+test=ls_overlap +seed=24``
+top_regbus_starve           tb        25    ``+test=regbus_starve +seed=25``
+top_mpu_sync                tb        26    ``+test=mpu_sync +seed=26``
+top_host_mpu                tb        27    ``+test=host_mpu +seed=27``
+top_host_narrow             tb        28    ``+test=host_narrow +seed=28``
+top_random_mpu_1            tb        111   ``+test=random_mpu +seed=111``
+top_random_mpu_2            tb        112   ``+test=random_mpu +seed=112``
+top_random_mpu_3            tb        113   ``+test=random_mpu +seed=113``
+top_n_smoke                 tb/n      201   ``+test=smoke +seed=201``
+top_n_turbo                 tb/n      202   ``+test=turbo +seed=202``
+top_n_illegal               tb/n      203   ``+test=illegal +seed=203``
+top_n_traps                 tb/n      204   ``+test=traps +seed=204``
+top_n_mpu                   tb/n      205   ``+test=mpu +seed=205``
+top_n_random                tb/n      206   ``+test=random +seed=206``
+top_n_dtcm_load             tb/n      207   ``+test=dtcm_load +seed=207``
+top_n_mpu_sync              tb/n      208   ``+test=mpu_sync +seed=208``
+top_n_host_mpu              tb/n      209   ``+test=host_mpu +seed=209``
+top_n_random_mpu            tb/n      210   ``+test=random_mpu +seed=210``
+top_irq_sources             tb        41    ``+test=irq_sources +seed=41``
+top_irq_priority            tb        42    ``+test=irq_priority +seed=42``
+top_irq_nesting             tb        43    ``+test=irq_nesting +seed=43``
+top_irq_lines               tb        44    ``+test=irq_lines +seed=44``
+top_irq_tail_itcm           tb        45    ``+test=irq_tail_itcm +seed=45``
+top_irq_tail_buffer         tb        46    ``+test=irq_tail_buffer +seed=46``
+top_irq_refusal             tb        47    ``+test=irq_refusal +seed=47``
+top_irq_hold                tb        48    ``+test=irq_hold +seed=48``
+top_irq_tvec                tb        49    ``+test=irq_tvec +seed=49``
+top_irq_fault               tb        50    ``+test=irq_fault +seed=50``
+top_irq_wfi                 tb        51    ``+test=irq_wfi +seed=51``
+top_irq_wfi_debug           tb        52    ``+test=irq_wfi_debug +seed=52``
+top_irq_core_reset          tb        53    ``+test=irq_core_reset +seed=53``
+top_irq_latency             tb        54    ``+test=irq_latency +seed=54``
+top_irq_user                tb        61    ``+test=irq_user +seed=61``
+top_irq_host_page           tb        62    ``+test=irq_host_page +seed=62``
+top_irq_clear_race          tb        63    ``+test=irq_clear_race +seed=63``
+top_irq_step                tb        64    ``+test=irq_step +seed=64``
+top_irq_mpu_hold            tb        65    ``+test=irq_mpu_hold +seed=65``
+top_irq_latency_internal    tb        66    ``+test=irq_latency_internal +seed=66``
+top_random_irq_1            tb        121   ``+test=random_irq +seed=121``
+top_random_irq_2            tb        122   ``+test=random_irq +seed=122``
+top_random_irq_3            tb        123   ``+test=random_irq +seed=123``
+top_n_irq_sources           tb/n      241   ``+test=irq_sources +seed=241``
+top_n_irq_priority          tb/n      242   ``+test=irq_priority +seed=242``
+top_n_irq_nesting           tb/n      243   ``+test=irq_nesting +seed=243``
+top_n_irq_lines             tb/n      244   ``+test=irq_lines +seed=244``
+top_n_irq_tail_itcm         tb/n      245   ``+test=irq_tail_itcm +seed=245``
+top_n_irq_tail_buffer       tb/n      246   ``+test=irq_tail_buffer +seed=246``
+top_n_irq_refusal           tb/n      247   ``+test=irq_refusal +seed=247``
+top_n_irq_hold              tb/n      248   ``+test=irq_hold +seed=248``
+top_n_irq_tvec              tb/n      249   ``+test=irq_tvec +seed=249``
+top_n_irq_fault             tb/n      250   ``+test=irq_fault +seed=250``
+top_n_irq_wfi               tb/n      251   ``+test=irq_wfi +seed=251``
+top_n_irq_wfi_debug         tb/n      252   ``+test=irq_wfi_debug +seed=252``
+top_n_irq_core_reset        tb/n      253   ``+test=irq_core_reset +seed=253``
+top_n_irq_latency           tb/n      254   ``+test=irq_latency +seed=254``
+top_n_irq_user              tb/n      261   ``+test=irq_user +seed=261``
+top_n_irq_host_page         tb/n      262   ``+test=irq_host_page +seed=262``
+top_n_irq_clear_race        tb/n      263   ``+test=irq_clear_race +seed=263``
+top_n_irq_step              tb/n      264   ``+test=irq_step +seed=264``
+top_n_irq_mpu_hold          tb/n      265   ``+test=irq_mpu_hold +seed=265``
+top_n_irq_latency_internal  tb/n      266   ``+test=irq_latency_internal +seed=266``
+top_n_random_irq            tb/n      221   ``+test=random_irq +seed=221``
+==========================  ========  ====  ==========================================
 
 The bench ``tb/n`` is the same bench compiled with ``CAS_TB_BUILD_N`` against
 ``cas_top_n``. Its model refuses the turbo opcodes, so the turbo test there
@@ -348,6 +477,73 @@ host_narrow             Byte and halfword write bursts of every type into the DT
                         and random strobes, 36 reads of sizes 1, 2 and 4 of every type each
                         read twice, and the whole area read twice as words
 random_mpu              Generated programs of 400 bundles with the MPU option of section 1.3
+irq_sources             Each of the 16 lines, DMA completion and DMA error (by ABORT) of every
+                        channel through real transfers, and a doorbell written by the host,
+                        each entered exactly once
+irq_priority            Six sources pending while IE is clear, among them a doorbell written
+                        by the core, a source at priority 0 and a disabled one, entered in
+                        the order of the bench's own table (priority, then lower number)
+irq_nesting             Lines at priorities 3, 6 and 9 preempting to depth 3 with IE set in
+                        their handlers, then a line at priority 6 that must wait for the
+                        handler of equal priority to return, depths and levels at entry
+irq_lines               A line that rises and falls while a higher handler runs with IE
+                        clear is never entered, a line held high is entered again after each
+                        of three returns, eight one-cycle pulses
+irq_tail_itcm           Element loop of count 13 with an 80-bundle body, the line raised
+                        when the model enters the masked tail iteration, run with and
+                        without the interrupt. The entry must fall in the tail iteration,
+                        and both final states must agree outside the trap registers
+irq_tail_buffer         The same with a 24-bundle body and count 51, so the body runs
+                        six times before the tail
+irq_refusal             30 line entries while both slots load and store on bank 0 and the
+                        host and DMA channel 0 write it. At least one entry must come within
+                        8 cycles of a waiting load-store request (``wait_cycles``)
+irq_hold                30 line entries while a control-register write waits in EX2 behind
+                        bank-0 stores under host load. At least one entry must replace the
+                        control write
+irq_tvec                ``TRAP_TVEC`` written in the bundle before the STATUS write that
+                        lets a pending line in, which must use the new vector, then a
+                        priority write and a TVEC write in consecutive bundles
+irq_fault               A line enabled 0 to 4 bundles before a misaligned load, a load
+                        fault or an illegal bundle, 15 times. At least one entry must
+                        replace the faulting bundle, and the fault must follow the return.
+                        Then a RETT after ``TRAP_CAUSE.INTERRUPT`` is written, with an
+                        empty stack, which must raise NEST_FAULT
+irq_wfi                 WFI woken with IE set (entry, EPC after the WFI) and with IE clear
+                        (no entry, execution goes on), no bundle during either wait, and a
+                        WFI with a source already eligible
+irq_wfi_debug           Debug halt during a WFI (DBG_STATUS, DBG_PC after the WFI) and a
+                        single step of a WFI bundle
+irq_core_reset          Core reset at depth 3 with a latched doorbell: SLVERR from the TRAP
+                        and IRQ pages during the reset, a doorbell lost in it, every IRQ
+                        register at reset with the line still high shown pending, then a
+                        new program entered from level 0 at priority 1
+irq_latency             Six entries from a hold-free loop, each timed from the sampling edge
+                        of the line to the handler's first bundle in EX2, target 8 cycles
+irq_user                Two lines and two host doorbells entered from user mode in domain
+                        5. The handler's load of ``TRAP_STATUS`` is matched against the
+                        model (PPRIV 0, PDOMAIN 5, supervisor), and a control-register load
+                        after the returns must trap with PRIVILEGED
+irq_host_page           Host access to the IRQ page with the core halted: reset values,
+                        field masks of ``IRQ_ENABLE`` and ``IRQ_PRIO``, W1C of latched
+                        bits from a doorbell and real DMA events, EXT bits not cleared,
+                        SLVERR for ``IRQ_LEVEL``, ``IRQ_ACTIVE`` and unmapped offsets.
+                        Under ``MPU_CTRL.LOCK`` every write is refused and changes nothing
+                        while reads and ``SYS_DOORBELL_C`` still work. TRAP and IRQ
+                        accesses get SLVERR during a core reset
+irq_clear_race          80 W1C writes of a DMA_DONE bit at varied offsets from the start of
+                        a short descriptor, judged by channel STATUS reads on each side of
+                        the write
+irq_step                Six single steps with a line eligible and IE set, one bundle and
+                        no entry each, then the entry at the first bundle after the resume
+irq_mpu_hold            40 line entries while a loop rewrites an MPU region limit that
+                        DMA traffic from slow memory holds in EX2. The handler and the
+                        next bundle read the region back, and the region is compared at
+                        the end
+irq_latency_internal    Eight doorbells written by the core, each timed from the commit of
+                        the store to the handler's first bundle in EX2, target 7 cycles
+random_irq              Generated programs of 400 bundles with the interrupt option of
+                        section 1.3
 ======================  =====================================================================
 
 4 Cover points
@@ -370,6 +566,13 @@ access_cg       Address bits 3:0, bank, size, load or store, size crossed with
                 make trap), store crossed with bank
 hazard_cg       Distance from the last write of a source register, 1 to 8 and
                 further, scalar or vector, crossed
+irq_cg          Source of each interrupt entry (0 to 24), stack depth after the
+                entry (1, 2 and 3)
+irq_context_cg  Condition met by an entry: none, fault in the replaced bundle
+                (sampled when it faults after the return), loop-end bundle, masked
+                tail iteration, refusal scenario, hold scenario, WFI wake (also a
+                WFI with IE clear that wakes), within 8 cycles of a TVEC change
+nest_fault_cg   Cause NEST_FAULT (code 10)
 ==============  ===================================================================
 
 5 Corner cases
@@ -383,6 +586,8 @@ Case                                                    Test
 ======================================================  ===========================================
 Trip counts 0 and 1, nested loops ending on one bundle  loops, loop_sweep (M and N)
 Interrupt inside a masked tail iteration                Not covered: no interrupt controller yet
+Trip counts 0 and 1, nested loops ending on one bundle  loops
+Interrupt inside a masked tail iteration                irq_tail_itcm, irq_tail_buffer (M and N)
 MPU reprogramming while a DMA channel is in flight      dma_mpu_reprogram (M and N)
 Unaligned load crossing into a denied region            mpu, mpu_sync (every 2-byte offset)
 Metrics pinned at saturation across normalization       turbo
@@ -396,6 +601,11 @@ Review 3, MPU shrink and loop-register read             mpu, loops, mpu_sync (sh
                                                         covered
 Review 4 and 5, interrupts in buffered loops            Not covered: no interrupt controller yet
 Review 4, loop-buffer tags on privilege and domain      lbuf_tags (M and N)
+                                                        write followed by a trap), irq_tvec
+                                                        (followed by an interrupt)
+Review 4 and 5, interrupts in buffered loops            irq_tail_buffer, random_irq. Whether the
+                                                        body was replayed from the loop buffer is
+                                                        not observed
 Review 6, MPU write with DMA in flight                  dma_mpu_reprogram (M and N)
 Review 7, masked tail store at a region limit           mpu, mpu_sync (1 to 7 lanes)
 Review 8, turbo kernel cycles per bit                   Not covered here
@@ -442,13 +652,22 @@ goes to the specification's owner before it is called a design fault.
    figure listed there for a count of 0 (4 cycles), a masked tail in the first
    two bundles after the setup (5) or an exit there (4), and otherwise up to 2
    cycles when it has three trips or fewer.
+#. The interrupt latency of ISA section 9.5 is counted in cycles from the
+   one that the sampling edge starts up to and including the cycle in which
+   the handler's first bundle is in EX2. Counting edges after the sampling
+   edge instead gives one cycle less.
+#. A WFI in the bundle that ends a loop body saves the next bundle to
+   execute, not the fall-through address. No test places a WFI there.
+#. A WFI single-stepped or interrupted by a debug halt does not wait again
+   after the resume.
 
 7 Status
 ========
 
-The model self-test (``model_selftest``) passes with 141 checks, including 40
+The model self-test (``model_selftest``) passes with 166 checks, including 40
 generated programs of 7,405 bundles in which 166 planned traps and no others
-were taken. Before the RTL top existed, the bench was run against a
+were taken, and 25 known-answer checks of the IRQ page, the priority stack,
+interrupt entry, NEST_FAULT, WFI and the core reset of the controller. Before the RTL top existed, the bench was run against a
 behavioural stand-in that executes the model behind the same ports. That run
 proves only the bench's own plumbing, and a fault planted in the stand-in's
 trace was caught by the scoreboard.
@@ -460,6 +679,34 @@ builds except ``loop_overhead``, which is listed as a known failure, and
 with an inner body of 1 bundle took 33 cycles for 23 bundles, against the
 target of 0 overhead cycles, while the bodies of 8 and 64 bundles took no extra
 cycle. Each failure has been handed over as a short case.
+
+The interrupt tests of section 3 up to ``irq_latency`` and ``random_irq``
+were run on both builds with the test runner of ``make test``, together with
+every other top-level test and the model self-test (87 tests), and all of
+them passed. The unit benches of the list were not part of that run. The
+tests from ``irq_user`` to ``irq_latency_internal`` were added later and run
+on both builds with the same runner, together with ``top_irq_sources``,
+``top_irq_nesting`` and both smoke tests (16 tests), and all of them passed.
+The measured figures are listed below (tests ``top_irq_latency``,
+``top_irq_wfi``, ``top_irq_refusal``, ``top_irq_hold``, ``top_irq_fault``,
+``top_irq_latency_internal``, ``top_irq_mpu_hold`` and ``top_irq_clear_race``
+with their build N twins).
+
+==========================================================  ======  ======  ======
+Figure                                                      M       N       Target
+==========================================================  ======  ======  ======
+Interrupt latency, six rounds each (cycles)                 8       8       8
+Interrupt entry after the sampling edge (cycle)             3       3
+Next bundle after a WFI woken with IE clear (cycle)         9       9
+Entries within 8 cycles of a waiting request, of 30         29      30
+Entries replacing the held control write, of 30             9       2
+Entries replacing a faulting bundle, of 15                  3       3
+Core doorbell latency, eight rounds each (cycles)           7       7       7
+Entries replacing the held MPU write, of 40                 16      29
+W1C attempts with the event first, of 80                    25      38
+W1C attempts with the W1C first, of 80                      43      30
+W1C attempts not ordered by the bench, of 80 (bit set)      12 (5)  12 (6)
+==========================================================  ======  ======  ======
 
 7.1 DTCM load target
 --------------------
@@ -641,6 +888,48 @@ probe run of an earlier version of the test, not kept, in which the model
 alone granted execute in every region. The scoreboard then reported the loop
 start of the run in user domain 2 as a fetch fault in the design where the
 model committed the bundle.
+The interrupt checks have the following limits:
+
+* Each condition of an entry (pending, enabled above the level, IE) is
+  checked somewhere in the 8-cycle window, not in one cycle together. An
+  entry made from a stale mix of them inside the window passes.
+* DMA events are timed only between the START (or ABORT) and the bench's
+  next read of a stopped channel. The latency of internal sources is
+  measured only for the doorbell written by the core
+  (``irq_latency_internal``), whose event is the traced commit of its store.
+  The DMA_DONE pulse is not visible at the top, so its latency is not
+  measured.
+* The bound on an untaken interrupt counts only cycles that commit or trap a
+  bundle, so a pipeline that stops committing for good is caught only by the
+  cycle watchdog. The 16-cycle bound on a WFI with IE clear is the bench's
+  own choice, and 9 cycles were measured (``irq_wfi``).
+* Whether ``irq_tail_buffer`` ran from the loop buffer is not observed, and
+  the refusal and hold scenarios are judged from ``wait_cycles`` and from the
+  replaced bundle, not from a probe of EX2 or EX3.
+* ``irq_clear_race`` cannot place the W1C in the cycle of the DMA event.
+  Each attempt brackets the event by channel STATUS reads, so the rule is
+  checked only where the order is known (event before the W1C, or after
+  its response). In the attempts whose event fell inside the W1C access
+  either outcome is accepted and only counted. The bracket assumes that
+  STATUS shows the channel idle no earlier than the done pulse. The
+  doorbell is not used, because its write and the W1C both pass the
+  register bus one at a time and never meet in one cycle.
+* ``irq_mpu_hold`` sees the hold only as entries at the MPU write bundle. A
+  write made by a replaced bundle is caught through the region value that
+  the handler loads before the bundle runs again.
+* ``irq_user`` checks the domain through PDOMAIN in the handler and
+  ``TRAP_DOMAIN`` at the end, not through MPU permissions of the domain.
+* The host driver serves one write caller and one read caller at a time,
+  so no test writes through the host while the host load runs. The
+  interrupt lines of ``irq_refusal`` and ``irq_hold`` therefore fall as soon
+  as their entry is traced instead of being masked and enabled again.
+* ``make coverage`` has not been run since the interrupt tests were added.
+  A coverage run of those 32 tests alone (the test runner with
+  ``--coverage``) hit every bin of ``irq_cg``, ``irq_context_cg`` and
+  ``nest_fault_cg``.
+
+The following are not built yet: the host interrupt and doorbell, and arbiter
+wait bounds under DMA load.
 
 8 Coverage
 ==========
