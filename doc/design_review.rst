@@ -50,7 +50,9 @@ The findings and their dispositions are listed below.
      - Core control-register accesses are made in EX2, writes at commit, with
        core priority on the register bus, and the synchronizing refetch
        follows the write.
-     - ``top_mpu``, ``top_mpu_sync``, ``top_loops``; a trap-vector write followed by an interrupt waits for the interrupt controller
+     - ``top_mpu``, ``top_mpu_sync``, ``top_loops``, and ``top_irq_tvec`` and
+       ``top_n_irq_tvec`` for a trap-vector write followed at once by an
+       interrupt
    * - 4
      - An interrupt service routine captures its own loop into the loop
        buffer, and the interrupted loop then replays it.
@@ -65,7 +67,9 @@ The findings and their dispositions are listed below.
      - Medium
      - Capture resumes at the next loop start, and only ITCM writes inside the
        captured range and MPU writes invalidate.
-     - ``fetch_lbuf_irq`` in the fetch bench; no top-level interrupt yet
+     - ``fetch_lbuf_irq`` in the fetch bench. At the top level
+       ``top_irq_tail_buffer`` and ``top_n_irq_tail_buffer`` interrupt a
+       buffered loop and check its state, not its cycle count
    * - 6
      - An MPU write takes effect while DMA bursts checked under the old
        settings still land in the region.
