@@ -730,7 +730,8 @@ first row first.
 Event at the commit point               Outcome
 ======================================  ============================================================
 Debug halt request or breakpoint        The core halts. The interrupt stays pending and can be taken
-                                        after the resume.
+                                        after the resume, in place of the first bundle, whose
+                                        breakpoint then matches again after the return.
 Synchronizing refetch or tail-mask      The refetch is made first, and the interrupt is taken at a
 refetch                                 later commit point.
 Fault in the bundle in EX2              The interrupt is taken and the bundle commits nothing. The
@@ -748,10 +749,10 @@ Single step                             Interrupts are not taken while a step is
 Fault state or halted                   Interrupts are not taken. Sources stay pending.
 ======================================  ============================================================
 
-Selection is made from registered state once a cycle. The effects of a
-committed bundle on the interrupt state (an IRQ page write, a change of
-STATUS.IE, an entry or a RETT) apply from the second cycle after its commit,
-and no interrupt is taken in the cycle after an IRQ page write or an entry.
+Selection is made from registered state once a cycle. A change of STATUS.IE
+applies from the cycle after the commit that makes it. An IRQ page write, an
+entry or a RETT changes the selection from the second cycle after it, and no
+interrupt is taken in the cycle after an IRQ page write or an entry.
 
 The interrupt latency is 8 cycles. It is counted from the clock edge at which
 ``irq[n]`` is first sampled high by the synchronizer to the cycle in which the
@@ -765,10 +766,12 @@ after its event has a latency of 7 cycles from that event.
 WFI commits with the other syllables of its bundle. The core then executes no
 further bundle until an eligible source exists (section 9.4) or a debug halt
 request arrives. If STATUS.IE is 1 when it wakes, the interrupt is taken with
-``EPC`` set to the fall-through address of the WFI bundle. If STATUS.IE is 0,
-execution continues at that address and no interrupt is taken. A WFI executed
+``EPC`` set to the address of the bundle that follows the WFI bundle, which is
+its fall-through address or, at the end of a loop body that loops back, the
+loop start. If STATUS.IE is 0, execution continues at that address and no
+interrupt is taken. A WFI executed
 while a source is already eligible does not wait. A debug halt request during
-the wait halts the core with the fall-through address as its next bundle. A
+the wait halts the core with that address as its next bundle. A
 single step of a WFI bundle completes the bundle and halts.
 
 10 Timing (informative)
