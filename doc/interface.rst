@@ -613,9 +613,10 @@ to 2,288 in build N, where the 32-bit bus is the limit.
 
 The MPU holds a register write while ``pending`` is high. The engine raises it
 while a DTCM request or a system burst has been checked and not yet
-performed. After 64 cycles of ``pending`` the engine starts no new access
-until ``pending`` falls, so an MPU write is held at most 64 cycles plus the
-time to finish the accesses already checked.
+performed. While an MPU page write is on the register bus (``drain``,
+Appendix A) the engine starts no new access, so the write waits only for the
+accesses already checked. After 64 cycles of ``pending`` the engine also
+starts no new access until ``pending`` falls.
 
 The events to the system unit are one-cycle pulses. ``done[n]`` is a pulse
 when a descriptor of channel n with IRQ set completes, and ``err[n]`` when
@@ -803,7 +804,8 @@ MPU or ``SYS_HOST_DOMAIN`` write     The write waits on the register bus until e
 and host beats                       beat already checked by the MPU has been performed, and
                                      no host beat is checked while it waits.
 Core control register write and      The write waits in EX2 until every older DTCM store of
-older DTCM stores                    the core has been granted.
+older DTCM stores                    the core has been granted, and commits in the cycle
+                                     after the bus accepts it (Appendix A).
 MPU register write and DTCM access   Precise fault of the bundle (Cascais-DSP Instruction
 in one bundle                        Set, section 9.2, Causes).
 Host write and host read             Free. See section 5.3.
@@ -850,6 +852,7 @@ Signal      From    Width  Description
 ``priv``    master  1      Supervisor access
 ``host``    master  1      Host access
 ``commit``  master  1      The write may take effect
+``drain``   master  1      An MPU page write is on the bus (all slave ports)
 ``ready``   slave   1      The access is done in this cycle
 ``err``     slave   1      The access is refused
 ``rdata``   slave   32     Read data, valid while req and ready are high
@@ -870,3 +873,23 @@ and the slave is not asked. A slave raises ``err`` for an unmapped offset and
 for a write to a read-only or locked register. The MPU slave answers the MPU,
 TRAP and IRQ pages, and refuses every access to the TRAP and IRQ pages while
 the core is in reset.
+
+A core write takes two cycles at least. In the first, ``commit`` is low and
+the answer is registered by the core. A write answered with ``ready`` high and
+``err`` low is promised the next cycle, in which the arbiter grants the core
+again and the slave must answer the same access with ``ready`` high and
+``err`` low. The core commits the write only in such a promised cycle, so its
+EX2 hold is formed from registered state and never from ``ready``. A bundle
+that does not commit in the promised cycle asks again, and the next answer
+makes a new promise. The arbiter makes no promise in the cycle after which the
+host is due (section 7), and makes none from a promised cycle.
+
+The promise is kept as follows. The SYS, LOOP, TRAP, IRQ and DMA pages are
+always ready to the core. An MPU page write is ready only while ``pending`` of
+the LSU, the host port and the DMA is low, and the arbiter holds an MPU or
+``SYS_HOST_DOMAIN`` write while a checked host beat is pending. The LSU starts
+no new access while the write holds EX2, the host port checks no new beat
+while such a write is on the bus (section 7), and the DMA starts no new access
+while ``drain`` is high. None of them can therefore raise its ``pending`` in
+the promised cycle. The arbiter drives ``drain`` on every slave port while it
+passes an MPU page write that it does not refuse, from the core or the host.

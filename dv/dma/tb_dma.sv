@@ -211,6 +211,34 @@ module tb_dma
     end
   end
 
+  // ==========================================================================
+  // Register bus drain
+  // ==========================================================================
+  // The system arbiter raises drain while an MPU page write is on the bus.
+  // Here a waiting change of the MPU stand-in does so, and a test can add
+  // random pulses of its own.
+  logic drain_random;
+  bit   drain_last;
+  bit   pending_last;
+  int   drain_quiet;
+
+  assign rb.drain = drain_random || u_mpu.change_req;
+
+  // Nothing starts under drain, so pending cannot rise from low
+  always @(posedge tbi.clk) begin
+    if (tbi.rst) begin
+      drain_last   <= 1'b0;
+      pending_last <= 1'b0;
+    end else begin
+      if (drain_last && !pending_last && tbi.pending) begin
+        fail("pending rose in the cycle after drain with nothing pending");
+      end
+      if (rb.drain && !tbi.pending) drain_quiet++;
+      drain_last   <= rb.drain;
+      pending_last <= tbi.pending;
+    end
+  end
+
   // Cycle watchdog
   always @(posedge tbi.clk) begin
     if (tbi.cycle > cycle_limit) begin
@@ -458,6 +486,7 @@ module tb_dma
     rb.priv      = 1'b0;
     rb.host      = 1'b0;
     rb.commit    = 1'b0;
+    drain_random = 1'b0;
     tbi.mpu_lock = 1'b0;
     ls_load      = 1'b0;
     share_count  = 1'b0;

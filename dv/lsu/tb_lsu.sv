@@ -229,6 +229,8 @@ module tb_lsu
   logic [31:0] host_wdata;
   logic [ 3:0] core_page;
   logic        loop_err;
+  logic        bus_accept;
+  logic        bus_promise;
 
   assign core_page     = core_rb.addr[15:12];
   assign loop_err      = core_rb.addr[11:0] >= 12'(4 * LOOP_WORDS);
@@ -257,12 +259,20 @@ module tb_lsu
     end
   end
 
+  // A write answered ready without error is promised the next cycle, as the
+  // system arbiter does. Nothing on this side may then refuse it.
+  assign bus_accept = core_rb.req && core_rb.ready && !core_rb.err && core_rb.we && !bus_promise;
+
+  always @(posedge clk) begin
+    bus_promise <= !rst && bus_accept;
+  end
+
   always @(posedge clk) begin
     if (rst) begin
       loop_busy <= 1'b0;
       for (int i = 0; i < LOOP_WORDS; i++) loop_reg[i] <= '0;
     end else begin
-      loop_busy <= $urandom_range(3) == 0;
+      loop_busy <= $urandom_range(3) == 0 && !bus_accept;
       if (core_rb.req && core_rb.we && core_rb.ready && core_rb.commit && !core_rb.err &&
           core_page == 4'h3) begin
         loop_reg[core_rb.addr[4:2]] <= core_rb.wdata;
@@ -574,8 +584,9 @@ module tb_lsu
     issue[0] = ex1_valid ? to_issue(ex1_bundle.slot[0]) : '0;
     issue[1] = ex1_valid ? to_issue(ex1_bundle.slot[1]) : '0;
     drive_grants();
-    if ($urandom_range(63) == 0) host_pending = !host_pending;
-    if ($urandom_range(63) == 0) dma_pending = !dma_pending;
+    // The other requesters start nothing new while a write is promised
+    if ($urandom_range(63) == 0 && (host_pending || !bus_promise)) host_pending = !host_pending;
+    if ($urandom_range(63) == 0 && (dma_pending || !bus_promise)) dma_pending = !dma_pending;
     random_lookups();
     #1;
 
@@ -786,6 +797,7 @@ module tb_lsu
   task automatic host_access(bit we, bit [15:0] addr, bit [31:0] data, output bit err,
                              output bit [31:0] value);
     @(negedge clk);
+    while (bus_promise) @(negedge clk);
     host_sel   = 1'b1;
     host_req   = 1'b1;
     host_we    = we;

@@ -13,6 +13,9 @@ interface cas_regbus_if;
   logic                  host;
   logic                  commit;
 
+  // Arbiter to every slave, an MPU page write is on the bus
+  logic                  drain;
+
   // Slave side, combinational in the request cycle
   logic                  ready;
   logic                  err;
@@ -26,6 +29,7 @@ interface cas_regbus_if;
       output priv,
       output host,
       output commit,
+      output drain,
       input  ready,
       input  err,
       input  rdata
@@ -39,6 +43,7 @@ interface cas_regbus_if;
       input  priv,
       input  host,
       input  commit,
+      input  drain,
       output ready,
       output err,
       output rdata

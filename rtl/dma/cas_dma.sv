@@ -22,7 +22,7 @@ module cas_dma
 
   // An MPU write waits for pending to fall. After this many cycles of pending
   // the engine stops starting new accesses until it falls, so such a write is
-  // never held off for long.
+  // never held off for long by a busy engine.
   localparam int PEND_LIMIT = 64;
   localparam int PEND_W = $clog2(PEND_LIMIT);
 
@@ -189,8 +189,14 @@ module cas_dma
   logic              wr_pending;
   logic [PEND_W-1:0] pend_count_q;
   logic              hold_q;
+  logic              hold;
 
   assign pending = tcm_pending || rd_pending || wr_pending || sysbus.held;
+
+  // Nothing new starts while an MPU page write is on the register bus. Once
+  // the bus has answered such a write ready, pending therefore stays low for
+  // the cycle after, in which the core commits it.
+  assign hold = hold_q || dma_rb.drain;
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -234,7 +240,7 @@ module cas_dma
     logic [    CH_W-1:0] joint_chan;
     /* verilator lint_on UNUSEDSIGNAL */
 
-    assign joint_free = !rd_pending && !wr_pending && !hold_q;
+    assign joint_free = !rd_pending && !wr_pending && !hold;
 
     cas_dma_fair u_fair (
         .clk      (clk),
@@ -266,7 +272,7 @@ module cas_dma
       .ops          (ops),
       .stop         (stop),
       .weight       (weight),
-      .hold         (hold_q),
+      .hold         (hold),
       .take         (take),
       .pool_re      (pool_re),
       .pool_raddr   (pool_raddr),
@@ -294,7 +300,7 @@ module cas_dma
       .dirs       (dirs),
       .stop       (stop),
       .weight     (weight),
-      .hold       (hold_q),
+      .hold       (hold),
       .select     (read_select),
       .offer      (read_offer),
       .burst_take (read_take),
@@ -335,7 +341,7 @@ module cas_dma
       .stop       (stop),
       .launch     (launch),
       .weight     (weight),
-      .hold       (hold_q),
+      .hold       (hold),
       .select     (write_select),
       .offer      (write_offer),
       .burst_take (write_take),

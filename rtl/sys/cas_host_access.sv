@@ -247,6 +247,7 @@ module cas_host_access
   assign host_rb.priv    = 1'b1;
   assign host_rb.host    = 1'b1;
   assign host_rb.commit  = 1'b1;
+  assign host_rb.drain   = 1'b0;
 
   // --------------------------------------------------------------------------
   // Completion

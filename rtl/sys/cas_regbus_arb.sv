@@ -38,16 +38,25 @@ module cas_regbus_arb
   // --------------------------------------------------------------------------
   // Core first, host after a bounded wait
   // --------------------------------------------------------------------------
+  // A core write that is answered ready without error is promised the next
+  // cycle as well, in which it may commit. The LSU forms its EX2 hold from the
+  // same registered answer, so the hold never waits on this bus. No promise is
+  // made in the cycle that hands the next one to the host.
   logic                host_grant;
   logic                core_grant;
   logic                host_turn;
   logic [STARVE_W-1:0] starve_count;
   logic                host_waiting;
   logic                host_done;
+  logic                host_due;
+  logic                core_promise_q;
+  logic                core_withhold;
+  logic                core_accept;
 
-  assign host_grant   = host_rb.req && (!core_rb.req || host_turn);
+  assign host_grant   = host_rb.req && (!core_rb.req || (host_turn && !core_promise_q));
   assign core_grant   = core_rb.req && !host_grant;
   assign host_waiting = host_rb.req && !host_grant;
+  assign host_due     = host_waiting && starve_count == STARVE_W'(STARVE_LIMIT - 1);
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -56,9 +65,7 @@ module cas_regbus_arb
     end else begin
       if (host_done) begin
         host_turn <= 1'b0;
-      end else if (host_grant) begin
-        host_turn <= 1'b1;
-      end else if (host_waiting && starve_count == STARVE_W'(STARVE_LIMIT - 1)) begin
+      end else if (host_grant || host_due) begin
         host_turn <= 1'b1;
       end
 
@@ -67,6 +74,17 @@ module cas_regbus_arb
       end else begin
         starve_count <= '0;
       end
+    end
+  end
+
+  assign core_withhold = host_due && core_rb.we && !core_promise_q;
+  assign core_accept   = core_rb.ready && !core_rb.err && core_rb.we && !core_promise_q;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      core_promise_q <= 1'b0;
+    end else begin
+      core_promise_q <= core_accept;
     end
   end
 
@@ -124,6 +142,11 @@ module cas_regbus_arb
   assign hold = mpu_drain && host_mem_pending;
   assign pass = sel_req && !refuse && !hold;
 
+  // The DMA starts no new access while an MPU page write is on the bus
+  logic dma_drain;
+
+  assign dma_drain = sel_req && sel_we && page == PAGE_MPU && !refuse;
+
   // --------------------------------------------------------------------------
   // Slave requests
   // --------------------------------------------------------------------------
@@ -139,6 +162,7 @@ module cas_regbus_arb
   assign sys_rb.priv = sel_priv;
   assign sys_rb.host = sel_host;
   assign sys_rb.commit = sel_commit;
+  assign sys_rb.drain = dma_drain;
 
   assign dbg_rb.we = sel_we;
   assign dbg_rb.addr = sel_addr;
@@ -146,6 +170,7 @@ module cas_regbus_arb
   assign dbg_rb.priv = sel_priv;
   assign dbg_rb.host = sel_host;
   assign dbg_rb.commit = sel_commit;
+  assign dbg_rb.drain = dma_drain;
 
   assign loop_rb.we = sel_we;
   assign loop_rb.addr = sel_addr;
@@ -153,6 +178,7 @@ module cas_regbus_arb
   assign loop_rb.priv = sel_priv;
   assign loop_rb.host = sel_host;
   assign loop_rb.commit = sel_commit;
+  assign loop_rb.drain = dma_drain;
 
   assign mpu_rb.we = sel_we;
   assign mpu_rb.addr = sel_addr;
@@ -160,6 +186,7 @@ module cas_regbus_arb
   assign mpu_rb.priv = sel_priv;
   assign mpu_rb.host = sel_host;
   assign mpu_rb.commit = sel_commit;
+  assign mpu_rb.drain = dma_drain;
 
   assign dma_rb.we = sel_we;
   assign dma_rb.addr = sel_addr;
@@ -167,6 +194,7 @@ module cas_regbus_arb
   assign dma_rb.priv = sel_priv;
   assign dma_rb.host = sel_host;
   assign dma_rb.commit = sel_commit;
+  assign dma_rb.drain = dma_drain;
 
   // --------------------------------------------------------------------------
   // Return path
@@ -217,7 +245,7 @@ module cas_regbus_arb
   assign sel_err = refuse || slave_err;
   assign sel_rdata = (refuse || slave_err) ? '0 : slave_rdata;
 
-  assign core_rb.ready = core_grant && sel_ready;
+  assign core_rb.ready = core_grant && sel_ready && !core_withhold;
   assign core_rb.err = core_grant && sel_err;
   assign core_rb.rdata = sel_rdata;
 
