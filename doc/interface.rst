@@ -533,9 +533,10 @@ Errors
 
 A channel that meets an error stops issuing, waits for every transfer it has
 outstanding, discards their data and stops with ERROR set. Read data still
-arriving is dropped and reaches no DTCM word. A write burst already issued
-on the bus runs to its end, because its address has been taken, and its
-response is awaited. The first error is kept. The other channels are not
+arriving is dropped and reaches no DTCM word. In build M a write burst already
+issued on the bus runs to its end, because its address has been taken, and its
+response is awaited. In build N a burst ends at its ERROR response, as stated
+under System buses. The first error is kept. The other channels are not
 affected. The causes are listed below.
 
 =====  ===================  ==========================================  ==========================
@@ -634,10 +635,25 @@ DECERR are both errors.
 In build N each burst is one INCR burst of 32-bit transfers on the AHB5
 master, two for each 64-bit word, with ``m_ahb_hprot`` set to a data access
 in user mode. One burst is on the bus at a time, in the order of the joint
-pick. A write burst starts once its first word is ready. An ERROR response
-makes the burst an error, and the burst runs to its end. A burst counts as
+pick. A write burst starts once its first word is ready. A burst counts as
 checked and not yet performed until its last transfer, so ``pending`` stays
 high while it is on the bus.
+
+An ERROR response ends the burst. The master drives IDLE in the second cycle
+of the two-cycle response, which cancels the transfer already in its address
+phase, and no further transfer of the burst is sent. Transfers completed
+before the ERROR response have taken effect at the slave. The outcome for the
+rest of the burst is as follows:
+
+- Read. The words already received and the failed word are dropped with the
+  burst, so no read data of the failed burst reaches the DTCM.
+- Write. The words not yet sent are taken from the staging block and
+  discarded, and their system addresses are not written.
+
+The channel then stops with cause BUS_READ or BUS_WRITE, and
+``DMAn_ERR_ADDR`` holds the first address of the burst, not that of the
+failing transfer. ``pending`` stays high until the second cycle of the ERROR
+response, and for a write until the last word has been discarded.
 
 Meetings and resets
 ~~~~~~~~~~~~~~~~~~~

@@ -25,6 +25,8 @@ rtl/chk/cas_dtcm_chk.sv
 rtl/chk/cas_dtcm_bind.sv
 rtl/chk/cas_dma_chk.sv
 rtl/chk/cas_dma_bind.sv
+rtl/chk/cas_dma_ahb_chk.sv
+rtl/chk/n/cas_dma_ahb_bind.sv
 dv/dma/dma_tb_if.sv
 dv/dma/dma_tb_pkg.sv
 dv/dma/dma_mpu_model.sv

@@ -41,7 +41,7 @@ module cas_dma_ahb
   logic              data_active_q;
   logic [BEAT_W-1:0] data_beat_q;
   logic              err_q;
-  logic              half_err_q;
+  logic              flush_q;
   logic [      31:0] low_half_q;
   logic              prefer_write_q;
   logic              wait_data_q;
@@ -51,6 +51,9 @@ module cas_dma_ahb
   logic              data_done;
   logic              burst_done;
   logic              data_err;
+  logic              err_first;
+  logic              word_done;
+  logic              flush_last;
 
   assign take_write = !rst && !busy_q && sysbus.aw_valid && (prefer_write_q || !sysbus.ar_valid);
   assign take_read = !rst && !busy_q && sysbus.ar_valid && !take_write;
@@ -60,8 +63,15 @@ module cas_dma_ahb
 
   assign data_done = data_active_q && m_ahb_hready;
   assign data_err = data_done && m_ahb_hresp;
-  assign burst_done = data_done && (write_q ? data_beat_q[0] && sysbus.w_last :
-      data_beat_q == last_beat_q);
+  assign err_first = data_active_q && !m_ahb_hready && m_ahb_hresp;
+  assign word_done = data_done && data_beat_q[0];
+
+  // An ERROR ends the burst. The transfer already in its address phase is
+  // cancelled by driving IDLE in the second cycle of the response, and the
+  // write words not yet sent are taken from the engine without a transfer.
+  assign flush_last = flush_q && sysbus.w_valid && sysbus.w_last;
+  assign burst_done = write_q ? (word_done && sysbus.w_last) || flush_last :
+      data_done && (data_beat_q == last_beat_q || m_ahb_hresp);
 
   // --------------------------------------------------------------------------
   // Address phase
@@ -86,7 +96,7 @@ module cas_dma_ahb
       data_active_q  <= 1'b0;
       data_beat_q    <= '0;
       err_q          <= 1'b0;
-      half_err_q     <= 1'b0;
+      flush_q        <= 1'b0;
       prefer_write_q <= 1'b0;
       wait_data_q    <= 1'b0;
     end else begin
@@ -100,7 +110,7 @@ module cas_dma_ahb
         wait_data_q    <= take_write;
         addr_beat_q    <= '0;
         err_q          <= 1'b0;
-        half_err_q     <= 1'b0;
+        flush_q        <= 1'b0;
         prefer_write_q <= !take_write;
       end else if (wait_data_q) begin
         // A write starts once its first data beat is there. The engine then
@@ -118,14 +128,16 @@ module cas_dma_ahb
             addr_beat_q   <= addr_beat_q + BEAT_W'(1);
           end
         end
-        if (data_err) begin
-          err_q <= 1'b1;
+        if (err_first) begin
+          addr_active_q <= 1'b0;
         end
-        if (data_done) begin
-          half_err_q <= !data_beat_q[0] && m_ahb_hresp;
+        if (data_err) begin
+          err_q   <= 1'b1;
+          flush_q <= write_q && !(word_done && sysbus.w_last);
         end
         if (burst_done) begin
-          busy_q <= 1'b0;
+          busy_q  <= 1'b0;
+          flush_q <= 1'b0;
         end
       end
     end
@@ -141,17 +153,18 @@ module cas_dma_ahb
   end
 
   assign m_ahb_hwdata = data_beat_q[0] ? sysbus.w_data[63:32] : sysbus.w_data[31:0];
-  assign sysbus.w_ready = !rst && write_q && data_done && data_beat_q[0];
+  assign sysbus.w_ready = !rst && write_q && (word_done || flush_q);
 
-  assign sysbus.r_valid = !rst && !write_q && data_done && data_beat_q[0];
+  // A read that fails on a low half ends there with one word marked in error
+  assign sysbus.r_valid = !rst && !write_q && data_done && (data_beat_q[0] || m_ahb_hresp);
   assign sysbus.r_id = id_q;
   assign sysbus.r_data = {m_ahb_hrdata, low_half_q};
   assign sysbus.r_last = burst_done;
-  assign sysbus.r_err = half_err_q || m_ahb_hresp;
+  assign sysbus.r_err = m_ahb_hresp;
 
   assign sysbus.b_valid = !rst && write_q && burst_done;
   assign sysbus.b_id = id_q;
-  assign sysbus.b_err = err_q || m_ahb_hresp;
+  assign sysbus.b_err = err_q || (data_done && m_ahb_hresp);
 
   // A taken burst counts as checked but not performed until its last beat,
   // so an MPU write waits for it
