@@ -673,6 +673,18 @@ ABORT and an error of the same         The error is reported
 channel in one cycle
 =====================================  ===========================================
 
+A system burst that the slave never accepts, or never completes, keeps
+``pending`` high. This is the behaviour of the system, not a fault of the
+block. An MPU register write waits for that burst, from the core in EX2 and
+from the host on the register bus, and every other burst on the same bus
+waits behind it. An ABORT does not withdraw a burst that the MPU has already
+checked, because neither bus lets a master take back a request once offered.
+The aborted channel stops issuing and stays BUSY with ERROR clear until the
+slave answers. The channel then discards the data of the burst and stops with
+cause ABORT. Only a block reset releases such a channel without the slave
+(``make test``, tests ``dma_stuck_abort``, ``dma_n_stuck_abort``,
+``dma_stuck_reset`` and ``dma_n_stuck_reset``).
+
 A block reset stops every channel at once. Transfers in flight are dropped
 without a response, so the system slave must be reset with the block. While
 reset is high, no DMA burst, beat or DTCM request is offered and

@@ -137,6 +137,7 @@ package dma_tb_pkg;
     int                      latency_max            = 12;
     int                      ready_percent          = 70;
     bit                      aw_hold;
+    bit                      stuck;
     int                      gap_percent            = 20;
     bit               [31:0] err_first     [$];
     bit               [31:0] err_last      [$];
@@ -254,9 +255,9 @@ package dma_tb_pkg;
           vif.bvalid  = 1'b0;
           continue;
         end
-        vif.arready = rng.chance(ready_percent);
-        vif.awready = rng.chance(aw_hold ? 0 : ready_percent);
-        vif.wready  = rng.chance(ready_percent);
+        vif.arready = !stuck && rng.chance(ready_percent);
+        vif.awready = !stuck && rng.chance(aw_hold ? 0 : ready_percent);
+        vif.wready  = !stuck && rng.chance(ready_percent);
 
         // Read beats, interleaved across channels
         choices.delete();
@@ -308,6 +309,8 @@ package dma_tb_pkg;
     bit                      err_second;
     int                      transfers;
     bit                      bursts_bad;
+    bit                      stuck;
+    bit               [31:0] accepted    [$];
 
     function new(virtual dma_tb_if vif, memory_c mem, rng_c rng);
       this.vif = vif;
@@ -342,6 +345,7 @@ package dma_tb_pkg;
           if (data_active) begin
             if (vif.hsize != 3'b010) bursts_bad = 1'b1;
             transfers++;
+            accepted.push_back(vif.haddr);
             data_addr  = vif.haddr;
             data_write = vif.hwrite;
             data_wait  = rng.below(wait_max + 1);
@@ -354,6 +358,9 @@ package dma_tb_pkg;
         #1;
         if (vif.rst || !data_active) begin
           vif.hready = 1'b1;
+          vif.hresp  = 1'b0;
+        end else if (stuck) begin
+          vif.hready = 1'b0;
           vif.hresp  = 1'b0;
         end else if (data_wait > 0) begin
           vif.hready = 1'b0;

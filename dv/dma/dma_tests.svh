@@ -535,6 +535,250 @@ task automatic test_reset();
 endtask
 
 // --------------------------------------------------------------------------
+// Drain pulses under random traffic
+// --------------------------------------------------------------------------
+task automatic test_drain();
+  bit stop_pulses = 1'b0;
+  fork
+    begin
+      while (!stop_pulses) begin
+        repeat (1 + rng.below(80)) @(posedge tbi.clk);
+        #1;
+        drain_random = !stop_pulses;
+        repeat (1 + rng.below(120)) @(posedge tbi.clk);
+        #1;
+        drain_random = 1'b0;
+      end
+    end
+  join_none
+  test_random(2);
+  stop_pulses = 1'b1;
+  if (drain_quiet == 0) fail("drain was never seen with nothing pending");
+  $display("%0d cycles of drain with nothing pending", drain_quiet);
+endtask
+
+// --------------------------------------------------------------------------
+// Error in the middle of a burst
+// --------------------------------------------------------------------------
+// No transfer of a failed burst may follow its error on the AHB5 bus
+task automatic expect_cut(bit [31:0] first, bit [31:0] last);
+  if (BUILD_M) return;
+  foreach (ahb.accepted[i]) begin
+    if (ahb.accepted[i] >= first && ahb.accepted[i] <= last) begin
+      fail($sformatf("transfer at %h sent after the error of its burst", ahb.accepted[i]));
+      return;
+    end
+  end
+endtask
+
+task automatic test_bus_err_cancel();
+  desc_c chain[$];
+  bit [63:0] data;
+  set_memory(2, 8, 70);
+
+  // A read burst failing on a low half in its third word
+  add_error_window(32'hB000_0090, 32'hB000_0093);
+  fill_tcm(32'h4000, 64);
+  chain.push_back(make_desc(TO_TCM, 32'hB000_0000, 32'h4000, 32'd512));
+  load_chain(32'h100, chain);
+  start(0, 32'h100);
+  expect_error(0, CAUSE_BUS_READ, 32'hB000_0080);
+  for (int i = 0; i < 64; i++) begin
+    bit [31:0] addr = 32'h4000 + 32'(i * 8);
+    tcm_read(addr, data);
+    if (addr >= 32'h4080 && data !== tcm_model.read(addr)) begin
+      fail($sformatf("DTCM %h written with %h after the failed burst", addr, data));
+      break;
+    end else if (data !== tcm_model.read(addr) && data !== pattern(32'hB000_0000 + 32'(i * 8))) begin
+      fail($sformatf("DTCM %h holds %h, neither old nor copied", addr, data));
+      break;
+    end
+  end
+  expect_cut(32'hB000_0094, 32'hB000_00BF);
+
+  // A read burst failing on its first transfer
+  add_error_window(32'hB200_0000, 32'hB200_0003);
+  fill_tcm(32'h4400, 8);
+  chain.delete();
+  chain.push_back(make_desc(TO_TCM, 32'hB200_0000, 32'h4400, 32'd64));
+  load_chain(32'h140, chain);
+  start(2, 32'h140);
+  expect_error(2, CAUSE_BUS_READ, 32'hB200_0000);
+  check_tcm(32'h4400, 8);
+  expect_cut(32'hB200_0004, 32'hB200_003F);
+
+  // A write burst failing on a high half in its second word, the whole word
+  // in build M
+  add_error_window(BUILD_M ? 32'hB100_0048 : 32'hB100_004C, 32'hB100_004F);
+  fill_tcm(32'h6000, 32);
+  chain.delete();
+  chain.push_back(make_desc(TO_SYS, 32'h6000, 32'hB100_0000, 32'd256));
+  load_chain(32'h180, chain);
+  start(1, 32'h180);
+  expect_error(1, CAUSE_BUS_WRITE, 32'hB100_0040);
+  expect_cut(32'hB100_0050, 32'hB100_007F);
+  if (!BUILD_M) begin
+    for (bit [31:0] addr = 32'hB100_0050; addr < 32'hB100_0080; addr += 8) begin
+      if (sys_mem.words.exists(addr[31:3])) fail($sformatf("system %h written after the error", addr));
+    end
+  end
+
+  // A write burst failing on its last transfer, with nothing left to cancel
+  add_error_window(BUILD_M ? 32'hB300_0038 : 32'hB300_003C, 32'hB300_003F);
+  fill_tcm(32'h6800, 8);
+  chain.delete();
+  chain.push_back(make_desc(TO_SYS, 32'h6800, 32'hB300_0000, 32'd64));
+  load_chain(32'h1C0, chain);
+  start(3, 32'h1C0);
+  expect_error(3, CAUSE_BUS_WRITE, 32'hB300_0000);
+  bus_idle_check();
+
+  // The bus carries on normally afterwards
+  foreach (sys_mem.words[k]) sys_model.write({k, 3'b000}, sys_mem.words[k]);
+  chain.delete();
+  fill_tcm(32'h7000, 32);
+  chain.push_back(make_desc(TO_SYS, 32'h7000, 32'hB400_0000, 32'd256));
+  chain.push_back(make_desc(TO_TCM, 32'hB400_0000, 32'h7800, 32'd256));
+  load_chain(32'h200, chain);
+  apply_chain(chain);
+  start(0, 32'h200);
+  expect_done(0);
+  check_tcm(32'h7800, 32);
+  check_sys_all();
+endtask
+
+// --------------------------------------------------------------------------
+// System slave that never accepts
+// --------------------------------------------------------------------------
+task automatic set_stuck(bit stuck);
+  if (BUILD_M) axi.stuck = stuck;
+  else ahb.stuck = stuck;
+endtask
+
+// Starts a read on channel 0, a write on channel 1 or both against a slave
+// that never takes their bursts, and checks that each stays busy with
+// pending high
+task automatic start_stuck(bit read, bit write);
+  desc_c chain[$];
+  bit [31:0] status;
+  set_memory(2, 6, 80);
+  set_stuck(1'b1);
+  fill_tcm(32'h4000, 64);
+  fill_tcm(32'h5000, 32);
+  chain.push_back(make_desc(TO_TCM, 32'hC000_0000, 32'h4000, 32'd512));
+  load_chain(32'h100, chain);
+  chain.delete();
+  chain.push_back(make_desc(TO_SYS, 32'h5000, 32'hC100_0000, 32'd256));
+  load_chain(32'h140, chain);
+  if (read) start(0, 32'h100);
+  if (write) start(1, 32'h140);
+  repeat (300) @(posedge tbi.clk);
+  for (int c = 0; c < 2; c++) begin
+    if (c == 0 ? !read : !write) continue;
+    reg_read(c, REG_STATUS, status);
+    if (!status[0]) fail($sformatf("channel %0d idle against a stuck slave", c));
+  end
+  if (!tbi.pending) fail("pending low with a burst waiting on the system slave");
+endtask
+
+// The abort cannot finish while the slave holds the checked burst
+task automatic stuck_abort(int chan);
+  bit [31:0] status;
+  start_stuck(chan == 0, chan == 1);
+  reg_write(chan, REG_CTRL, 32'h2);
+  mpu_pending_change();
+  repeat (500) @(posedge tbi.clk);
+  reg_read(chan, REG_STATUS, status);
+  if (status[2:0] != 3'b001) begin
+    fail($sformatf("channel %0d status %h while the slave holds its burst", chan, status));
+  end
+  if (!tbi.pending) fail("pending fell while the slave holds the burst");
+  if (!u_mpu.change_req) fail("MPU change took effect while the slave holds the burst");
+
+  // Once the slave answers, the abort completes and the data is dropped
+  set_stuck(1'b0);
+  expect_error(chan, CAUSE_ABORT, chan == 0 ? 32'h100 : 32'h140);
+  while (u_mpu.change_req) @(posedge tbi.clk);
+  check_tcm(32'h4000, 64);
+  bus_idle_check();
+endtask
+
+task automatic test_stuck_abort();
+  desc_c chain[$];
+  stuck_abort(0);
+  stuck_abort(1);
+
+  foreach (sys_mem.words[k]) sys_model.write({k, 3'b000}, sys_mem.words[k]);
+  chain.push_back(make_desc(TO_TCM, 32'hC200_0000, 32'h6000, 32'd256));
+  load_chain(32'h180, chain);
+  apply_chain(chain);
+  start(0, 32'h180);
+  expect_done(0);
+  check_tcm(32'h6000, 32);
+endtask
+
+// Asks the MPU stand-in for a change that does not deny anything the test uses
+task automatic mpu_pending_change();
+  u_mpu.staged[0].enable     = 1'b1;
+  u_mpu.staged[0].first      = 32'hF000_0000;
+  u_mpu.staged[0].last       = 32'hF000_FFFF;
+  u_mpu.staged[0].domain     = 3'd0;
+  u_mpu.staged[0].deny_read  = 1'b1;
+  u_mpu.staged[0].deny_write = 1'b1;
+  u_mpu.change_req           = 1'b1;
+endtask
+
+task automatic test_stuck_reset();
+  desc_c chain[$];
+  start_stuck(1'b1, 1'b1);
+  mpu_pending_change();
+  repeat (100) @(posedge tbi.clk);
+  if (!u_mpu.change_req) fail("MPU change took effect while the slave holds the bursts");
+
+  // The block reset drops the bursts, and the slave is reset with it
+  #1;
+  tbi.rst = 1'b1;
+  set_stuck(1'b0);
+  repeat (3) @(posedge tbi.clk);
+  #1;
+  tbi.rst   = 1'b0;
+
+  // Register access in the first cycle out of reset
+  rb.req    = 1'b1;
+  rb.we     = 1'b0;
+  rb.addr   = 16'h8000 | 16'(chan_reg(0, REG_STATUS) & 32'h0FFF);
+  rb.priv   = 1'b1;
+  rb.host   = 1'b1;
+  rb.commit = 1'b1;
+  @(negedge tbi.clk);
+  if (!rb.ready || rb.err || rb.rdata != 32'h0) begin
+    fail($sformatf("status after reset: ready %b err %b data %h", rb.ready, rb.err, rb.rdata));
+  end
+  if (tbi.pending) fail("pending high in the first cycle after reset");
+  @(posedge tbi.clk);
+  #1;
+  rb.req = 1'b0;
+  while (u_mpu.change_req) @(posedge tbi.clk);
+
+  // The first transfers after the reset
+  for (int c = 0; c < 4; c++) begin
+    done_count[c] = 0;
+    err_count[c]  = 0;
+  end
+  foreach (sys_mem.words[k]) sys_model.write({k, 3'b000}, sys_mem.words[k]);
+  fill_tcm(32'h7000, 32);
+  chain.push_back(make_desc(TO_TCM, 32'hC300_0000, 32'h6000, 32'd256));
+  chain.push_back(make_desc(TO_SYS, 32'h7000, 32'hC400_0000, 32'd256));
+  load_chain(32'h200, chain);
+  apply_chain(chain);
+  start(2, 32'h200);
+  expect_done(2);
+  check_tcm(32'h6000, 32);
+  check_sys_all();
+  bus_idle_check();
+endtask
+
+// --------------------------------------------------------------------------
 // Dispatch
 // --------------------------------------------------------------------------
 task automatic run_test(string name);
@@ -550,6 +794,10 @@ task automatic run_test(string name);
     "share_mixed":   test_share(1'b0, 1'b1);
     "outstanding":   test_outstanding();
     "reset":         test_reset();
+    "drain":         test_drain();
+    "bus_err_cancel": test_bus_err_cancel();
+    "stuck_abort":   test_stuck_abort();
+    "stuck_reset":   test_stuck_reset();
     default:         fail($sformatf("unknown test %s", name));
   endcase
 endtask

@@ -134,18 +134,16 @@ The known issues are listed below, one line each with its reason.
 - At the top level the channel of a DMA grant is not observable, so the
   DMA share under full load is measured as bytes moved per channel. The share
   of bank cycles is measured in the DMA unit bench.
-- In the commit cycle of a core control-register write, the EX2 hold depends
-  on the register bus's ready combinationally, not on a registered condition.
 - Register-count loops whose tail or exit falls within the first two bundles
   after the setup get a stale tail mask or a misprediction, corrected at
   commit at a cost of cycles. Loops of three trips or fewer with short bodies
   exit with up to 2 bubbles, and a first loop-back whose end line is not yet
   queued costs up to 2 bubbles.
 - The loop buffer's privilege and domain tags are never mismatched by a test.
-- The DMA engine holds new accesses after 64 cycles of `pending` so that an
-  MPU write can proceed, but `pending` never falls if the system slave never
-  accepts a request. The AHB5 bridge does not cut a burst short on an error
-  response.
+- A system slave that never accepts or completes a DMA burst keeps `pending`
+  high, so an MPU write waits for it, and an abort of that channel completes
+  only once the slave answers. Only a block reset releases it without the
+  slave (Cascais-DSP Interface Specification, section 4.7).
 - Layout at 307.2 MHz is not signed off: build M misses hold at the fast
   corner by 6.3 ps, build N and the design with the DMA have not been laid
   out, and the routed netlist has not been checked for equivalence. The
