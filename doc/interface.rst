@@ -614,9 +614,9 @@ to 2,288 in build N, where the 32-bit bus is the limit.
 
 The MPU holds a register write while ``pending`` is high. The engine raises it
 while a DTCM request or a system burst has been checked and not yet
-performed. While an MPU page write is on the register bus (``drain``,
-Appendix A) the engine starts no new access, so the write waits only for the
-accesses already checked. After 64 cycles of ``pending`` the engine also
+performed. While ``drain`` is high, from the cycle after an MPU page write
+reaches the register bus (Appendix A), the engine starts no new access, so
+the write waits only for the accesses already checked. After 64 cycles of ``pending`` the engine also
 starts no new access until ``pending`` falls.
 
 The events to the system unit are one-cycle pulses. ``done[n]`` is a pulse
@@ -880,7 +880,7 @@ Signal      From    Width  Description
 ``priv``    master  1      Supervisor access
 ``host``    master  1      Host access
 ``commit``  master  1      The write may take effect
-``drain``   master  1      An MPU page write is on the bus (all slave ports)
+``drain``   master  1      An MPU page write was on the bus in the last cycle
 ``ready``   slave   1      The access is done in this cycle
 ``err``     slave   1      The access is refused
 ``rdata``   slave   32     Read data, valid while req and ready are high
@@ -919,5 +919,8 @@ the LSU, the host port and the DMA is low, and the arbiter holds an MPU or
 no new access while the write holds EX2, the host port checks no new beat
 while such a write is on the bus (section 7), and the DMA starts no new access
 while ``drain`` is high. None of them can therefore raise its ``pending`` in
-the promised cycle. The arbiter drives ``drain`` on every slave port while it
-passes an MPU page write that it does not refuse, from the core or the host.
+the promised cycle. The arbiter raises ``drain`` on every slave port in the
+cycle after each cycle in which it passes an MPU page write that it does not
+refuse, from the core or the host. It answers a core MPU page write only in a
+cycle in which ``drain`` is already high, so such a write takes one cycle
+more than other writes.

@@ -13,7 +13,7 @@ interface cas_regbus_if;
   logic                  host;
   logic                  commit;
 
-  // Arbiter to every slave, an MPU page write is on the bus
+  // Arbiter to every slave, an MPU page write was on the bus last cycle
   logic                  drain;
 
   // Slave side, combinational in the request cycle

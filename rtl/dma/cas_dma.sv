@@ -193,9 +193,9 @@ module cas_dma
 
   assign pending = tcm_pending || rd_pending || wr_pending || sysbus.held;
 
-  // Nothing new starts while an MPU page write is on the register bus. Once
-  // the bus has answered such a write ready, pending therefore stays low for
-  // the cycle after, in which the core commits it.
+  // Nothing new starts while drain is high. Once the bus has answered a core
+  // MPU page write ready, pending therefore stays low for the cycle after, in
+  // which the core commits it.
   assign hold = hold_q || dma_rb.drain;
 
   always_ff @(posedge clk) begin

@@ -142,10 +142,23 @@ module cas_regbus_arb
   assign hold = mpu_drain && host_mem_pending;
   assign pass = sel_req && !refuse && !hold;
 
-  // The DMA starts no new access while an MPU page write is on the bus
+  // The DMA starts no new access while drain is high. Drain is registered to
+  // keep the DMA's picks off the EX2 decode, so a core MPU page write gets
+  // ready only from its second cycle on the bus, once the DMA has stopped.
   logic dma_drain;
+  logic drain_q;
+  logic drain_wait;
 
-  assign dma_drain = sel_req && sel_we && page == PAGE_MPU && !refuse;
+  assign dma_drain  = sel_req && sel_we && page == PAGE_MPU && !refuse;
+  assign drain_wait = core_grant && dma_drain && !drain_q;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      drain_q <= 1'b0;
+    end else begin
+      drain_q <= dma_drain;
+    end
+  end
 
   // --------------------------------------------------------------------------
   // Slave requests
@@ -162,7 +175,7 @@ module cas_regbus_arb
   assign sys_rb.priv = sel_priv;
   assign sys_rb.host = sel_host;
   assign sys_rb.commit = sel_commit;
-  assign sys_rb.drain = dma_drain;
+  assign sys_rb.drain = drain_q;
 
   assign dbg_rb.we = sel_we;
   assign dbg_rb.addr = sel_addr;
@@ -170,7 +183,7 @@ module cas_regbus_arb
   assign dbg_rb.priv = sel_priv;
   assign dbg_rb.host = sel_host;
   assign dbg_rb.commit = sel_commit;
-  assign dbg_rb.drain = dma_drain;
+  assign dbg_rb.drain = drain_q;
 
   assign loop_rb.we = sel_we;
   assign loop_rb.addr = sel_addr;
@@ -178,7 +191,7 @@ module cas_regbus_arb
   assign loop_rb.priv = sel_priv;
   assign loop_rb.host = sel_host;
   assign loop_rb.commit = sel_commit;
-  assign loop_rb.drain = dma_drain;
+  assign loop_rb.drain = drain_q;
 
   assign mpu_rb.we = sel_we;
   assign mpu_rb.addr = sel_addr;
@@ -186,7 +199,7 @@ module cas_regbus_arb
   assign mpu_rb.priv = sel_priv;
   assign mpu_rb.host = sel_host;
   assign mpu_rb.commit = sel_commit;
-  assign mpu_rb.drain = dma_drain;
+  assign mpu_rb.drain = drain_q;
 
   assign dma_rb.we = sel_we;
   assign dma_rb.addr = sel_addr;
@@ -194,7 +207,7 @@ module cas_regbus_arb
   assign dma_rb.priv = sel_priv;
   assign dma_rb.host = sel_host;
   assign dma_rb.commit = sel_commit;
-  assign dma_rb.drain = dma_drain;
+  assign dma_rb.drain = drain_q;
 
   // --------------------------------------------------------------------------
   // Return path
@@ -245,7 +258,7 @@ module cas_regbus_arb
   assign sel_err = refuse || slave_err;
   assign sel_rdata = (refuse || slave_err) ? '0 : slave_rdata;
 
-  assign core_rb.ready = core_grant && sel_ready && !core_withhold;
+  assign core_rb.ready = core_grant && sel_ready && !core_withhold && !drain_wait;
   assign core_rb.err = core_grant && sel_err;
   assign core_rb.rdata = sel_rdata;
 
