@@ -616,8 +616,8 @@ The MPU holds a register write while ``pending`` is high. The engine raises it
 while a DTCM request or a system burst has been checked and not yet
 performed. While ``drain`` is high, from the cycle after an MPU page write
 reaches the register bus (Appendix A), the engine starts no new access, so
-the write waits only for the accesses already checked. After 64 cycles of ``pending`` the engine also
-starts no new access until ``pending`` falls.
+the write waits only for the accesses already checked. After 64 cycles of
+``pending`` the engine also starts no new access until ``pending`` falls.
 
 The events to the system unit are one-cycle pulses. ``done[n]`` is a pulse
 when a descriptor of channel n with IRQ set completes, and ``err[n]`` when
@@ -676,11 +676,12 @@ channel in one cycle
 A system burst that the slave never accepts, or never completes, keeps
 ``pending`` high. This is the behaviour of the system, not a fault of the
 block. An MPU register write waits for that burst, from the core in EX2 and
-from the host on the register bus, and every other burst on the same bus
-waits behind it. An ABORT does not withdraw a burst that the MPU has already
-checked, because neither bus lets a master take back a request once offered.
-The aborted channel stops issuing and stays BUSY with ERROR clear until the
-slave answers. The channel then discards the data of the burst and stops with
+from the host on the register bus. After 64 cycles of ``pending`` the engine
+starts no new access, so the other channels wait as well. An ABORT does not
+withdraw a burst that the MPU has already checked, whether it is on the bus,
+where a request cannot be taken back, or still waits for the bus. The aborted
+channel stops issuing and stays BUSY with ERROR clear until the slave
+answers. The channel then discards the data of the burst and stops with
 cause ABORT. Only a block reset releases such a channel without the slave
 (``make test``, tests ``dma_stuck_abort``, ``dma_n_stuck_abort``,
 ``dma_stuck_reset`` and ``dma_n_stuck_reset``).
