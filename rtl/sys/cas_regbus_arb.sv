@@ -41,7 +41,8 @@ module cas_regbus_arb
   // A core write that is answered ready without error is promised the next
   // cycle as well, in which it may commit. The LSU forms its EX2 hold from the
   // same registered answer, so the hold never waits on this bus. No promise is
-  // made in the cycle that hands the next one to the host.
+  // made in the cycle that hands the next one to the host, and the host turn
+  // is set only then or with a grant, so the host never takes a promised cycle.
   logic                host_grant;
   logic                core_grant;
   logic                host_turn;
@@ -53,7 +54,7 @@ module cas_regbus_arb
   logic                core_withhold;
   logic                core_accept;
 
-  assign host_grant   = host_rb.req && (!core_rb.req || (host_turn && !core_promise_q));
+  assign host_grant   = host_rb.req && (!core_rb.req || host_turn);
   assign core_grant   = core_rb.req && !host_grant;
   assign host_waiting = host_rb.req && !host_grant;
   assign host_due     = host_waiting && starve_count == STARVE_W'(STARVE_LIMIT - 1);
