@@ -533,9 +533,10 @@ Errors
 
 A channel that meets an error stops issuing, waits for every transfer it has
 outstanding, discards their data and stops with ERROR set. Read data still
-arriving is dropped and reaches no DTCM word. A write burst already issued
-on the bus runs to its end, because its address has been taken, and its
-response is awaited. The first error is kept. The other channels are not
+arriving is dropped and reaches no DTCM word. In build M a write burst already
+issued on the bus runs to its end, because its address has been taken, and its
+response is awaited. In build N a burst ends at its ERROR response, as stated
+under System buses. The first error is kept. The other channels are not
 affected. The causes are listed below.
 
 =====  ===================  ==========================================  ==========================
@@ -613,9 +614,10 @@ to 2,288 in build N, where the 32-bit bus is the limit.
 
 The MPU holds a register write while ``pending`` is high. The engine raises it
 while a DTCM request or a system burst has been checked and not yet
-performed. After 64 cycles of ``pending`` the engine starts no new access
-until ``pending`` falls, so an MPU write is held at most 64 cycles plus the
-time to finish the accesses already checked.
+performed. While ``drain`` is high, from the cycle after an MPU page write
+reaches the register bus (Appendix A), the engine starts no new access, so
+the write waits only for the accesses already checked. After 64 cycles of
+``pending`` the engine also starts no new access until ``pending`` falls.
 
 The events to the system unit are one-cycle pulses. ``done[n]`` is a pulse
 when a descriptor of channel n with IRQ set completes, and ``err[n]`` when
@@ -633,10 +635,25 @@ DECERR are both errors.
 In build N each burst is one INCR burst of 32-bit transfers on the AHB5
 master, two for each 64-bit word, with ``m_ahb_hprot`` set to a data access
 in user mode. One burst is on the bus at a time, in the order of the joint
-pick. A write burst starts once its first word is ready. An ERROR response
-makes the burst an error, and the burst runs to its end. A burst counts as
+pick. A write burst starts once its first word is ready. A burst counts as
 checked and not yet performed until its last transfer, so ``pending`` stays
 high while it is on the bus.
+
+An ERROR response ends the burst. The master drives IDLE in the second cycle
+of the two-cycle response, which cancels the transfer already in its address
+phase, and no further transfer of the burst is sent. Transfers completed
+before the ERROR response have taken effect at the slave. The outcome for the
+rest of the burst is as follows:
+
+- Read. The words already received and the failed word are dropped with the
+  burst, so no read data of the failed burst reaches the DTCM.
+- Write. The words not yet sent are taken from the staging block and
+  discarded, and their system addresses are not written.
+
+The channel then stops with cause BUS_READ or BUS_WRITE, and
+``DMAn_ERR_ADDR`` holds the first address of the burst, not that of the
+failing transfer. ``pending`` stays high until the second cycle of the ERROR
+response, and for a write until the last word has been discarded.
 
 Meetings and resets
 ~~~~~~~~~~~~~~~~~~~
@@ -655,6 +672,19 @@ MPU write and DMA accesses in flight   The write takes effect only after every
 ABORT and an error of the same         The error is reported
 channel in one cycle
 =====================================  ===========================================
+
+A system burst that the slave never accepts, or never completes, keeps
+``pending`` high. This is the behaviour of the system, not a fault of the
+block. An MPU register write waits for that burst, from the core in EX2 and
+from the host on the register bus. After 64 cycles of ``pending`` the engine
+starts no new access, so the other channels wait as well. An ABORT does not
+withdraw a burst that the MPU has already checked, whether it is on the bus,
+where a request cannot be taken back, or still waits for the bus. The aborted
+channel stops issuing and stays BUSY with ERROR clear until the slave
+answers. The channel then discards the data of the burst and stops with
+cause ABORT. Only a block reset releases such a channel without the slave
+(``make test``, tests ``dma_stuck_abort``, ``dma_n_stuck_abort``,
+``dma_stuck_reset`` and ``dma_n_stuck_reset``).
 
 A block reset stops every channel at once. Transfers in flight are dropped
 without a response, so the system slave must be reset with the block. While
@@ -803,7 +833,8 @@ MPU or ``SYS_HOST_DOMAIN`` write     The write waits on the register bus until e
 and host beats                       beat already checked by the MPU has been performed, and
                                      no host beat is checked while it waits.
 Core control register write and      The write waits in EX2 until every older DTCM store of
-older DTCM stores                    the core has been granted.
+older DTCM stores                    the core has been granted, and commits in the cycle
+                                     after the bus accepts it (Appendix A).
 MPU register write and DTCM access   Precise fault of the bundle (Cascais-DSP Instruction
 in one bundle                        Set, section 9.2, Causes).
 Host write and host read             Free. See section 5.3.
@@ -850,6 +881,7 @@ Signal      From    Width  Description
 ``priv``    master  1      Supervisor access
 ``host``    master  1      Host access
 ``commit``  master  1      The write may take effect
+``drain``   master  1      An MPU page write was on the bus in the last cycle
 ``ready``   slave   1      The access is done in this cycle
 ``err``     slave   1      The access is refused
 ``rdata``   slave   32     Read data, valid while req and ready are high
@@ -870,3 +902,26 @@ and the slave is not asked. A slave raises ``err`` for an unmapped offset and
 for a write to a read-only or locked register. The MPU slave answers the MPU,
 TRAP and IRQ pages, and refuses every access to the TRAP and IRQ pages while
 the core is in reset.
+
+A core write takes two cycles at least. In the first, ``commit`` is low and
+the answer is registered by the core. A write answered with ``ready`` high and
+``err`` low is promised the next cycle, in which the arbiter grants the core
+again and the slave must answer the same access with ``ready`` high and
+``err`` low. The core commits the write only in such a promised cycle, so its
+EX2 hold is formed from registered state and never from ``ready``. A bundle
+that does not commit in the promised cycle asks again, and the next answer
+makes a new promise. The arbiter makes no promise in the cycle after which the
+host is due (section 7), and makes none from a promised cycle.
+
+The promise is kept as follows. The SYS, LOOP, TRAP, IRQ and DMA pages are
+always ready to the core. An MPU page write is ready only while ``pending`` of
+the LSU, the host port and the DMA is low, and the arbiter holds an MPU or
+``SYS_HOST_DOMAIN`` write while a checked host beat is pending. The LSU starts
+no new access while the write holds EX2, the host port checks no new beat
+while such a write is on the bus (section 7), and the DMA starts no new access
+while ``drain`` is high. None of them can therefore raise its ``pending`` in
+the promised cycle. The arbiter raises ``drain`` on every slave port in the
+cycle after each cycle in which it passes an MPU page write that it does not
+refuse, from the core or the host. It answers a core MPU page write only in a
+cycle in which ``drain`` is already high, so such a write takes one cycle
+more than other writes.

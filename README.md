@@ -165,18 +165,15 @@ The known issues are listed below, one line each with its reason.
   owns and compared with an internal register of the DMA request stage.
 - A merged LS0 request can span more than the three banks that the interface
   specification allows a request.
-- In the commit cycle of a core control-register write, the EX2 hold depends
-  on the register bus's ready combinationally, not on a registered condition.
 - A register-count loop whose count register is written closer to the setup
   than ISA section 7.1 allows costs up to 5 cycles when it has three trips or
   fewer. A loop of no trips costs one cycle in the three cases listed in ISA
   section 10.1: a LOOPR whose END is not yet fetched, on its first run, a
   LOOPI whose setup reaches the align stage in the cycle its line is read,
   and a LOOPI sharing a line-aligned END with the loop set up just before it.
-- The DMA engine holds new accesses after 64 cycles of `pending` so that an
-  MPU write can proceed, but `pending` never falls if the system slave never
-  accepts a request. The AHB5 bridge does not cut a burst short on an error
-  response.
+- A system slave that never accepts a request keeps the DMA's `pending`
+  high. An MPU write then waits, and only a block reset releases the channel,
+  as the interface specification (section 4.7) states.
 - Layout at 307.2 MHz is not signed off for the whole design. `cas_mpu`
   misses setup by 114.8 ps on its combinational lookup from
   `dma.addr_first` to `dma.allow`, and `cas_fetch` by 97.3 ps from
