@@ -148,9 +148,11 @@ def faults(line):
 # -----------------------------------------------------------------------------
 # Candidate lines
 # -----------------------------------------------------------------------------
-def candidates(unit):
+def candidates(unit, only=()):
     control, datapath = [], []
     files = sorted((REPO / "rtl" / unit).glob("*.sv"))
+    if only:
+        files = [path for path in files if path.relative_to(REPO).as_posix() in only]
     if not files:
         sys.exit(f"error: no RTL files in rtl/{unit}")
     for path in files:
@@ -223,6 +225,8 @@ def main():
     parser.add_argument("--seed", type=int, required=True)
     parser.add_argument("--test", action="append", default=[],
                         help="UNIT=TEST, the test that must catch the unit's faults")
+    parser.add_argument("--file", action="append", default=[],
+                        help="draw only from this file (rtl/UNIT/NAME.sv), for new RTL")
     args = parser.parse_args()
 
     tests = dict(item.split("=", 1) for item in args.test)
@@ -235,7 +239,7 @@ def main():
         test = tests.get(unit) or default_test(unit)
         if not test:
             sys.exit(f"error: no test for unit {unit}; give --test {unit}=NAME")
-        control, datapath = candidates(unit)
+        control, datapath = candidates(unit, set(args.file))
         control = [e for e in control if (e[0], str(e[1])) not in taken]
         datapath = [e for e in datapath if (e[0], str(e[1])) not in taken]
         control_count = args.count // 2
