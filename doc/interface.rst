@@ -852,7 +852,9 @@ core is in reset
 The DTCM has eight interleaved 64-bit banks, and address bits 5:3 select the
 bank. Four requesters share them, numbered as in ``SYS_ARB_WEIGHT``. Each
 requester presents at most one request a cycle, for one to three banks, and
-all banks of a request are granted in the same cycle. A write of less than a
+all banks of a request are granted in the same cycle. A request that merges
+the two load-store accesses of one bundle (section 7) is presented by LS0 and
+covers the banks of both accesses. A write of less than a
 32-bit half of a bank word is a read-modify-write and holds its bank for two
 cycles.
 

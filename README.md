@@ -163,8 +163,6 @@ The known issues are listed below, one line each with its reason.
 - At the top level the channel of a DMA grant is not a port of the DTCM
   interface. The full-load share is taken from the DTCM address each channel
   owns and compared with an internal register of the DMA request stage.
-- A merged LS0 request can span more than the three banks that the interface
-  specification allows a request.
 - A register-count loop whose count register is written closer to the setup
   than ISA section 7.1 allows costs up to 5 cycles when it has three trips or
   fewer. A loop of no trips costs one cycle in the three cases listed in ISA
