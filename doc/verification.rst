@@ -21,35 +21,53 @@ monitor watches the four requester ports of the DTCM and counts the waits and
 bank cycles itself (section 1.5). The tests of DTCM load sample the arbiter
 outputs ``wait_cycles`` and ``urgent`` for the log only.
 
-The parts of the bench are listed below.
+The parts of the bench are listed below, with those of the turbo kernel,
+interrupt controller, register-bus arbiter and gate-level benches.
 
-=================================  ==========================================================
-File                               Contents
-=================================  ==========================================================
-``dv/model/cas_isa_enc.svh``       Instruction table, syllable encoder, program builder with
-                                   labels
-``dv/model/cas_isa_model.svh``     Reference model: registers, STICKY, loops and tail masks,
-                                   privilege and domain, trap registers, MPU, control
-                                   registers seen by the core, interrupt controller and
-                                   priority stack, WFI, DTCM and ITCM
-``dv/model/cas_isa_gen.svh``       Random bundle generator, interrupt handler
-``dv/model/tb_model_selftest.sv``  Known-answer checks of the model, no RTL
-``dv/tb/cas_tb_host.svh``          Host AXI4 master with random backpressure on all channels
-``dv/tb/cas_tb_scoreboard.svh``    Trace against model
-``dv/tb/cas_tb_coverage.svh``      Covergroups
-``dv/tb/cas_tb_env.svh``           Program runs, debug readback, state compare
-``dv/tb/cas_tb_tests.svh``         Scenarios selected by ``+test=NAME``
-``dv/tb/cas_tb_tests_mem.svh``     Scenarios of the memory path, the MPU and the register
-                                   bus, with the host load and the arbiter watch
-``dv/tb/cas_tb_tests_arb.svh``     Record of the arbiter monitor, read by the tests
-``dv/tb/cas_tb_arbmon.sv``         Arbiter monitor: waits, bank cycles and port rules
-``dv/tb/cas_tb_tests_loop.svh``    Loop overhead sweep and loop-buffer tag scenarios, timed
-                                   from the commit trace
-``dv/tb/cas_tb_tests_irq.svh``     Interrupt scenarios
-``dv/tb/tb_cas_top.sv``            Top, clock, port monitors, cycle watchdog
-``dv/tb/bench.vlt``                Lint waivers of the bench, each with its reason
-``dv/tb/n/bench.f``                The same bench compiled for build N
-=================================  ==========================================================
+=====================================  ==========================================================
+File                                   Contents
+=====================================  ==========================================================
+``dv/model/cas_isa_enc.svh``           Instruction table, syllable encoder, program builder with
+                                       labels
+``dv/model/cas_isa_model.svh``         Reference model: registers, STICKY, loops and tail masks,
+                                       privilege and domain, trap registers, MPU, control
+                                       registers seen by the core, interrupt controller and
+                                       priority stack, WFI, DTCM and ITCM
+``dv/model/cas_isa_gen.svh``           Random bundle generator, interrupt handler
+``dv/model/tb_model_selftest.sv``      Known-answer checks of the model, no RTL
+``dv/tb/cas_tb_host.svh``              Host AXI4 master with random backpressure on all channels
+``dv/tb/cas_tb_scoreboard.svh``        Trace against model
+``dv/tb/cas_tb_coverage.svh``          Covergroups
+``dv/tb/cas_tb_env.svh``               Program runs, debug readback, state compare
+``dv/tb/cas_tb_tests.svh``             Scenarios selected by ``+test=NAME``
+``dv/tb/cas_tb_tests_mem.svh``         Scenarios of the memory path, the MPU and the register
+                                       bus, with the host load and the arbiter watch
+``dv/tb/cas_tb_tests_arb.svh``         Record of the arbiter monitor, read by the tests
+``dv/tb/cas_tb_arbmon.sv``             Arbiter monitor: waits, bank cycles and port rules
+``dv/tb/cas_tb_tests_loop.svh``        Loop overhead sweep and loop-buffer tag scenarios, timed
+                                       from the commit trace
+``dv/tb/cas_tb_tests_irq.svh``         Interrupt scenarios
+``dv/tb/cas_tb_tests_dma.svh``         DMA scenarios with the system memory model
+``dv/tb/cas_tb_sysmem.svh``            System memory slave on the DMA master port
+``dv/tb/cas_tb_dut.sv``                Design of either build, clock and internal probes
+``dv/tb/tb_cas_top.sv``                Top, clock, port monitors, cycle watchdog
+``dv/tb/bench.vlt``                    Lint waivers of the bench, each with its reason
+``dv/tb/n/bench.f``                    The same bench compiled for build N
+``dv/tb/kernels/tb_turbo_kernel.sv``   Turbo half-iteration kernel on the top level, checked
+                                       against case files of the fixed-point model
+``dv/irq/tb_irq.sv``                   Interrupt controller in ``cas_mpu`` through its register
+                                       page, with its own model of sources, priorities and the
+                                       level stack
+``dv/lsu/arb/tb_regbus_arb.sv``        Register-bus arbiter against the core write protocol
+                                       and a host requester
+``dv/gate/top.f``                      The top-level bench compiled with ``CAS_TB_GATE`` around
+                                       a synthesized netlist
+``dv/gate/tb_cas_reset_x.sv``          Control outputs of a synthesized netlist known after a
+                                       reset from X
+=====================================  ==========================================================
+
+The gate-level benches run outside the test list (``make gate-test`` and
+``make gate-reset``).
 
 1.1 Reference model
 -------------------
@@ -184,167 +202,252 @@ and counts the grants where the probed channel differs.
 2 Running
 =========
 
-A test is selected with ``+test=NAME`` and ``+seed=N``, and ``+verbose`` prints
-every bundle as the model commits it. The test list entries are given below.
+A test of the top-level bench is selected with ``+test=NAME`` and ``+seed=N``,
+and ``+verbose`` prints every bundle as the model commits it. The unit benches
+read their own plusargs. Every line of the test list is given below.
 
-======================  ========  ====  ===================================Name                    Bench     Seed  Plusargs
-======================  ========  ====  ==========================================
-model_selftest          model     1
-top_smoke               tb        1     ``+test=smoke +seed=1``
-top_scalar_alu          tb        2     ``+test=scalar_alu +seed=2``
-top_scalar_branch       tb        3     ``+test=scalar_branch +seed=3``
-top_csr_pred            tb        4     ``+test=csr_pred +seed=4``
-top_ls_modes            tb        5     ``+test=ls_modes +seed=5``
-top_vector_ops          tb        6     ``+test=vector_ops +seed=6``
-top_turbo               tb        7     ``+test=turbo +seed=7``
-top_hazards             tb        8     ``+test=hazards +seed=8``
-top_illegal             tb        9     ``+test=illegal +seed=9``
-top_traps               tb        10    ``+test=traps +seed=10``
-top_mpu                 tb        11    ``+test=mpu +seed=11``
-top_loops               tb        12    ``+test=loops +seed=12``
-top_loops_host          tb        13    ``+test=loops_host +seed=13``
-top_loop_overhead       tb        14    ``+test=loop_overhead +seed=14``
-top_reset_first_access  tb        15    ``+test=reset_first_access +seed=15``
-top_reset_block         tb        16    ``+test=reset_block_traffic +seed=16``
-top_reset_core          tb        17    ``+test=reset_core_traffic +seed=17``
-top_host_reread         tb        18    ``+test=host_reread +seed=18``
-top_debug_control       tb        19    ``+test=debug_control +seed=19``
-top_host_bursts         tb        20    ``+test=host_bursts +seed=20``
-top_host_traffic        tb        21    ``+test=host_traffic +seed=21``
-top_random_1            tb        101   ``+test=random +seed=101``
-top_random_2            tb        102   ``+test=random +seed=102``
-top_random_3            tb        103   ``+test=random +seed=103``
-top_random_long         tb        104   ``+test=random_long +seed=104``
-top_dtcm_load           tb        22    ``+test=dtcm_load +seed=22``
-top_dtcm_refusal        tb        23    ``+test=dtcm_refusal +seed=23``
-top_ls_overlap          tb        24    ``+test=ls_overlap +seed=24``
-top_regbus_starve       tb        25    ``+test=regbus_starve +seed=25``
-top_mpu_sync            tb        26    ``+test=mpu_sync +seed=26``
-top_host_mpu            tb        27    ``+test=host_mpu +seed=27``
-top_host_narrow         tb        28    ``+test=host_narrow +seed=28``
-top_random_mpu_1        tb        111   ``+test=random_mpu +seed=111``
-top_random_mpu_2        tb        112   ``+test=random_mpu +seed=112``
-top_random_mpu_3        tb        113   ``+test=random_mpu +seed=113``
-top_n_smoke             tb/n      201   ``+test=smoke +seed=201``
-top_n_turbo             tb/n      202   ``+test=turbo +seed=202``
-top_n_illegal           tb/n      203   ``+test=illegal +seed=203``
-top_n_traps             tb/n      204   ``+test=traps +seed=204``
-top_n_mpu               tb/n      205   ``+test=mpu +seed=205``
-top_n_random            tb/n      206   ``+test=random +seed=206``
-top_n_dtcm_load         tb/n      207   ``+test=dtcm_load +seed=207``
-top_n_mpu_sync          tb/n      208   ``+test=mpu_sync +seed=208``
-top_n_host_mpu          tb/n      209   ``+test=host_mpu +seed=209``
-top_n_random_mpu        tb/n      210   ``+test=random_mpu +seed=210``
-top_loop_sweep          tb        41    ``+test=loop_sweep +seed=41``
-top_lbuf_tags           tb        42    ``+test=lbuf_tags +seed=42``
-top_loop_sweep_strict   tb        43    ``+test=loop_sweep_strict +seed=41``
-top_n_loop_sweep        tb/n      241   ``+test=loop_sweep +seed=241``
-top_n_lbuf_tags         tb/n      242   ``+test=lbuf_tags +seed=242``
-top_n_loop_sweep_strict tb/n      243   ``+test=loop_sweep_strict +seed=241``
-======================  ========  ====  ==========================================
-=======
-==========================  ========  ====  ==========================================
-Name                        Bench     Seed  Plusargs
-==========================  ========  ====  ==========================================
-model_selftest              model     1
-top_smoke                   tb        1     ``+test=smoke +seed=1``
-top_scalar_alu              tb        2     ``+test=scalar_alu +seed=2``
-top_scalar_branch           tb        3     ``+test=scalar_branch +seed=3``
-top_csr_pred                tb        4     ``+test=csr_pred +seed=4``
-top_ls_modes                tb        5     ``+test=ls_modes +seed=5``
-top_vector_ops              tb        6     ``+test=vector_ops +seed=6``
-top_turbo                   tb        7     ``+test=turbo +seed=7``
-top_hazards                 tb        8     ``+test=hazards +seed=8``
-top_illegal                 tb        9     ``+test=illegal +seed=9``
-top_traps                   tb        10    ``+test=traps +seed=10``
-top_mpu                     tb        11    ``+test=mpu +seed=11``
-top_loops                   tb        12    ``+test=loops +seed=12``
-top_loops_host              tb        13    ``+test=loops_host +seed=13``
-top_loop_overhead           tb        14    ``+test=loop_overhead +seed=14``
-top_reset_first_access      tb        15    ``+test=reset_first_access +seed=15``
-top_reset_block             tb        16    ``+test=reset_block_traffic +seed=16``
-top_reset_core              tb        17    ``+test=reset_core_traffic +seed=17``
-top_host_reread             tb        18    ``+test=host_reread +seed=18``
-top_debug_control           tb        19    ``+test=debug_control +seed=19``
-top_host_bursts             tb        20    ``+test=host_bursts +seed=20``
-top_host_traffic            tb        21    ``+test=host_traffic +seed=21``
-top_random_1                tb        101   ``+test=random +seed=101``
-top_random_2                tb        102   ``+test=random +seed=102``
-top_random_3                tb        103   ``+test=random +seed=103``
-top_random_long             tb        104   ``+test=random_long +seed=104``
-top_dtcm_load               tb        22    ``+test=dtcm_load +seed=22``
-top_dtcm_refusal            tb        23    ``+test=dtcm_refusal +seed=23``
-top_ls_overlap              tb        24    ``+test=ls_overlap +seed=24``
-top_regbus_starve           tb        25    ``+test=regbus_starve +seed=25``
-top_mpu_sync                tb        26    ``+test=mpu_sync +seed=26``
-top_host_mpu                tb        27    ``+test=host_mpu +seed=27``
-top_host_narrow             tb        28    ``+test=host_narrow +seed=28``
-top_random_mpu_1            tb        111   ``+test=random_mpu +seed=111``
-top_random_mpu_2            tb        112   ``+test=random_mpu +seed=112``
-top_random_mpu_3            tb        113   ``+test=random_mpu +seed=113``
-top_n_smoke                 tb/n      201   ``+test=smoke +seed=201``
-top_n_turbo                 tb/n      202   ``+test=turbo +seed=202``
-top_n_illegal               tb/n      203   ``+test=illegal +seed=203``
-top_n_traps                 tb/n      204   ``+test=traps +seed=204``
-top_n_mpu                   tb/n      205   ``+test=mpu +seed=205``
-top_n_random                tb/n      206   ``+test=random +seed=206``
-top_n_dtcm_load             tb/n      207   ``+test=dtcm_load +seed=207``
-top_n_mpu_sync              tb/n      208   ``+test=mpu_sync +seed=208``
-top_n_host_mpu              tb/n      209   ``+test=host_mpu +seed=209``
-top_n_random_mpu            tb/n      210   ``+test=random_mpu +seed=210``
-top_irq_sources             tb        41    ``+test=irq_sources +seed=41``
-top_irq_priority            tb        42    ``+test=irq_priority +seed=42``
-top_irq_nesting             tb        43    ``+test=irq_nesting +seed=43``
-top_irq_lines               tb        44    ``+test=irq_lines +seed=44``
-top_irq_tail_itcm           tb        45    ``+test=irq_tail_itcm +seed=45``
-top_irq_tail_buffer         tb        46    ``+test=irq_tail_buffer +seed=46``
-top_irq_refusal             tb        47    ``+test=irq_refusal +seed=47``
-top_irq_hold                tb        48    ``+test=irq_hold +seed=48``
-top_irq_tvec                tb        49    ``+test=irq_tvec +seed=49``
-top_irq_fault               tb        50    ``+test=irq_fault +seed=50``
-top_irq_wfi                 tb        51    ``+test=irq_wfi +seed=51``
-top_irq_wfi_debug           tb        52    ``+test=irq_wfi_debug +seed=52``
-top_irq_core_reset          tb        53    ``+test=irq_core_reset +seed=53``
-top_irq_latency             tb        54    ``+test=irq_latency +seed=54``
-top_irq_user                tb        61    ``+test=irq_user +seed=61``
-top_irq_host_page           tb        62    ``+test=irq_host_page +seed=62``
-top_irq_clear_race          tb        63    ``+test=irq_clear_race +seed=63``
-top_irq_step                tb        64    ``+test=irq_step +seed=64``
-top_irq_mpu_hold            tb        65    ``+test=irq_mpu_hold +seed=65``
-top_irq_latency_internal    tb        66    ``+test=irq_latency_internal +seed=66``
-top_random_irq_1            tb        121   ``+test=random_irq +seed=121``
-top_random_irq_2            tb        122   ``+test=random_irq +seed=122``
-top_random_irq_3            tb        123   ``+test=random_irq +seed=123``
-top_n_irq_sources           tb/n      241   ``+test=irq_sources +seed=241``
-top_n_irq_priority          tb/n      242   ``+test=irq_priority +seed=242``
-top_n_irq_nesting           tb/n      243   ``+test=irq_nesting +seed=243``
-top_n_irq_lines             tb/n      244   ``+test=irq_lines +seed=244``
-top_n_irq_tail_itcm         tb/n      245   ``+test=irq_tail_itcm +seed=245``
-top_n_irq_tail_buffer       tb/n      246   ``+test=irq_tail_buffer +seed=246``
-top_n_irq_refusal           tb/n      247   ``+test=irq_refusal +seed=247``
-top_n_irq_hold              tb/n      248   ``+test=irq_hold +seed=248``
-top_n_irq_tvec              tb/n      249   ``+test=irq_tvec +seed=249``
-top_n_irq_fault             tb/n      250   ``+test=irq_fault +seed=250``
-top_n_irq_wfi               tb/n      251   ``+test=irq_wfi +seed=251``
-top_n_irq_wfi_debug         tb/n      252   ``+test=irq_wfi_debug +seed=252``
-top_n_irq_core_reset        tb/n      253   ``+test=irq_core_reset +seed=253``
-top_n_irq_latency           tb/n      254   ``+test=irq_latency +seed=254``
-top_n_irq_user              tb/n      261   ``+test=irq_user +seed=261``
-top_n_irq_host_page         tb/n      262   ``+test=irq_host_page +seed=262``
-top_n_irq_clear_race        tb/n      263   ``+test=irq_clear_race +seed=263``
-top_n_irq_step              tb/n      264   ``+test=irq_step +seed=264``
-top_n_irq_mpu_hold          tb/n      265   ``+test=irq_mpu_hold +seed=265``
-top_n_irq_latency_internal  tb/n      266   ``+test=irq_latency_internal +seed=266``
-top_n_random_irq            tb/n      221   ``+test=random_irq +seed=221``
-==========================  ========  ====  ==========================================
+==========================  ============  ====  =============================================================
+Name                        Bench         Seed  Plusargs
+==========================  ============  ====  =============================================================
+common_wrappers             common        1
+common_wrappers_asap7       common/asap7  2
+dtcm_random                 dtcm          1     ``+test=random``
+dtcm_stress                 dtcm          2     ``+test=stress``
+dtcm_bounds                 dtcm          3     ``+test=bounds``
+dtcm_reset                  dtcm          4     ``+test=reset``
+dtcm_share                  dtcm          5     ``+test=share``
+vector_directed             vector        1     ``+test=directed``
+vector_random               vector        1     ``+test=random``
+vector_random_long          vector        7     ``+test=random +cycles=150000``
+turbo_random                turbo         1     ``+test=random``
+turbo_frame                 turbo         3     ``+test=frame``
+turbo_pinned                turbo         5     ``+test=pinned``
+lsu_random_m                lsu           1
+lsu_random_m_s2             lsu           2
+lsu_random_n                lsu/n         3
+sys_regs                    sys           1     ``+TEST=regs``
+sys_axi_random              sys           2     ``+TEST=axi_random``
+sys_axi_random_b            sys           9     ``+TEST=axi_random``
+sys_starve                  sys           3     ``+TEST=starve``
+sys_reset                   sys           4     ``+TEST=reset``
+sys_mpu_order               sys           5     ``+TEST=mpu_order``
+sys_throughput              sys           6     ``+TEST=throughput``
+sys_n_regs                  sys/n         1     ``+TEST=regs``
+sys_n_axi_random            sys/n         2     ``+TEST=axi_random``
+sys_n_reset                 sys/n         4     ``+TEST=reset``
+fetch_straight              fetch         1     ``+test=straight``
+fetch_nest64                fetch         2     ``+test=nest64``
+fetch_loops                 fetch         3     ``+test=loops``
+fetch_regcount              fetch         4     ``+test=regcount``
+fetch_random                fetch         5     ``+test=random``
+fetch_random2               fetch         15    ``+test=random``
+fetch_irq                   fetch         6     ``+test=irq``
+fetch_host                  fetch         7     ``+test=host``
+fetch_mmio                  fetch         8     ``+test=mmio``
+fetch_mpu                   fetch         9     ``+test=mpu``
+fetch_straddle              fetch         10    ``+test=straddle``
+fetch_lbuf                  fetch         11    ``+test=lbuf``
+fetch_lbuf2                 fetch         21    ``+test=lbuf``
+fetch_ab                    fetch         12    ``+test=ab``
+fetch_lbuf_irq              fetch         13    ``+test=lbuf_irq``
+fetch_lbuf_host             fetch         14    ``+test=lbuf_host``
+fetch_fault                 fetch         16    ``+test=fault``
+fetch_halt                  fetch         17    ``+test=halt``
+fetch_corerst               fetch         18    ``+test=corerst``
+decode_scalar               decode        1     ``+test=scalar``
+decode_random               decode        2     ``+test=random +hold=10 +stall=5``
+decode_random_long          decode        3     ``+test=random +units=600 +hold=10 +stall=10 +mispredict=10``
+decode_branch               decode        4     ``+test=branch +mispredict=15``
+decode_loop                 decode        5     ``+test=loop +hold=5``
+decode_fault                decode        6     ``+test=fault +stall=5``
+decode_user                 decode        7     ``+test=user +user``
+decode_double               decode        8     ``+test=double +no_ie``
+decode_debug                decode        9     ``+test=debug +hold=5``
+decode_sync                 decode        10    ``+test=random +sync=3 +hold=5``
+decode_n_fault              decode_n      11    ``+test=fault``
+decode_irq                  decode        13    ``+test=irq +units=200 +hold=5 +stall=5``
+decode_wfi                  decode        14    ``+test=wfi +hold=5``
+decode_wfi_no_ie            decode        15    ``+test=wfi +no_ie``
+decode_nest                 decode        16    ``+test=nest``
+decode_n_irq                decode_n      17    ``+test=irq +mispredict=10``
+decode_debug_irq            decode        18    ``+test=debug_irq +hold=5``
+irq_random                  irq           1
+irq_random_busy             irq           2     ``+ext=10 +event=10``
+irq_core_reset              irq           3     ``+core_reset=1``
+model_selftest              model         1
+top_smoke                   tb            1     ``+test=smoke +seed=1``
+top_scalar_alu              tb            2     ``+test=scalar_alu +seed=2``
+top_scalar_branch           tb            3     ``+test=scalar_branch +seed=3``
+top_csr_pred                tb            4     ``+test=csr_pred +seed=4``
+top_ls_modes                tb            5     ``+test=ls_modes +seed=5``
+top_vector_ops              tb            6     ``+test=vector_ops +seed=6``
+top_turbo                   tb            7     ``+test=turbo +seed=7``
+top_hazards                 tb            8     ``+test=hazards +seed=8``
+top_illegal                 tb            9     ``+test=illegal +seed=9``
+top_traps                   tb            10    ``+test=traps +seed=10``
+top_mpu                     tb            11    ``+test=mpu +seed=11``
+top_loops                   tb            12    ``+test=loops +seed=12``
+top_loops_host              tb            13    ``+test=loops_host +seed=13``
+top_loop_overhead           tb            14    ``+test=loop_overhead +seed=14``
+top_reset_first_access      tb            15    ``+test=reset_first_access +seed=15``
+top_reset_block             tb            16    ``+test=reset_block_traffic +seed=16``
+top_reset_core              tb            17    ``+test=reset_core_traffic +seed=17``
+top_host_reread             tb            18    ``+test=host_reread +seed=18``
+top_debug_control           tb            19    ``+test=debug_control +seed=19``
+top_host_bursts             tb            20    ``+test=host_bursts +seed=20``
+top_host_traffic            tb            21    ``+test=host_traffic +seed=21``
+top_random_1                tb            101   ``+test=random +seed=101``
+top_random_2                tb            102   ``+test=random +seed=102``
+top_random_3                tb            103   ``+test=random +seed=103``
+top_random_long             tb            104   ``+test=random_long +seed=104``
+top_dtcm_load               tb            22    ``+test=dtcm_load +seed=22``
+top_dtcm_refusal            tb            23    ``+test=dtcm_refusal +seed=23``
+top_ls_overlap              tb            24    ``+test=ls_overlap +seed=24``
+top_regbus_starve           tb            25    ``+test=regbus_starve +seed=25``
+top_mpu_sync                tb            26    ``+test=mpu_sync +seed=26``
+top_host_mpu                tb            27    ``+test=host_mpu +seed=27``
+top_host_narrow             tb            28    ``+test=host_narrow +seed=28``
+top_random_mpu_1            tb            111   ``+test=random_mpu +seed=111``
+top_random_mpu_2            tb            112   ``+test=random_mpu +seed=112``
+top_random_mpu_3            tb            113   ``+test=random_mpu +seed=113``
+top_n_smoke                 tb/n          201   ``+test=smoke +seed=201``
+top_n_turbo                 tb/n          202   ``+test=turbo +seed=202``
+top_n_illegal               tb/n          203   ``+test=illegal +seed=203``
+top_n_traps                 tb/n          204   ``+test=traps +seed=204``
+top_n_mpu                   tb/n          205   ``+test=mpu +seed=205``
+top_n_random                tb/n          206   ``+test=random +seed=206``
+top_n_dtcm_load             tb/n          207   ``+test=dtcm_load +seed=207``
+top_n_mpu_sync              tb/n          208   ``+test=mpu_sync +seed=208``
+top_n_host_mpu              tb/n          209   ``+test=host_mpu +seed=209``
+top_n_random_mpu            tb/n          210   ``+test=random_mpu +seed=210``
+dtcm_wrr                    dtcm          6     ``+test=wrr``
+lsu_trap_domain             lsu           4     ``+trap_domains``
+lsu_n_trap_domain           lsu/n         5     ``+trap_domains``
+turbo_kernel_nominal        tb/kernels    1     ``+case=nominal``
+turbo_kernel_saturated      tb/kernels    2     ``+case=saturated``
+decode_mbz                  decode        12    ``+test=fault +fault_kind=21 +units=200``
+fetch_regcount_long         fetch         22    ``+test=regcount_long``
+fetch_regcount_long2        fetch         23    ``+test=regcount_long``
+fetch_outside               fetch         24    ``+test=outside``
+fetch_reverse_nest          fetch         25    ``+test=reverse_nest``
+fetch_regcount_one          fetch         26    ``+test=regcount_one``
+fetch_regcount_short        fetch         27    ``+test=regcount_short``
+fetch_regcount_short2       fetch         28    ``+test=regcount_short``
+fetch_grid_single           fetch         31    ``+test=grid +shape=single``
+fetch_grid_single_itcm      fetch         32    ``+test=grid +shape=single +itcm``
+fetch_grid_elem             fetch         33    ``+test=grid +shape=elem``
+fetch_grid_elem_itcm        fetch         34    ``+test=grid +shape=elem +itcm``
+fetch_grid_nest             fetch         35    ``+test=grid +shape=nest``
+fetch_grid_nest_itcm        fetch         36    ``+test=grid +shape=nest +itcm``
+fetch_grid_nest_elem        fetch         37    ``+test=grid +shape=nest_elem``
+fetch_grid_nest_elem_itcm   fetch         38    ``+test=grid +shape=nest_elem +itcm``
+fetch_grid_register         fetch         39    ``+test=grid +shape=register +final=100``
+fetch_grid_register_itcm    fetch         40    ``+test=grid +shape=register +itcm +final=100``
+fetch_grid_register_late    fetch         43    ``+test=grid +shape=register``
+fetch_regcount_final        fetch         41    ``+test=regcount_short +final=50``
+fetch_random_final          fetch         42    ``+test=random +final=50``
+dma_chain                   dma           1     ``+test=chain``
+dma_random                  dma           2     ``+test=random``
+dma_random_b                dma           7     ``+test=random``
+dma_abort                   dma           3     ``+test=abort``
+dma_bus_err                 dma           4     ``+test=bus_err``
+dma_malformed               dma           5     ``+test=malformed``
+dma_mpu                     dma           6     ``+test=mpu``
+dma_share                   dma           1     ``+test=share``
+dma_outstanding             dma           8     ``+test=outstanding``
+dma_reset                   dma           9     ``+test=reset``
+dma_n_chain                 dma/n         1     ``+test=chain``
+dma_n_random                dma/n         2     ``+test=random``
+dma_n_abort                 dma/n         3     ``+test=abort``
+dma_n_bus_err               dma/n         4     ``+test=bus_err``
+dma_n_malformed             dma/n         5     ``+test=malformed``
+dma_n_mpu                   dma/n         6     ``+test=mpu``
+dma_n_share                 dma/n         1     ``+test=share``
+dma_n_reset                 dma/n         9     ``+test=reset``
+top_dma_load                tb            31    ``+test=dma_load +seed=31``
+top_dma_store_order         tb            32    ``+test=dma_store_order +seed=32``
+top_dma_mpu_reprogram       tb            34    ``+test=dma_mpu_reprogram +seed=34``
+top_dma_mpu_reprogram_b     tb            31    ``+test=dma_mpu_reprogram +seed=31``
+top_dma_done_irq            tb            33    ``+test=dma_done_irq +seed=33``
+top_n_dma_load              tb/n          231   ``+test=dma_load +seed=231``
+top_n_dma_store_order       tb/n          232   ``+test=dma_store_order +seed=232``
+top_n_dma_mpu_reprogram     tb/n          231   ``+test=dma_mpu_reprogram +seed=231``
+top_n_dma_done_irq          tb/n          233   ``+test=dma_done_irq +seed=233``
+top_arb_skewed              tb            35    ``+test=arb_skewed +seed=35``
+top_n_arb_skewed            tb/n          235   ``+test=arb_skewed +seed=235``
+top_loop_sweep              tb            41    ``+test=loop_sweep +seed=41``
+top_lbuf_tags               tb            42    ``+test=lbuf_tags +seed=42``
+top_loop_sweep_strict       tb            43    ``+test=loop_sweep_strict +seed=41``
+top_n_loop_sweep            tb/n          241   ``+test=loop_sweep +seed=241``
+top_n_lbuf_tags             tb/n          242   ``+test=lbuf_tags +seed=242``
+top_n_loop_sweep_strict     tb/n          243   ``+test=loop_sweep_strict +seed=241``
+top_irq_sources             tb            41    ``+test=irq_sources +seed=41``
+top_irq_priority            tb            42    ``+test=irq_priority +seed=42``
+top_irq_nesting             tb            43    ``+test=irq_nesting +seed=43``
+top_irq_lines               tb            44    ``+test=irq_lines +seed=44``
+top_irq_tail_itcm           tb            45    ``+test=irq_tail_itcm +seed=45``
+top_irq_tail_buffer         tb            46    ``+test=irq_tail_buffer +seed=46``
+top_irq_refusal             tb            47    ``+test=irq_refusal +seed=47``
+top_irq_hold                tb            48    ``+test=irq_hold +seed=48``
+top_irq_tvec                tb            49    ``+test=irq_tvec +seed=49``
+top_irq_fault               tb            50    ``+test=irq_fault +seed=50``
+top_irq_wfi                 tb            51    ``+test=irq_wfi +seed=51``
+top_irq_wfi_debug           tb            52    ``+test=irq_wfi_debug +seed=52``
+top_irq_core_reset          tb            53    ``+test=irq_core_reset +seed=53``
+top_irq_latency             tb            54    ``+test=irq_latency +seed=54``
+top_irq_user                tb            61    ``+test=irq_user +seed=61``
+top_irq_host_page           tb            62    ``+test=irq_host_page +seed=62``
+top_irq_clear_race          tb            63    ``+test=irq_clear_race +seed=63``
+top_irq_step                tb            64    ``+test=irq_step +seed=64``
+top_irq_mpu_hold            tb            65    ``+test=irq_mpu_hold +seed=65``
+top_irq_latency_internal    tb            66    ``+test=irq_latency_internal +seed=66``
+top_n_irq_sources           tb/n          241   ``+test=irq_sources +seed=241``
+top_n_irq_priority          tb/n          242   ``+test=irq_priority +seed=242``
+top_n_irq_nesting           tb/n          243   ``+test=irq_nesting +seed=243``
+top_n_irq_lines             tb/n          244   ``+test=irq_lines +seed=244``
+top_n_irq_tail_itcm         tb/n          245   ``+test=irq_tail_itcm +seed=245``
+top_n_irq_tail_buffer       tb/n          246   ``+test=irq_tail_buffer +seed=246``
+top_n_irq_refusal           tb/n          247   ``+test=irq_refusal +seed=247``
+top_n_irq_hold              tb/n          248   ``+test=irq_hold +seed=248``
+top_n_irq_tvec              tb/n          249   ``+test=irq_tvec +seed=249``
+top_n_irq_fault             tb/n          250   ``+test=irq_fault +seed=250``
+top_n_irq_wfi               tb/n          251   ``+test=irq_wfi +seed=251``
+top_n_irq_wfi_debug         tb/n          252   ``+test=irq_wfi_debug +seed=252``
+top_n_irq_core_reset        tb/n          253   ``+test=irq_core_reset +seed=253``
+top_n_irq_latency           tb/n          254   ``+test=irq_latency +seed=254``
+top_n_irq_user              tb/n          261   ``+test=irq_user +seed=261``
+top_n_irq_host_page         tb/n          262   ``+test=irq_host_page +seed=262``
+top_n_irq_clear_race        tb/n          263   ``+test=irq_clear_race +seed=263``
+top_n_irq_step              tb/n          264   ``+test=irq_step +seed=264``
+top_n_irq_mpu_hold          tb/n          265   ``+test=irq_mpu_hold +seed=265``
+top_n_irq_latency_internal  tb/n          266   ``+test=irq_latency_internal +seed=266``
+top_random_irq_1            tb            121   ``+test=random_irq +seed=121``
+top_random_irq_2            tb            122   ``+test=random_irq +seed=122``
+top_random_irq_3            tb            123   ``+test=random_irq +seed=123``
+top_n_random_irq            tb/n          221   ``+test=random_irq +seed=221``
+dma_drain                   dma           10    ``+test=drain``
+dma_n_drain                 dma/n         10    ``+test=drain``
+dma_bus_err_cancel          dma           11    ``+test=bus_err_cancel``
+dma_n_bus_err_cancel        dma/n         11    ``+test=bus_err_cancel``
+dma_stuck_abort             dma           12    ``+test=stuck_abort``
+dma_n_stuck_abort           dma/n         12    ``+test=stuck_abort``
+dma_stuck_reset             dma           13    ``+test=stuck_reset``
+dma_n_stuck_reset           dma/n         13    ``+test=stuck_reset``
+lsu_regbus_promise          lsu/arb       7
+==========================  ============  ====  =============================================================
 
 The bench ``tb/n`` is the same bench compiled with ``CAS_TB_BUILD_N`` against
 ``cas_top_n``. Its model refuses the turbo opcodes, so the turbo test there
 checks that VACSF, VACSB and VEXT raise ILLEGAL, and the AHB5 master is tied to
-a slave that is always ready and checked to stay idle.
+a slave that is always ready and checked to stay idle. The benches
+``decode_n``, ``lsu/n``, ``sys/n`` and ``dma/n`` compile their unit benches for
+build N in the same way.
 
 3 Tests
 =======
+
+3.1 Top-level bench
+-------------------
 
 Every top-level test ends with the full state compare of section 1, so the
 table below names only what each test adds.
@@ -544,6 +647,208 @@ irq_latency_internal    Eight doorbells written by the core, each timed from the
                         the store to the handler's first bundle in EX2, target 7 cycles
 random_irq              Generated programs of 400 bundles with the interrupt option of
                         section 1.3
+dma_load                All four channels on descriptors that name themselves as the next,
+                        channels 0 and 2 filling the DTCM and 1 and 3 draining it, beside
+                        both slots and the host load. The waits and channel shares of section
+                        7.1 are judged over a window of 10,000 cycles
+dma_store_order         Under FIXED host bursts on bank 0 the core overwrites word 0 of a
+                        descriptor beside a bank-0 store of the other slot and starts the
+                        channel in the next bundle, which must fetch the new word
+dma_mpu_reprogram       Channel 0 in domain 1 fills 4 KiB from slow system memory while the
+                        core cuts its region to the first 256 bytes after 1 to 150 bundles.
+                        STATUS must show an MPU error at a word of the removed part, every
+                        word below ``DMA_ERR_ADDR`` must hold the copy and every word from it
+                        up its marker
+dma_done_irq            Each channel runs a chain of three descriptors with IRQ bits set on
+                        none, the first, the last or all of them. STATUS, ``DMA_CUR_DESC``,
+                        ``SYS_HIRQ_STATUS`` and ``host_irq`` are checked after each chain and
+                        after the clear
+arb_skewed              ``dma_load`` with ``SYS_ARB_WEIGHT`` set to 15, 15, 1 and 1 (LS0,
+                        LS1, DMA, host)
+======================  =====================================================================
+
+3.2 Turbo kernel bench
+----------------------
+
+The bench ``tb/kernels`` runs the turbo half-iteration kernel over a frame of
+1,024 bits on the top level, with the commit trace judged by the scoreboard of
+section 1.2. The DTCM image and the words expected after the half-iteration are
+read from case files of the fixed-point model. A test fails on an unparsed line
+of a case file, on a result word that differs, on more than 2.5 cycles a bit
+from RESUME to the halt at the end bundle, or on the final state compare.
+
+The cases are listed below.
+
+======================  =====================================================================
+Case                    DTCM image
+======================  =====================================================================
+nominal                 Nominal case, decoder 2
+saturated               Saturated case, decoder 1
+======================  =====================================================================
+
+3.3 Decode bench
+----------------
+
+The bench ``decode`` drives ``cas_decode`` of build M, and ``decode_n`` that of
+build N, with generated programs from a stand-in of fetch. The load-store and
+trap units are bench models. Every traced bundle is stepped on the ISA
+reference model, a LOOPR count forwarded to fetch must match the model
+register, and each test except ``double`` and ``nest`` ends at a breakpoint
+with a compare of the scalar and vector registers, STICKY and the debug pc. The
+plusargs ``+hold``, ``+stall`` and ``+sync`` give the percentage of cycles with
+a load-store hold, a stall or a loop sync, ``+mispredict`` the percentage of
+fetched bundles with a wrong next pc, and ``+units`` the program length (60
+units by default).
+
+The tests are listed below.
+
+======================  =====================================================================
+Test                    Checks
+======================  =====================================================================
+decode_scalar           Scalar syllables only, with no memory, vector, branch, loop or fault
+                        units and 30 percent multiplies
+decode_random           Programs of branch, loop, fault and plain units under load-store
+                        holds and stalls
+decode_random_long      The same with 600 units, more stalls and mispredictions in 10 percent
+                        of bundles
+decode_branch           Branch units in 40 percent of units, with mispredictions in 15
+                        percent of bundles
+decode_loop             Loop units in 40 percent of units, and at least one LOOPR count must
+                        be forwarded
+decode_fault            Faulting units in 30 percent of units, each preceded by the address
+                        at which the handler resumes
+decode_user             The same, started in user mode, with RETT and control-register stores
+                        among the faults
+decode_double           Faults with STATUS.IE clear from reset. The first fault must stop the
+                        core with no later bundle and no halt, and a RESUME must not restart
+                        it
+decode_debug            Up to six rounds of a debug halt at the model pc, register writes
+                        through the debug port, one to three single steps of exactly one
+                        bundle each and a resume
+decode_sync             Random programs with a loop sync in 3 percent of cycles
+decode_n_fault          Faulting units in build N, where the turbo and VEXT opcodes are
+                        illegal
+decode_mbz              A set must-be-zero field in every fault unit, over every syllable
+                        format in turn
+decode_irq              Interrupt offers of a random source (raised in 2 and dropped in 10
+                        percent of cycles) with a handler that returns to the replaced
+                        bundle. Each entry must be of the offered source with IE set, and at
+                        least one must be taken
+decode_wfi              WFI, alone or beside a vector add, in 10 percent of units. No bundle
+                        may retire during a wait, a wait may end only on an offer or a halt,
+                        and at least one wait and one entry must occur
+decode_wfi_no_ie        The same with IE clear from reset, so that each WFI wakes without an
+                        entry
+decode_nest             TRAP syllables in 10 percent of units, with the trap-unit model
+                        setting ``TRAP_CAUSE.INTERRUPT`` on every trap. The handler RETT with
+                        an empty stack must raise NEST_FAULT, which stops the core as a
+                        double fault
+decode_n_irq            The interrupt test in build N with mispredictions in 10 percent of
+                        bundles
+decode_debug_irq        The debug rounds of ``decode_debug`` with the interrupt offers of
+                        ``decode_irq``
+======================  =====================================================================
+
+3.4 DMA bench
+-------------
+
+The bench ``dma`` runs ``cas_dma`` with its DTCM and the AXI4 bridge, and
+``dma/n`` with the AHB5 bridge, against a system memory model with random
+latency and ready rate, error address windows and a mode that never accepts a
+burst. A stand-in of the MPU can stage a region change, which holds the
+register bus in drain while it waits. Expected memory contents come from a
+reference copy to which each chain is applied, and every channel must end with
+the expected done or error pulse, cause and address.
+
+The tests are listed below. The ``dma/n`` tests run the same scenarios in build N.
+
+======================  =====================================================================
+Test                    Checks
+======================  =====================================================================
+dma_chain               One descriptor moves S into D and the next D into T, so T must equal
+                        S with one done pulse, then two-dimensional blocks with system rows
+                        off the 64-byte grid
+dma_random              Three rounds of chains of 2 to 4 random descriptors on every channel
+                        at once, with random latency, ready rate, weights and domains
+dma_random_b            The same with another seed
+dma_abort               ABORT in mid-transfer of a read and of a write channel (in build M
+                        with the write requests held back), one error pulse each, then a new
+                        chain
+dma_bus_err             Read and write error responses at chosen addresses, each stopping its
+                        channel, while another channel finishes
+dma_malformed           Descriptor pointer, format and range errors, a third row that leaves
+                        the DTCM after two good rows, then a new chain on the channel
+dma_mpu                 MPU changes that deny DTCM writes, DTCM reads, system writes and
+                        system reads of a channel in flight, with a good channel beside each,
+                        and the channel domain locked against the host but not the core
+dma_share               Shares of DMA bank cycles under load-store traffic with all channels
+                        to the DTCM, to system memory, at long latency and in mixed
+                        directions, each within 10 percent of its weight over the weight sum
+dma_outstanding         At 60 to 80 cycles of latency the reads and the writes outstanding
+                        must each peak at exactly 8
+dma_reset               Block reset in mid-traffic, a STATUS read of 0 in the first cycle
+                        after it, then new random chains on every channel
+dma_drain               Random drain pulses during two rounds of ``dma_random``. Pending must
+                        not rise in the cycle after drain while nothing was pending, and
+                        drain must have been seen with nothing pending
+dma_bus_err_cancel      Read and write bursts that fail on their first, a middle or their
+                        last transfer. DTCM words of the failed read burst and after it keep
+                        their old data, no transfer of a failed burst may follow its error on
+                        the AHB5 bus, and a chain then runs normally
+dma_stuck_abort         A read and then a write channel against a system slave that never
+                        accepts. The ABORT and a staged MPU change must wait with the channel
+                        busy and pending high until the slave answers, then the abort ends
+                        with its data dropped and a new chain runs
+dma_stuck_reset         A block reset while a stuck slave holds both channels and an MPU
+                        change waits. STATUS reads 0 with pending low in the first cycle
+                        after the reset, the MPU change completes, and a chain then runs
+======================  =====================================================================
+
+3.5 Interrupt controller bench
+------------------------------
+
+The bench ``irq`` drives ``cas_mpu``, which holds the interrupt controller,
+with random lines, DMA events and doorbells and with random accesses of the
+IRQ, TRAP and MPU pages by the core and the host. It takes an offered interrupt
+as the commit unit does when IE is set, and issues RETT at random. A model of
+its own holds the latched sources, enables, priorities and the level stack. In
+every cycle it checks ``irq_valid``, ``irq_source`` and ``nest_empty``, and
+every IRQ page access is checked for its error response and read data (unknown
+offsets, user accesses, writes of ``IRQ_LEVEL`` or ``IRQ_ACTIVE`` and host
+writes under ``MPU_CTRL.LOCK`` are refused). A test runs 20,000 cycles and
+fails with fewer than 20 entries, fewer than 10 returns or a stack that never
+reaches depth 3.
+
+The tests are listed below.
+
+======================  =====================================================================
+Test                    Stimulus
+======================  =====================================================================
+irq_random              Each line toggling in 3 percent of cycles, and each DMA event and the
+                        doorbell raised in 4 percent
+irq_random_busy         Lines toggling and events raised in 10 percent of cycles
+irq_core_reset          Core resets of random length, started in 1 percent of cycles. The
+                        model then clears every setting and the stack but keeps the MPU lock
+======================  =====================================================================
+
+3.6 Register-bus arbiter bench
+------------------------------
+
+The bench ``lsu/arb`` drives ``cas_regbus_arb`` with a core requester that
+follows the write protocol of the LSU and a host requester that holds each
+access until it is done. A core write that the arbiter accepts is promised the
+next cycle, in which the core commits it in three cases of four. The MPU page
+stalls writes while a DMA request is pending, and the pending flags of the host
+and the DMA rise only while drain is low.
+
+The test is described below.
+
+======================  =====================================================================
+Test                    Checks
+======================  =====================================================================
+lsu_regbus_promise      Over 200,000 cycles every promised cycle must be ready without error
+                        and the host must be granted within 4 cycles. A promise left
+                        uncommitted and a host turn during a core write must both occur
 ======================  =====================================================================
 
 4 Cover points
@@ -847,6 +1152,25 @@ The following limits of the bench are known:
 * A busy channel is shown by its STATUS after the ABORT and by a grant in
   every tenth of the window. Whether a channel had DTCM work queued in every
   cycle is not observed.
+
+The unit benches of sections 3.3 to 3.6 have the following limits:
+
+* The decode bench offers interrupts of random sources from a stand-in, so
+  priorities, enables and the timing of the controller play no part there.
+* The interrupt controller bench takes each entry itself, in place of the
+  commit unit, with a constant EPC and TVAL. It judges the controller only
+  through its offer, ``nest_empty`` and the register page.
+* ``lsu_regbus_promise`` sends constant write data, and the read data of the
+  slaves is constant and not compared, so the routing of data through the
+  arbiter is not checked. Every page except the MPU page is always ready.
+* ``dma_drain`` checks only that pending does not rise in the cycle after
+  drain while nothing was pending. A transfer started under drain while
+  pending is already high would not be seen.
+* ``dma_bus_err_cancel`` checks that no transfer follows the error of its
+  burst on the AHB5 bus only, in ``dma_n_bus_err_cancel``. In build M it
+  checks the DTCM, the channel status and the chain that follows.
+* The gate-level benches are outside the test list and run only through
+  their own make targets.
 
 The following are not built yet: the host interrupt and doorbell, and
 interrupts.
