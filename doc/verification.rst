@@ -890,8 +890,6 @@ mapped to tests below.
 Case                                                    Test
 ======================================================  ===========================================
 Trip counts 0 and 1, nested loops ending on one bundle  loops, loop_sweep (M and N)
-Interrupt inside a masked tail iteration                Not covered: no interrupt controller yet
-Trip counts 0 and 1, nested loops ending on one bundle  loops
 Interrupt inside a masked tail iteration                irq_tail_itcm, irq_tail_buffer (M and N)
 MPU reprogramming while a DMA channel is in flight      dma_mpu_reprogram (M and N)
 Unaligned load crossing into a denied region            mpu, mpu_sync (every 2-byte offset)
@@ -901,13 +899,9 @@ Review 1, refused DTCM request under saturation         dtcm_refusal, with host 
 Review 2, element counts 0, 1, 5, 8, 13 and by MMIO     loops, loops_host
 Review 3, MPU shrink and loop-register read             mpu, loops, mpu_sync (shrink of the next
                                                         bundle and of the next load, trap-vector
-                                                        write followed by a trap). A trap-vector
-                                                        write followed by an interrupt is not
-                                                        covered
-Review 4 and 5, interrupts in buffered loops            Not covered: no interrupt controller yet
-Review 4, loop-buffer tags on privilege and domain      lbuf_tags (M and N)
                                                         write followed by a trap), irq_tvec
                                                         (followed by an interrupt)
+Review 4, loop-buffer tags on privilege and domain      lbuf_tags (M and N)
 Review 4 and 5, interrupts in buffered loops            irq_tail_buffer, random_irq. Whether the
                                                         body was replayed from the loop buffer is
                                                         not observed
@@ -1172,9 +1166,6 @@ The unit benches of sections 3.3 to 3.6 have the following limits:
 * The gate-level benches are outside the test list and run only through
   their own make targets.
 
-The following are not built yet: the host interrupt and doorbell, and
-interrupts.
-
 7.3 Loops and the loop buffer
 -----------------------------
 
@@ -1251,9 +1242,6 @@ The interrupt checks have the following limits:
   A coverage run of those 32 tests alone (the test runner with
   ``--coverage``) hit every bin of ``irq_cg``, ``irq_context_cg`` and
   ``nest_fault_cg``.
-
-The following are not built yet: the host interrupt and doorbell, and arbiter
-wait bounds under DMA load.
 
 8 Coverage
 ==========
