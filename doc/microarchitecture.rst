@@ -21,8 +21,10 @@ MPU and the system unit. ``cas_core`` groups the pipeline.
        architectural and fetch-side loop state, the loop buffer, the host ITCM
        port
    * - ``cas_decode``
-     - Steering, decode, register files, scoreboard, operand bypass, pipeline
-       control, commit stage, debug run control
+     - ``cas_operands`` (steering, decode, register files, operand read and
+       bypass) and ``cas_pipe`` (scoreboard, pipeline control, EX1 issue,
+       ``cas_commit`` with the commit stage and debug run control, register
+       write-back, trace)
    * - ``cas_scalar``
      - Scalar ALU, two-stage 32x32 multiply, branch resolution, predicate
        logic

@@ -24,6 +24,8 @@ rtl/decode/cas_scoreboard.sv
 rtl/decode/cas_bypass.sv
 rtl/decode/cas_commit.sv
 rtl/decode/cas_regfile.sv
+rtl/decode/cas_operands.sv
+rtl/decode/cas_pipe.sv
 rtl/decode/cas_decode.sv
 rtl/scalar/cas_scalar.sv
 rtl/vector/cas_vector_pkg.sv

@@ -16,14 +16,14 @@ REPO = Path(__file__).resolve().parents[2]
 
 # Deliberate test bugs, each applied to a copy of the tree only
 MUTANTS = [
-    ("no_ex2_bypass", "rtl/decode/cas_decode.sv",
+    ("no_ex2_bypass", "rtl/decode/cas_pipe.sv",
      "s_ex2[0].we   = ex2_q.slot[SLOT_S].sw_en && !ex2_q.slot[SLOT_S].sw_slow;",
      "s_ex2[0].we   = 1'b0;"),
-    ("no_last_bypass", "rtl/decode/cas_decode.sv",
+    ("no_last_bypass", "rtl/decode/cas_operands.sv",
      "s_last_q <= s_write;", "s_last_q <= '0;"),
-    ("no_held_refresh", "rtl/decode/cas_decode.sv",
+    ("no_held_refresh", "rtl/decode/cas_operands.sv",
      "s_held_q <= s_opnd;", "s_held_q <= s_held_q;"),
-    ("no_wait_flag", "rtl/decode/cas_decode.sv",
+    ("no_wait_flag", "rtl/decode/cas_pipe.sv",
      "assign ex1_adv  = ex1_q.valid && !ex1_wait_q &&", "assign ex1_adv  = ex1_q.valid &&"),
     ("no_load_interlock", "rtl/decode/cas_scoreboard.sv",
      "assign s_pending = s_load | (s_tags & ~s_wb);", "assign s_pending = s_load;"),

@@ -536,16 +536,16 @@ module tb_decode #(
   always @(negedge clk) begin
     if (!rst && model != null) begin
       cycles++;
-      if (u_dut.u_commit.mask_miss) mask_misses++;
+      if (u_dut.u_pipe.u_commit.mask_miss) mask_misses++;
       if (redirect) redirects++;
 
       // A wait ends only on an offered interrupt or a halt
-      if (u_dut.waiting && !was_waiting) waits++;
-      if (was_waiting && !u_dut.waiting && !was_offered && !halted)
+      if (u_dut.u_pipe.waiting && !was_waiting) waits++;
+      if (was_waiting && !u_dut.u_pipe.waiting && !was_offered && !halted)
         fail("wait for interrupt ended without an offered interrupt");
-      if (u_dut.waiting && (trace.commit || trace.trap && !trace.intr))
+      if (u_dut.u_pipe.waiting && (trace.commit || trace.trap && !trace.intr))
         fail("bundle retired during a wait for interrupt");
-      was_waiting = u_dut.waiting;
+      was_waiting = u_dut.u_pipe.waiting;
       was_offered = trap_sts.irq_valid;
 
       // A forwarded count belongs to the next bundle to leave EX2, a LOOPR reading the model's

@@ -1,7 +1,7 @@
 // ============================================================================
 // cas_decode_bind.sv : binds the decode checker
 // ============================================================================
-bind cas_decode cas_decode_chk u_cas_decode_chk (
+bind cas_pipe cas_decode_chk u_cas_decode_chk (
     .clk       (clk),
     .rst       (rst),
     .fb_valid  (fb_valid),
