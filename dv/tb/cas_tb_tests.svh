@@ -624,6 +624,27 @@ class cas_tests;
     prog.one(cas_enc::u("MOVI", R_SKIP, 4));
     prog.one(cas_enc::m_imm("VLD", 20, R_ADDR, 0));
 
+    // Faults in both load-store slots: the cause ranked first wins, and LS0
+    // wins a tie with its own address. The handler reuses R_ADDR, so it is
+    // loaded again before each bundle.
+    prog.li(R_ADDR, 32'h2002);
+    prog.li(18, 32'h000A_0000);
+    prog.one(cas_enc::u("MOVI", R_SKIP, 8));
+    prog.add(cas_enc::m_imm("LW", 21, 18, 0));
+    prog.add(cas_enc::m_imm("LW", 22, R_ADDR, 0));
+    prog.stop();
+    prog.li(R_ADDR, 32'h2002);
+    prog.one(cas_enc::u("MOVI", R_SKIP, 8));
+    prog.add(cas_enc::m_imm("LW", 21, R_ADDR, 0));
+    prog.add(cas_enc::m_imm("LW", 22, 18, 0));
+    prog.stop();
+    prog.li(R_ADDR, 32'h2002);
+    prog.li(18, 32'h2006);
+    prog.one(cas_enc::u("MOVI", R_SKIP, 8));
+    prog.add(cas_enc::m_imm("LW", 21, R_ADDR, 0));
+    prog.add(cas_enc::m_imm("LW", 22, 18, 0));
+    prog.stop();
+
     // MMIO_FAULT: debug page, unmapped offset, read-only register, two accesses
     prog.li(R_ADDR, env.DBG);
     prog.one(cas_enc::u("MOVI", R_SKIP, 4));
