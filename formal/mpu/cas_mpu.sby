@@ -15,7 +15,7 @@ bmc: depth 8
 smtbmc yices
 
 [script]
-read_slang -D FORMAL cas_pkg.sv cas_regbus_if.sv cas_mpu_if.sv cas_mpu_lookup.sv cas_mpu.sv cas_mpu_prop.sv --top cas_mpu_prop
+read_slang -D FORMAL cas_pkg.sv cas_regbus_if.sv cas_mpu_if.sv cas_mpu_lookup.sv cas_irq.sv cas_mpu.sv cas_mpu_prop.sv --top cas_mpu_prop
 prep -top cas_mpu_prop
 
 [files]
@@ -23,5 +23,6 @@ prep -top cas_mpu_prop
 ../../rtl/common/cas_regbus_if.sv
 ../../rtl/common/cas_mpu_if.sv
 ../../rtl/mpu/cas_mpu_lookup.sv
+../../rtl/mpu/cas_irq.sv
 ../../rtl/mpu/cas_mpu.sv
 cas_mpu_prop.sv

@@ -17,7 +17,11 @@ module cas_mpu_prop
     input trap_req_t                 trap_req,
     input logic                      ls_pending,
     input logic                      host_pending,
-    input logic                      dma_pending
+    input logic                      dma_pending,
+    input logic      [  IRQ_EXT-1:0] irq,
+    input logic      [IRQ_CHANNELS-1:0] dma_done,
+    input logic      [IRQ_CHANNELS-1:0] dma_err,
+    input logic                      doorbell
 );
 
   // ==========================================================================
@@ -59,6 +63,10 @@ module cas_mpu_prop
       .host        (host_if),
       .trap_req    (trap_req),
       .trap_sts    (trap_sts),
+      .irq         (irq),
+      .dma_done    (dma_done),
+      .dma_err     (dma_err),
+      .doorbell    (doorbell),
       .ls_pending  (ls_pending),
       .host_pending(host_pending),
       .dma_pending (dma_pending),
