@@ -101,7 +101,9 @@ the customer's targets.
 |---|---|---|---|
 | Turbo half-iteration, K = 1,024 | at most 2.5 cycles a bit | 2.473 cycles a bit, extrinsics bit-exact with the fixed-point model | `test` (`turbo_kernel_nominal`, `turbo_kernel_saturated`) |
 | Loop overhead, nested inner loops of 1, 8 and 64 bundles with a masked tail | 0 cycles | 0, 0 and 0 cycles | `test` (`top_loop_overhead`) |
-| Loop overhead, LOOPI with 0 to 300 trips and bodies of 1 to 64 bundles, single and nested, plain, element and tail, two runs each | 0 cycles | 0 in 1,438 of 1,440 runs, 1 in 2 (both builds) | `test` (`top_loop_sweep`, `top_n_loop_sweep`) |
+| Loop overhead, LOOPI with 0 to 300 trips and bodies of 1 to 64 bundles, single and nested, plain, element and tail, two runs each | 0 cycles | 0 in 1,438 of 1,440 runs, 1 in 2 (both builds) | `test` (`top_loop_sweep_strict`, `top_n_loop_sweep_strict`) |
+| Loop overhead, LOOPR whose count is written at or beyond the distance of ISA section 7.1 | 0 cycles | 0, except 1 cycle on the first run of a count of 0 whose END is a line away (9 of 1,152 runs) | `test` (`top_loop_sweep_strict`, `top_n_loop_sweep_strict`) |
+| Interrupt latency, line sampled high to the handler's first bundle in EX2 | none given (ISA section 9.5 states 8) | 8 cycles, and 7 from a doorbell write (both builds) | `test` (`top_irq_latency`, `top_irq_latency_internal`) |
 | Longest DTCM wait, both load-store slots, the host and all four DMA channels loading the TCM | at most 8 cycles | LS0 4, LS1 5, DMA 5, host 6 (build M) | `test` (`top_dma_load`) |
 | Longest DTCM wait, both load-store slots and the host saturating the TCM | at most 8 cycles | LS0 2, LS1 3, host 4 (build M) | `test` (`top_dtcm_load`) |
 | Longest DTCM wait, four random requesters at full load, unit bench | at most 8 cycles | 7 | `test` (`dtcm_stress`, `dtcm_bounds`) |
@@ -185,4 +187,24 @@ The known issues are listed below, one line each with its reason.
   units.
 - At synthesis the paths from the fetch queue's count and head to the fetch
   line's loop registers miss the clock by up to 548 ps with ideal clocks and
-  wires by fan-out, although the layout estimate meets it.
+  wires by fan-out, although the layout estimate meets it. The loop fetch
+  added a register-file read for a LOOPR count that runs from the align stage
+  through decode and back within one cycle, and it has not been timed at the
+  top level. The layout figures above were taken before the decode unit was
+  split and before the last loop fetch and load-store changes.
+- The loop overhead target is missed by one cycle in the first-run cases of
+  a count of 0 listed above, so `top_loop_sweep_strict` and
+  `top_n_loop_sweep_strict` and five grid tests of the fetch bench are known
+  failures. Two attempts were made at each.
+- `top_random_irq_2` is a known failure. Its generated interrupt handler is
+  interrupted inside its own epilogue and then pops from below its stack, so
+  it reads DTCM words that were never written. The design and the model
+  agree on every bundle, interrupt and register up to that load.
+- The bound checkers of `rtl/chk` run in the unit benches only. The
+  top-level bench does not compile them, and with random start values the
+  fetch and load-store checkers fire before the reset reaches them.
+- An interrupt entry is judged at the top level against conditions that each
+  held in some cycle of an 8-cycle window, not all in one cycle, and the
+  same-cycle meeting of an `IRQ_PENDING` clear with a new event is not pinned
+  to one cycle at the top level, because the event cycle is not visible at
+  the ports.
