@@ -117,10 +117,11 @@ frames a point) put the fixed-point decoder 0.166 dB behind the floating-point
 one at FER 0.01.
 
 `make formal` proves the DTCM wait bound (k-induction), MPU containment and
-the loop-counter sequencing, 18 of 18 checks. `make mutants-ci` kills all 30
-rows of `mutants/table.tsv`. `make coverage` measured 99.4 percent of the
-RTL's lines and 98.1 percent of its branches against a 90 percent target, and
-hit all 251 cover bins.
+the loop-counter sequencing, 18 of 18 checks. `make mutants-ci` kills all 40
+rows of `mutants/table.tsv`. `make test` passed 217 tests, with the 8 known
+failures listed in `dv/known_failures.txt`. `make coverage` measured 99.3
+percent of the RTL's lines and 98.3 percent of its branches against a 90
+percent target, and hit all 288 cover bins.
 
 `make synth` maps build M with the DMA to 218,075 cells (107,145 um2 with the
 SRAM macros) and build N to 215,081 cells (106,509 um2) at the slow corner.
