@@ -142,6 +142,7 @@ module cas_commit
   logic halt_now;
   logic sync_now;
   logic mask_miss;
+  logic decide;
   logic take_fault;
   logic double_fault;
   logic waiting_now;
@@ -158,21 +159,20 @@ module cas_commit
   assign sync_now = resolve && !halt_now && (loop_sync || sync_pend_q);
   assign mask_miss    = resolve && !halt_now && !sync_now && ex2.valid &&
       (ex2.tail != loop_eval.tail_mask);
+  assign decide = resolve && !halt_now && !sync_now && !mask_miss;
 
   // The interrupt comes from controller flops and STATUS.IE only, so the take
   // adds one AND level in front of the flush.
   assign waiting_now = (state_q == RUN_WAIT);
   assign wait_go = waiting_now && !ls_stall && !halt_pend_q;
   assign irq_ready = trap_sts.irq_valid && trap_sts.ie && !step_mode_q;
-  assign take_irq = irq_ready && ((resolve && !halt_now && !sync_now && !mask_miss) || wait_go);
+  assign take_irq = irq_ready && (decide || wait_go);
   assign wake = wait_go && trap_sts.irq_valid && !trap_sts.ie;
   assign wait_halt = waiting_now && halt_pend_q;
 
-  assign take_fault = resolve && !halt_now && !sync_now && !mask_miss && !take_irq && ex2.valid &&
-      fault;
+  assign take_fault = decide && !take_irq && ex2.valid && fault;
   assign double_fault = take_fault && !trap_sts.ie;
-  assign commit = resolve && !halt_now && !sync_now && !mask_miss && !take_irq && ex2.valid &&
-      !fault;
+  assign commit = decide && !take_irq && ex2.valid && !fault;
   assign enter_wait = commit && is_wfi && !step_mode_q;
 
   // --------------------------------------------------------------------------
