@@ -337,6 +337,11 @@ CLASS  Name        INDEX        Contents of DBG_REG_DATA
 the fault state. An access while the core runs or is in reset gets SLVERR, and
 a refused write changes nothing.
 
+A read of ``DBG_REG_DATA`` takes one cycle more than other register reads. The
+page holds ``ready`` low in the first cycle of the access, in which the core
+registers the selected register, and returns it in the next (Appendix A). A
+write of ``DBG_REG_DATA`` holds the page busy for one cycle after it.
+
 4.3 LOOP page
 -------------
 

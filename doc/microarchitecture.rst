@@ -121,6 +121,20 @@ holds that bundle on a local enable. A one-bundle skid register takes the
 bundle that committed in the same cycle, and the registered refusal holds EX2
 and the stages before it from the next cycle. No committed bundle is dropped.
 
+2.5 Debug register access
+-------------------------
+
+While the core is halted, the DBG page reads and writes the register files
+through ``cas_pipe``. The debug read borrows the LS0 vector read port of DE,
+and its data is registered before it leaves the unit, so ``dbg_rdata`` holds
+the register that was selected in the cycle before. A debug write to a vector
+register replaces one 32-bit word. The other words come from a copy of the
+selected register that is taken at every edge with the writes of that edge
+merged in, so the write does not use the shared read port in its own cycle.
+The select must therefore be stable for one cycle before a write, which the
+DBG page guarantees because it changes the select only by a ``DBG_REG_SEL``
+write.
+
 3 Fetch
 =======
 

@@ -703,6 +703,8 @@ module tb_decode #(
   // --------------------------------------------------------------------------
   // Debug access
   // --------------------------------------------------------------------------
+  // The select is held as the DBG page holds it: read data arrives one cycle after the select,
+  // and a vector write merges into the register selected in the cycle before it.
   task automatic dbg_read(dbg_reg_class_e cls, int idx, int word, output logic [31:0] data);
     @(negedge clk);
     dbg_reg      = '0;
@@ -710,19 +712,20 @@ module tb_decode #(
     dbg_reg.cls  = cls;
     dbg_reg.idx  = 5'(idx);
     dbg_reg.word = 2'(word);
-    #1 data = dbg_rdata;
     @(negedge clk);
+    data    = dbg_rdata;
     dbg_reg = '0;
   endtask
 
   task automatic dbg_write(dbg_reg_class_e cls, int idx, int word, logic [31:0] data);
     @(negedge clk);
-    dbg_reg       = '0;
+    dbg_reg      = '0;
+    dbg_reg.cls  = cls;
+    dbg_reg.idx  = 5'(idx);
+    dbg_reg.word = 2'(word);
+    @(negedge clk);
     dbg_reg.req   = 1'b1;
     dbg_reg.we    = 1'b1;
-    dbg_reg.cls   = cls;
-    dbg_reg.idx   = 5'(idx);
-    dbg_reg.word  = 2'(word);
     dbg_reg.wdata = data;
     @(negedge clk);
     dbg_reg = '0;
@@ -795,9 +798,11 @@ module tb_decode #(
     int unsigned        seed;
     int                 steps;
     logic        [31:0] data;
+    logic               at_end;
 
     rst     = 1'b1;
     run_ctl = '0;
+    at_end  = 1'b0;
     dbg_reg = '0;
     errors  = 0;
     if (!$value$plusargs("test=%s", test)) test = "random";
@@ -877,7 +882,8 @@ module tb_decode #(
     pulse("resume");
 
     if (test == "debug" || test == "debug_irq") begin
-      // Halt, poke a register the program never writes, step, then resume
+      // Halt, poke a register the program never writes, step, then resume. A halt request or
+      // a step that stops on the end breakpoint takes its place, so the rounds end there.
       for (int round = 0; round < 6; round++) begin
         repeat ($urandom_range(120, 20)) @(negedge clk);
         if (halted) break;
@@ -886,7 +892,8 @@ module tb_decode #(
         if (halt_cause != HALT_DEBUG && halt_cause != HALT_BREAK) fail("halt cause is not DEBUG");
         if (halt_cause == HALT_BREAK) break;
         if (halt_pc != model.pc) fail($sformatf("halt_pc %h, model pc %h", halt_pc, model.pc));
-        data = $urandom();
+        at_end = (halt_pc == gen.end_pc);
+        data   = $urandom();
         dbg_write(DBG_REG_SCALAR, 26, 0, data);
         model.r[26] = data;
         dbg_read(DBG_REG_SCALAR, 26, 0, data);
@@ -894,6 +901,7 @@ module tb_decode #(
         data = $urandom();
         dbg_write(DBG_REG_VECTOR, 31, round % 4, data);
         model.v[31][32*(round%4)+:32] = data;
+        if (at_end) break;
         steps = $urandom_range(3, 1);
         for (int s = 0; s < steps; s++) begin
           int steps_before;
@@ -906,7 +914,10 @@ module tb_decode #(
             fail("step did not halt with STEP");
           if (halt_pc != model.pc)
             fail($sformatf("step halt_pc %h, model pc %h", halt_pc, model.pc));
+          at_end = (halt_pc == gen.end_pc);
+          if (at_end) break;
         end
+        if (at_end) break;
         pulse("set_pc", halt_pc);
         pulse("resume");
       end
@@ -929,7 +940,8 @@ module tb_decode #(
       if (commits + traps != stop_commits) fail("resume restarted a stopped core");
     end else begin
       wait_halted(WATCHDOG);
-      if (halt_cause != HALT_BREAK) fail($sformatf("halt cause %0d, expected BREAK", halt_cause));
+      if (halt_cause != HALT_BREAK && !at_end)
+        fail($sformatf("halt cause %0d, expected BREAK", halt_cause));
       if (halt_pc != gen.end_pc) fail($sformatf("halted at %h, expected %h", halt_pc, gen.end_pc));
       compare_state();
     end

@@ -21,5 +21,10 @@ bind cas_pipe cas_decode_chk u_cas_decode_chk (
     .trap_sts  (trap_sts),
     .step_mode (u_commit.step_mode_q),
     .running   (running),
-    .waiting   (waiting)
+    .waiting   (waiting),
+    .dbg_req   (dbg_reg.req),
+    .dbg_we    (dbg_reg.we),
+    .dbg_class (dbg_reg.cls),
+    .dbg_index (dbg_reg.idx),
+    .dbg_access(dbg_access)
 );

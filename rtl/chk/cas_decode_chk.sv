@@ -30,7 +30,12 @@ module cas_decode_chk
     /* verilator lint_on UNUSEDSIGNAL */
     input logic                                step_mode,
     input logic                                running,
-    input logic                                waiting
+    input logic                                waiting,
+    input logic                                dbg_req,
+    input logic                                dbg_we,
+    input logic      [       1:0]              dbg_class,
+    input logic      [       4:0]              dbg_index,
+    input logic                                dbg_access
 );
 
   // --------------------------------------------------------------------------
@@ -164,5 +169,20 @@ module cas_decode_chk
       ex1
   ))
   else $error("EX1 changed while held");
+
+  // --------------------------------------------------------------------------
+  // Debug register access
+  // --------------------------------------------------------------------------
+  logic dbg_vector_write;
+
+  assign dbg_vector_write = dbg_access && dbg_req && dbg_we && dbg_class == DBG_REG_VECTOR;
+
+  a_debug_select_held :
+  assert property (@(posedge clk) disable iff (rst) dbg_vector_write |-> $stable(
+      dbg_index
+  ) && $past(
+      dbg_access
+  ))
+  else $error("debug vector write without a select held from the cycle before");
 
 endmodule

@@ -351,12 +351,33 @@ module cas_pipe
   // Register writes at commit, load write-back and debug writes
   // --------------------------------------------------------------------------
   logic            dbg_write;
+  logic            dbg_copy_hit;
+  logic [VLEN-1:0] dbg_copy_written;
+  logic [VLEN-1:0] dbg_copy_q;
   logic [VLEN-1:0] dbg_vector;
 
   assign dbg_write = dbg_access && dbg_reg.req && dbg_reg.we;
 
+  // A debug write replaces one word of a vector register. The other words come from a copy of
+  // the selected register taken at the edge before, with that edge's writes merged as the
+  // register file merges them, so the write does not use the read port that DE shares.
   always_comb begin
-    dbg_vector = dbg_v_rdata;
+    dbg_copy_hit     = 1'b0;
+    dbg_copy_written = '0;
+    for (int w = 0; w < VW_PORTS; w++) begin
+      if (v_write[w].we && v_write[w].addr == dbg_reg.idx) begin
+        dbg_copy_hit = 1'b1;
+        dbg_copy_written |= v_write[w].data;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    dbg_copy_q <= dbg_copy_hit ? dbg_copy_written : dbg_v_rdata;
+  end
+
+  always_comb begin
+    dbg_vector = dbg_copy_q;
     dbg_vector[32*dbg_reg.word+:32] = dbg_reg.wdata;
   end
 
@@ -465,20 +486,32 @@ module cas_pipe
   // --------------------------------------------------------------------------
   // Debug register read
   // --------------------------------------------------------------------------
+  // The read data leaves from a register, one cycle after the select, because the vector port
+  // it borrows is addressed from the bundle in DE while the core runs.
+  logic [31:0] dbg_read;
+
   always_comb begin
     case (dbg_reg.cls)
-      DBG_REG_SCALAR: dbg_rdata = dbg_s_rdata;
-      DBG_REG_VECTOR: dbg_rdata = dbg_v_rdata[32*dbg_reg.word+:32];
-      DBG_REG_PRED:   dbg_rdata = {{(32 - LANES) {1'b0}}, dbg_p_rdata};
+      DBG_REG_SCALAR: dbg_read = dbg_s_rdata;
+      DBG_REG_VECTOR: dbg_read = dbg_v_rdata[32*dbg_reg.word+:32];
+      DBG_REG_PRED:   dbg_read = {{(32 - LANES) {1'b0}}, dbg_p_rdata};
       default: begin
         case (dbg_reg.idx)
-          5'd0:    dbg_rdata = {{(32 - STICKY_W) {1'b0}}, sticky_q};
-          5'd1:    dbg_rdata = cycle_q;
-          5'd2:    dbg_rdata = halt_pc;
-          default: dbg_rdata = '0;
+          5'd0:    dbg_read = {{(32 - STICKY_W) {1'b0}}, sticky_q};
+          5'd1:    dbg_read = cycle_q;
+          5'd2:    dbg_read = halt_pc;
+          default: dbg_read = '0;
         endcase
       end
     endcase
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      dbg_rdata <= '0;
+    end else begin
+      dbg_rdata <= dbg_read;
+    end
   end
 
   // --------------------------------------------------------------------------

@@ -55,11 +55,31 @@ module cas_dbg_regs
     endcase
   end
 
-  // The page is busy for one cycle while a register write goes to the core
-  assign rb.ready = !reg_write_pending;
-  assign rb.err   = !known || !rb.host || (rb.we && offset == DBG_STATUS) ||
+  logic refused;
+  logic data_read;
+  logic read_wait;
+  logic read_done_q;
+
+  assign refused = !known || !rb.host || (rb.we && offset == DBG_STATUS) ||
       (rb.we && offset == DBG_PC && !stopped) || (offset == DBG_REG_DATA && !stopped);
+
+  // The page is busy for one cycle while a register write goes to the core. A register read
+  // waits one cycle, in which the core registers the selected register, and is done in the next.
+  assign data_read = rb.req && !rb.we && offset == DBG_REG_DATA && !refused;
+  assign read_wait = data_read && !read_done_q;
+
+  assign rb.ready = !reg_write_pending && !read_wait;
+  assign rb.err = refused;
   assign write = rb.req && rb.we && rb.ready && rb.commit && !rb.err;
+
+  // A read that waits behind a register write starts its own wait after it
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      read_done_q <= 1'b0;
+    end else begin
+      read_done_q <= read_wait && !reg_write_pending;
+    end
+  end
 
   // --------------------------------------------------------------------------
   // Run control pulses
@@ -127,7 +147,7 @@ module cas_dbg_regs
     end
   end
 
-  assign reg_read = rb.req && !rb.we && offset == DBG_REG_DATA && stopped && rb.ready;
+  assign reg_read = read_wait && !reg_write_pending;
 
   assign dbg_reg.req   = reg_write_pending || reg_read;
   assign dbg_reg.we    = reg_write_pending;
