@@ -22,7 +22,7 @@ MUTANTS = [
     ("no_last_bypass", "rtl/decode/cas_operands.sv",
      "s_last_q <= s_write;", "s_last_q <= '0;"),
     ("no_held_refresh", "rtl/decode/cas_operands.sv",
-     "s_held_q <= s_opnd;", "s_held_q <= s_held_q;"),
+     "s_held_q <= s_refresh;", "s_held_q <= s_held_q;"),
     ("no_wait_flag", "rtl/decode/cas_pipe.sv",
      "assign ex1_adv  = ex1_q.valid && !ex1_wait_q &&", "assign ex1_adv  = ex1_q.valid &&"),
     ("no_load_interlock", "rtl/decode/cas_scoreboard.sv",

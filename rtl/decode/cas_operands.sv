@@ -164,6 +164,9 @@ module cas_operands
   logic [SLOTS-1:0][SR_PORTS-1:0][ XLEN-1:0] de_s_data;
   logic [SLOTS-1:0][VR_PORTS-1:0][ VLEN-1:0] de_v_data;
   logic [SLOTS-1:0][PR_PORTS-1:0][LANES-1:0] de_p_data;
+  logic [SLOTS-1:0][SR_PORTS-1:0]            s_wired;
+  logic [SLOTS-1:0][VR_PORTS-1:0]            v_wired;
+  logic [SLOTS-1:0][PR_PORTS-1:0]            p_wired;
 
   always_comb begin
     srf_raddr[0]            = de.slot[SLOT_S].sr_addr[0];
@@ -210,6 +213,29 @@ module cas_operands
     de_p_data[SLOT_V1][0]   = prf_rdata[5];
   end
 
+  // Slot ports that have a register file read, the same list as above
+  always_comb begin
+    s_wired               = '0;
+    s_wired[SLOT_S][1:0]  = '1;
+    s_wired[SLOT_LS0]     = '1;
+    s_wired[SLOT_LS1]     = '1;
+    s_wired[SLOT_V0][0]   = 1'b1;
+    s_wired[SLOT_V1][0]   = 1'b1;
+
+    v_wired               = '0;
+    v_wired[SLOT_V0]      = '1;
+    v_wired[SLOT_V1][2:0] = '1;
+    v_wired[SLOT_LS0][0]  = 1'b1;
+    v_wired[SLOT_LS1][0]  = 1'b1;
+
+    p_wired               = '0;
+    p_wired[SLOT_S][1:0]  = '1;
+    p_wired[SLOT_LS0][0]  = 1'b1;
+    p_wired[SLOT_LS1][0]  = 1'b1;
+    p_wired[SLOT_V0][0]   = 1'b1;
+    p_wired[SLOT_V1][0]   = 1'b1;
+  end
+
   // ==========================================================================
   // EX1 operands and bypass
   // ==========================================================================
@@ -220,16 +246,38 @@ module cas_operands
   vw_port_t [VW_PORTS-1:0]                          v_last_q;
   pw_port_t [PW_PORTS-1:0]                          p_last_q;
 
-  // Operands load from the register files and refresh from the bypass while held
+  // Operands load from the register files and refresh from the bypass while held. A port
+  // without a read stays zero, because the bypass would otherwise keep its register alive.
+  logic     [   SLOTS-1:0][SR_PORTS-1:0][ XLEN-1:0] s_refresh;
+  logic     [   SLOTS-1:0][VR_PORTS-1:0][ VLEN-1:0] v_refresh;
+  logic     [   SLOTS-1:0][PR_PORTS-1:0][LANES-1:0] p_refresh;
+
+  always_comb begin
+    s_refresh = '0;
+    v_refresh = '0;
+    p_refresh = '0;
+    for (int s = 0; s < SLOTS; s++) begin
+      for (int p = 0; p < SR_PORTS; p++) begin
+        if (s_wired[s][p]) s_refresh[s][p] = s_opnd[s][p];
+      end
+      for (int p = 0; p < VR_PORTS; p++) begin
+        if (v_wired[s][p]) v_refresh[s][p] = v_opnd[s][p];
+      end
+      for (int p = 0; p < PR_PORTS; p++) begin
+        if (p_wired[s][p]) p_refresh[s][p] = p_opnd[s][p];
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (de_issue) begin
       s_held_q <= de_s_data;
       v_held_q <= de_v_data;
       p_held_q <= de_p_data;
     end else begin
-      s_held_q <= s_opnd;
-      v_held_q <= v_opnd;
-      p_held_q <= p_opnd;
+      s_held_q <= s_refresh;
+      v_held_q <= v_refresh;
+      p_held_q <= p_refresh;
     end
   end
 
