@@ -84,6 +84,8 @@ Property                           Statement
                                    settings unchanged
 ``a_lock_held``                    LOCK stays set until a block reset
 ``a_fault_held``                   The fault state stays set until a block reset or a core reset
+``a_dma_answer``                   The DMA answer equals the answer of ``cas_mpu_lookup`` to the
+                                   DMA request and settings of the cycle before
 =================================  ==============================================================
 
 1.3 Loop counters
@@ -137,8 +139,8 @@ DTCM arbiter       Starts in reset, and reset stays low after it. The settings a
                    request holds until granted, and a bank is busy only in the cycle after its
                    own grant. A request selects at least one bank.
 MPU lookup         ``addr_last - addr_first`` is below 16, modulo 2^32.
-MPU registers      Starts in reset. Register bus, trap requests, pending flags and both resets
-                   are otherwise free in every cycle.
+MPU registers      Starts in reset. Register bus, trap requests, the DMA lookup request,
+                   pending flags and both resets are otherwise free in every cycle.
 Loop counters      Starts in reset. Commits and register bus requests are free in every cycle,
                    including sequences the pipeline never makes. A register write is a request
                    that the slave accepts (ready high, err low).
@@ -218,6 +220,7 @@ MPU lookup          Region limit compared with ``<``             ``a_deny_exact`
 MPU registers       ``dma_pending`` left out of the write wait   ``a_no_write_while_pending``
 MPU registers       Lock refuses host writes to MPU_CTRL only    ``a_locked_host_write``
 MPU registers       Fault state not held                         ``a_fault_held``
+MPU registers       DMA answer taken in the cycle of the lookup  ``a_dma_answer``
 Loop counters       Loop 0 evaluated when loop 1 goes back       ``a_state_model``
 Loop counters       Loop-back with COUNT equal to the step       ``a_back_above_step``
 Loop counters       Loop 0 goes back to its END                  ``a_next_pc``

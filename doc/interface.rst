@@ -603,18 +603,20 @@ table is the largest of the four channels, as a part of the channel's share.
 ================  ===========  ==============  ================  ==========  ==========
 Case              Weights      Directions      Memory latency    Dev. (M)    Dev. (N)
 ================  ===========  ==============  ================  ==========  ==========
-``to_dtcm``       1, 2, 3, 4   All to DTCM     2 to 6 cycles     0.7 %       1.4 %
-``to_system``     3, 1, 4, 2   All to system   2 to 6 cycles     0.1 %       1.5 %
-``long_latency``  1, 2, 3, 4   All to DTCM     40 to 44 cycles   0.0 %       2.4 %
-``mixed``         4, 1, 2, 8   Two each way    2 to 6 cycles     0.2 %       1.7 %
+``to_dtcm``       1, 2, 3, 4   All to DTCM     2 to 6 cycles     0.4 %       1.0 %
+``to_system``     3, 1, 4, 2   All to system   2 to 6 cycles     0.1 %       1.2 %
+``long_latency``  1, 2, 3, 4   All to DTCM     40 to 44 cycles   0.2 %       1.2 %
+``mixed``         4, 1, 2, 8   Two each way    2 to 6 cycles     0.0 %       0.8 %
 ================  ===========  ==============  ================  ==========  ==========
 
-The DMA took 7,760 to 8,272 of the 10,000 bank cycles in build M and 2,112
-to 2,288 in build N, where the 32-bit bus is the limit.
+The DMA took 7,705 to 8,154 of the 10,000 bank cycles in build M and 2,096
+to 2,262 in build N, where the 32-bit bus is the limit.
 
 The MPU holds a register write while ``pending`` is high. The engine raises it
-while a DTCM request or a system burst has been checked and not yet
-performed. While ``drain`` is high, from the cycle after an MPU page write
+while a DTCM request or a system burst waits for its MPU check, or has been
+checked and not yet performed. The MPU answers a check in the cycle after it
+is asked, so no register write can take effect between a check and its
+answer. While ``drain`` is high, from the cycle after an MPU page write
 reaches the register bus (Appendix A), the engine starts no new access, so
 the write waits only for the accesses already checked. After 64 cycles of
 ``pending`` the engine also starts no new access until ``pending`` falls.

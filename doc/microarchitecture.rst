@@ -218,6 +218,20 @@ cycle. If the bundle does not commit in the promised cycle, the write asks
 again. Control-register reads return through EX3 and EX4 with the load
 latency.
 
+The DMA shares one MPU lookup port among read bursts, write bursts and DTCM
+words, in that order of priority, and asks about one access a cycle. Unlike
+the fetch, load-store and host lookups, which are answered in the cycle they
+are asked, the DMA lookup is answered from a register in ``cas_mpu`` in the
+next cycle, so no path runs from a DMA register through the region compare
+and back into the DMA. A system burst is asked in the cycle after it is
+loaded, and offered on the bus in the cycle after its answer. A DTCM word
+passes through a pick stage, a lookup stage, a check stage that takes the
+answer, and a request stage that holds it until granted. Each stage moves one
+word a cycle. A word allowed while the request stage is full keeps its answer
+in the check stage, and a word that the check stage cannot take asks again.
+Every access from its lookup to its grant or bus transfer counts in the DMA's
+``pending``.
+
 5 Interrupt controller
 ======================
 

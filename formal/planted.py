@@ -31,6 +31,8 @@ BUGS = [
      "mpu/cas_mpu.sby", "bmc", "a_locked_host_write"),
     ("rtl/mpu/cas_mpu.sv", "stopped_q   <= stopped_q || double_fault;",
      "stopped_q   <= double_fault;", "mpu/cas_mpu.sby", "bmc", "a_fault_held"),
+    ("rtl/mpu/cas_mpu.sv", "assign dma.allow = dma_allow_q;",
+     "assign dma.allow = dma_check.allow;", "mpu/cas_mpu.sby", "bmc", "a_dma_answer"),
     ("rtl/fetch/cas_fetch_pkg.sv", "if (hit0 && !back1) begin", "if (hit0) begin",
      "loop/cas_loop.sby", "prove", "a_state_model"),
     ("rtl/fetch/cas_fetch_pkg.sv", "loop.count > loop_step(loop.elem);",

@@ -49,10 +49,20 @@ module dma_mpu_model #(
     return 1'b0;
   endfunction
 
-  always_comb begin
-    port.allow =
-        !denied(port.addr_first, port.addr_last, port.domain, port.access == MPU_WRITE, 1'b0);
+  // The answer comes in the cycle after the lookup, from the windows in force
+  // when it was asked
+  logic allow_q;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      allow_q <= 1'b1;
+    end else begin
+      allow_q <=
+          !denied(port.addr_first, port.addr_last, port.domain, port.access == MPU_WRITE, 1'b0);
+    end
   end
+
+  assign port.allow = allow_q;
 
   initial begin
     for (int w = 0; w < WINDOWS; w++) begin
@@ -75,6 +85,10 @@ module dma_mpu_model #(
       if (port.priv) begin
         violations <= violations + 1;
         $error("DMA lookup with supervisor permissions");
+      end
+      if (!rst && !pending) begin
+        violations <= violations + 1;
+        $error("DMA lookup asked without pending, so a change could overtake its answer");
       end
     end
     if (change_req && !pending) begin

@@ -715,6 +715,15 @@ module tb_lsu
   // --------------------------------------------------------------------------
   bit [2:0] lookup_want;
 
+  // The DMA port answers at the edge after its lookup
+  localparam int DMA_LOOKUP = 1;
+
+  longint edges;
+  longint dma_asked_edge = -2;
+  bit     dma_want;
+
+  always @(posedge clk) edges <= edges + 1;
+
   task automatic random_lookups();
     for (int port = 0; port < 3; port++) begin
       bit [31:0] first;
@@ -732,7 +741,17 @@ module tb_lsu
                                               lk_priv[port], lk_domain[port]);
     end
     #1;
+    if (edges == dma_asked_edge + 1) begin
+      count_lookup++;
+      if (lk_allow[DMA_LOOKUP] != dma_want) begin
+        fail($sformatf("lookup port %0d: allow %0d one cycle after the lookup, expected %0d",
+                       DMA_LOOKUP, lk_allow[DMA_LOOKUP], dma_want));
+      end
+    end
+    dma_want       = lookup_want[DMA_LOOKUP];
+    dma_asked_edge = edges;
     for (int port = 0; port < 3; port++) begin
+      if (port == DMA_LOOKUP) continue;
       count_lookup++;
       if (lk_allow[port] != lookup_want[port]) begin
         fail($sformatf(

@@ -21,7 +21,12 @@ module cas_mpu_prop
     input logic      [  IRQ_EXT-1:0] irq,
     input logic      [IRQ_CHANNELS-1:0] dma_done,
     input logic      [IRQ_CHANNELS-1:0] dma_err,
-    input logic                      doorbell
+    input logic                      doorbell,
+    input logic                      dma_valid,
+    input logic      [   ADDR_W-1:0] dma_first,
+    input logic      [   ADDR_W-1:0] dma_last,
+    input mpu_access_e               dma_access,
+    input logic      [ DOMAIN_W-1:0] dma_domain
 );
 
   // ==========================================================================
@@ -50,6 +55,13 @@ module cas_mpu_prop
   assign mpu_rb.host   = rb_host;
   assign mpu_rb.commit = rb_commit;
   assign rb_rdata      = mpu_rb.rdata;
+
+  assign dma_if.valid      = dma_valid;
+  assign dma_if.addr_first = dma_first;
+  assign dma_if.addr_last  = dma_last;
+  assign dma_if.access     = dma_access;
+  assign dma_if.priv       = 1'b0;
+  assign dma_if.domain     = dma_domain;
 
   cas_mpu u_mpu (
       .clk         (clk),
@@ -91,6 +103,39 @@ module cas_mpu_prop
     u_mpu.rgn_sup_q,
     u_mpu.rgn_user_q
   };
+
+  // --------------------------------------------------------------------------
+  // DMA answer reference
+  // --------------------------------------------------------------------------
+  // The lookup module is proved by its own harness. Here the DMA answer is
+  // compared with that module's answer to the request and settings of the
+  // cycle before.
+  cas_mpu_if reference_if ();
+
+  logic reference_allow_q;
+
+  assign reference_if.valid      = dma_valid;
+  assign reference_if.addr_first = dma_first;
+  assign reference_if.addr_last  = dma_last;
+  assign reference_if.access     = dma_access;
+  assign reference_if.priv       = 1'b0;
+  assign reference_if.domain     = dma_domain;
+
+  cas_mpu_lookup #(
+      .GRAN_W(26)
+  ) u_reference (
+      .enable   (u_mpu.enable_q),
+      .rgn_en   (u_mpu.rgn_en_q),
+      .rgn_first(u_mpu.rgn_first_q),
+      .rgn_last (u_mpu.rgn_last_q),
+      .rgn_sup  (u_mpu.rgn_sup_q),
+      .rgn_user (u_mpu.rgn_user_q),
+      .port     (reference_if)
+  );
+
+  always_ff @(posedge clk) begin
+    reference_allow_q <= reference_if.allow;
+  end
 
   // ==========================================================================
   // Environment
@@ -138,6 +183,9 @@ module cas_mpu_prop
 
   a_lock_held :
   assert property (@(posedge clk) first_q || rst_q || !lock_q || mpu_lock);
+
+  a_dma_answer :
+  assert property (@(posedge clk) first_q || rst_q || dma_if.allow == reference_allow_q);
 
   a_fault_held :
   assert property (@(posedge clk) first_q || rst_q || core_rst_q || !fault_q || fault);

@@ -17,7 +17,9 @@ module cas_mpu_sva
     input logic                  host_pending,
     input logic                  dma_pending,
     input logic                  lock,
-    input logic                  fault
+    input logic                  fault,
+    input logic                  dma_check,
+    input logic                  dma_allow
 );
 
   logic pending;
@@ -45,6 +47,10 @@ module cas_mpu_sva
   assert property (@(posedge clk) disable iff (rst || core_rst) fault |=> fault)
   else $error("fault state left without a reset");
 
+  a_dma_answer :
+  assert property (@(posedge clk) disable iff (rst) 1'b1 |=> dma_allow == $past(dma_check))
+  else $error("DMA answer is not the lookup of the cycle before");
+
   // ==========================================================================
   // Exercise counts
   // ==========================================================================
@@ -52,6 +58,7 @@ module cas_mpu_sva
   int unsigned count_changed;
   int unsigned count_locked_host;
   int unsigned count_fault;
+  int unsigned count_dma_denied;
 
   always_ff @(posedge clk) begin
     if (!rst) begin
@@ -59,6 +66,7 @@ module cas_mpu_sva
       if (settings != $past(settings)) count_changed <= count_changed + 1;
       if (lock && host_write) count_locked_host <= count_locked_host + 1;
       if (fault) count_fault <= count_fault + 1;
+      if (!dma_check) count_dma_denied <= count_dma_denied + 1;
     end
   end
 
@@ -67,6 +75,7 @@ module cas_mpu_sva
     $display("SVA-HITS cas_mpu settings_changed %0d", count_changed);
     $display("SVA-HITS cas_mpu locked_host_write %0d", count_locked_host);
     $display("SVA-HITS cas_mpu fault_state %0d", count_fault);
+    $display("SVA-HITS cas_mpu dma_denied %0d", count_dma_denied);
   end
 
 endmodule

@@ -15,7 +15,9 @@ bind cas_mpu cas_mpu_sva #(
     .host_pending(host_pending),
     .dma_pending (dma_pending),
     .lock        (lock_q),
-    .fault       (stopped_q)
+    .fault       (stopped_q),
+    .dma_check   (dma_check.allow),
+    .dma_allow   (dma.allow)
 );
 
 bind cas_mpu cas_mpu_lookup_sva #(
@@ -93,13 +95,13 @@ bind cas_mpu cas_mpu_lookup_sva #(
     .rgn_last  (rgn_last_q),
     .rgn_sup   (rgn_sup_q),
     .rgn_user  (rgn_user_q),
-    .valid     (dma.valid),
-    .addr_first(dma.addr_first),
-    .addr_last (dma.addr_last),
-    .access    (dma.access),
-    .priv      (dma.priv),
-    .domain    (dma.domain),
-    .allow     (dma.allow)
+    .valid     (dma_check.valid),
+    .addr_first(dma_check.addr_first),
+    .addr_last (dma_check.addr_last),
+    .access    (dma_check.access),
+    .priv      (dma_check.priv),
+    .domain    (dma_check.domain),
+    .allow     (dma_check.allow)
 );
 
 bind cas_mpu cas_mpu_lookup_sva #(

@@ -32,6 +32,7 @@ bind cas_dma cas_dma_chk #(
     .dtcm_rd      (dtcm.rd),
     .dtcm_wdata   (dtcm.wdata),
     .pending      (pending),
+    .lookup_valid (mpu.valid),
     .done         (done),
     .err          (err)
 );

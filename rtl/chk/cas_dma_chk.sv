@@ -36,6 +36,7 @@ module cas_dma_chk
     input logic [DTCM_BANKS-1:0]            dtcm_rd,
     input logic [DTCM_BANKS-1:0][     63:0] dtcm_wdata,
     input logic                             pending,
+    input logic                             lookup_valid,
     input logic [           3:0]            done,
     input logic [           3:0]            err
 );
@@ -156,6 +157,12 @@ module cas_dma_chk
   a_pending_write :
   assert property (@(posedge clk) disable iff (rst) aw_valid |-> pending)
   else $error("write burst waiting without pending");
+
+  // The MPU answers in the next cycle, and pending keeps an MPU write from
+  // changing the regions before that answer is used
+  a_pending_lookup :
+  assert property (@(posedge clk) disable iff (rst) lookup_valid |-> pending)
+  else $error("MPU lookup asked without pending");
 
   // --------------------------------------------------------------------------
   // Reset and events

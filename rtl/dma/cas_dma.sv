@@ -138,6 +138,11 @@ module cas_dma
   // ==========================================================================
   // MPU lookup port, read bursts first, then write bursts, then the DTCM
   // ==========================================================================
+  // The port is given from registered state only. A requester whose channel
+  // stops drops its access and ignores the answer. DTCM words are aligned, so
+  // the last byte of a word is taken without an adder.
+  localparam int WORD_LSB = $clog2(WORD_BYTES);
+
   logic                     rd_lookup_req;
   logic        [ADDR_W-1:0] rd_lookup_addr;
   logic        [ADDR_W-1:0] rd_lookup_last;
@@ -174,7 +179,7 @@ module cas_dma
       lookup_chan    = wr_lookup_chan;
     end else begin
       mpu.addr_first = tcm_lookup_addr;
-      mpu.addr_last  = tcm_lookup_addr + ADDR_W'(WORD_BYTES - 1);
+      mpu.addr_last  = {tcm_lookup_addr[ADDR_W-1:WORD_LSB], WORD_LSB'(WORD_BYTES - 1)};
       mpu.access     = tcm_lookup_access;
       lookup_chan    = tcm_lookup_chan;
     end

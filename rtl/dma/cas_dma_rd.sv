@@ -64,8 +64,10 @@ module cas_dma_rd
   // Read request register
   logic                                                 ar_valid_q;
   logic                                                 ar_checked_q;
+  logic                                                 ar_asked_q;
   logic [       CH_W-1:0]                               ar_chan_q;
   logic [     ADDR_W-1:0]                               ar_addr_q;
+  logic [     ADDR_W-1:0]                               ar_last_q;
   logic [     BEAT_W-1:0]                               ar_len_q;
   logic [    BLOCK_W-1:0]                               ar_blk_q;
 
@@ -114,12 +116,13 @@ module cas_dma_rd
   logic ar_pass;
   logic ar_done;
 
+  // The MPU answers a lookup in the next cycle
   assign ar_drop = ar_valid_q && !ar_checked_q && stop[ar_chan_q];
-  assign lookup_req = ar_valid_q && !ar_checked_q && !stop[ar_chan_q];
-  assign ar_deny = lookup_req && lookup_gnt && !allow;
-  assign ar_pass = lookup_req && lookup_gnt && allow;
+  assign lookup_req = ar_valid_q && !ar_checked_q && !ar_asked_q;
+  assign ar_deny = ar_asked_q && !stop[ar_chan_q] && !allow;
+  assign ar_pass = ar_asked_q && !stop[ar_chan_q] && allow;
   assign lookup_addr = ar_addr_q;
-  assign lookup_last = ar_addr_q + ((ADDR_W'(ar_len_q) + ADDR_W'(1)) << 3) - ADDR_W'(1);
+  assign lookup_last = ar_last_q;
   assign lookup_chan = ar_chan_q;
 
   assign ar_valid = ar_valid_q && ar_checked_q;
@@ -132,22 +135,31 @@ module cas_dma_rd
     if (rst) begin
       ar_valid_q   <= 1'b0;
       ar_checked_q <= 1'b0;
+      ar_asked_q   <= 1'b0;
       ar_chan_q    <= '0;
       ar_addr_q    <= '0;
+      ar_last_q    <= '0;
       ar_len_q     <= '0;
       ar_blk_q     <= '0;
     end else if (load) begin
       ar_valid_q   <= 1'b1;
       ar_checked_q <= 1'b0;
+      ar_asked_q   <= 1'b0;
       ar_chan_q    <= pick_chan;
       ar_addr_q    <= bursts[pick_chan].sys_addr;
+      ar_last_q    <= bursts[pick_chan].sys_addr +
+          ((ADDR_W'(bursts[pick_chan].len) + ADDR_W'(1)) << 3) - ADDR_W'(1);
       ar_len_q     <= bursts[pick_chan].len;
       ar_blk_q     <= new_blk;
     end else if (ar_drop || ar_deny || ar_done) begin
       ar_valid_q   <= 1'b0;
       ar_checked_q <= 1'b0;
+      ar_asked_q   <= 1'b0;
     end else if (ar_pass) begin
       ar_checked_q <= 1'b1;
+      ar_asked_q   <= 1'b0;
+    end else if (lookup_req && lookup_gnt) begin
+      ar_asked_q <= 1'b1;
     end
   end
 

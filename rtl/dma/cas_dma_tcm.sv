@@ -66,7 +66,7 @@ module cas_dma_tcm
   assign pool_raddr = picked.buf_addr;
 
   // --------------------------------------------------------------------------
-  // S1, MPU lookup
+  // S1, MPU lookup asked
   // --------------------------------------------------------------------------
   logic                      s1_valid_q;
   logic    [       CH_W-1:0] s1_chan_q;
@@ -80,20 +80,19 @@ module cas_dma_tcm
 
   logic                      s2_valid_q;
   logic                      s2_free;
+  logic                      check_free;
   logic                      s1_drop;
-  logic                      s1_deny;
-  logic                      s1_move;
+  logic                      s1_ask;
 
   // Pool data arrives the cycle after the pick, so it is caught then
   assign s1_data = s1_fresh_q ? pool_rdata : s1_data_q;
 
   assign s2_free = !s2_valid_q || dtcm.gnt;
   assign s1_drop = s1_valid_q && stop[s1_chan_q];
-  assign s1_deny = s1_valid_q && !s1_drop && lookup_gnt && !allow;
-  assign s1_move = s1_valid_q && !s1_drop && lookup_gnt && allow && s2_free;
-  assign s1_free = !s1_valid_q || s1_drop || s1_deny || s1_move;
+  assign s1_ask = s1_valid_q && !s1_drop && lookup_gnt && check_free;
+  assign s1_free = !s1_valid_q || s1_drop || s1_ask;
 
-  assign lookup_req = s1_valid_q && !s1_drop;
+  assign lookup_req = s1_valid_q;
   assign lookup_addr = s1_addr_q;
   assign lookup_access = (s1_kind_q == OP_DRAIN) ? MPU_WRITE : MPU_READ;
   assign lookup_chan = s1_chan_q;
@@ -125,12 +124,60 @@ module cas_dma_tcm
     end
   end
 
+  // --------------------------------------------------------------------------
+  // Check, MPU answer
+  // --------------------------------------------------------------------------
+  // A lookup asked while the check stage cannot take the operation is asked
+  // again, and its answer is not used. An allowed operation that S2 cannot
+  // take yet keeps its answer here.
+  logic                      check_valid_q;
+  logic                      check_allowed_q;
+  logic    [       CH_W-1:0] check_chan_q;
+  dma_op_e                   check_kind_q;
+  logic    [     ADDR_W-1:0] check_addr_q;
+  logic    [ BUF_ADDR_W-1:0] check_buf_q;
+  logic    [DESC_WORD_W-1:0] check_word_q;
+  logic    [           63:0] check_data_q;
+  logic                      check_ok;
+  logic                      check_drop;
+  logic                      check_deny;
+  logic                      check_move;
+
+  assign check_ok = check_allowed_q || allow;
+  assign check_drop = check_valid_q && stop[check_chan_q];
+  assign check_deny = check_valid_q && !check_drop && !check_ok;
+  assign check_move = check_valid_q && !check_drop && check_ok && s2_free;
+  assign check_free = !check_valid_q || check_drop || check_deny || check_move;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      check_valid_q   <= 1'b0;
+      check_allowed_q <= 1'b0;
+    end else if (check_free) begin
+      check_valid_q   <= s1_ask;
+      check_allowed_q <= 1'b0;
+    end else begin
+      check_allowed_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s1_ask) begin
+      check_chan_q <= s1_chan_q;
+      check_kind_q <= s1_kind_q;
+      check_addr_q <= s1_addr_q;
+      check_buf_q  <= s1_buf_q;
+      check_word_q <= s1_word_q;
+      check_data_q <= s1_data;
+    end
+  end
+
   always_comb begin
     for (int c = 0; c < CHANNELS; c++) begin
       events[c]       = '0;
-      events[c].valid = s1_deny && s1_chan_q == CH_W'(c);
+      events[c].valid = check_deny && check_chan_q == CH_W'(c);
       events[c].cause = DMA_CAUSE_MPU_DTCM;
-      events[c].addr  = s1_addr_q;
+      events[c].addr  = check_addr_q;
     end
   end
 
@@ -149,7 +196,7 @@ module cas_dma_tcm
   always_ff @(posedge clk) begin
     if (rst) begin
       s2_valid_q <= 1'b0;
-    end else if (s1_move) begin
+    end else if (check_move) begin
       s2_valid_q <= 1'b1;
     end else if (dtcm.gnt) begin
       s2_valid_q <= 1'b0;
@@ -157,13 +204,13 @@ module cas_dma_tcm
   end
 
   always_ff @(posedge clk) begin
-    if (s1_move) begin
-      s2_chan_q  <= s1_chan_q;
-      s2_kind_q  <= s1_kind_q;
-      s2_index_q <= s1_addr_q[3+:ROW_W+BANK_W];
-      s2_buf_q   <= s1_buf_q;
-      s2_word_q  <= s1_word_q;
-      s2_data_q  <= s1_data;
+    if (check_move) begin
+      s2_chan_q  <= check_chan_q;
+      s2_kind_q  <= check_kind_q;
+      s2_index_q <= check_addr_q[3+:ROW_W+BANK_W];
+      s2_buf_q   <= check_buf_q;
+      s2_word_q  <= check_word_q;
+      s2_data_q  <= check_data_q;
     end
   end
 
@@ -224,11 +271,12 @@ module cas_dma_tcm
   // --------------------------------------------------------------------------
   always_comb begin
     for (int c = 0; c < CHANNELS; c++) begin
-      busy[c] = (s1_valid_q && s1_chan_q == CH_W'(c)) || (s2_valid_q && s2_chan_q == CH_W'(c)) ||
+      busy[c] = (s1_valid_q && s1_chan_q == CH_W'(c)) ||
+          (check_valid_q && check_chan_q == CH_W'(c)) || (s2_valid_q && s2_chan_q == CH_W'(c)) ||
           (s3_valid_q && s3_chan_q == CH_W'(c));
     end
   end
 
-  assign pending = s1_valid_q || s2_valid_q;
+  assign pending = s1_valid_q || check_valid_q || s2_valid_q;
 
 endmodule

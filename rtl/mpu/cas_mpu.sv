@@ -412,6 +412,23 @@ module cas_mpu
       .port     (ls1)
   );
 
+  // --------------------------------------------------------------------------
+  // DMA lookup, answered in the next cycle
+  // --------------------------------------------------------------------------
+  // The answer is registered so that no path runs from the DMA through the
+  // region compare and back. The DMA keeps every asked lookup in pending until
+  // its answer is used, so no MPU write falls between a lookup and its answer.
+  cas_mpu_if dma_check ();
+
+  logic dma_allow_q;
+
+  assign dma_check.valid      = dma.valid;
+  assign dma_check.addr_first = dma.addr_first;
+  assign dma_check.addr_last  = dma.addr_last;
+  assign dma_check.access     = dma.access;
+  assign dma_check.priv       = dma.priv;
+  assign dma_check.domain     = dma.domain;
+
   cas_mpu_lookup #(
       .GRAN_W(GRAN_W)
   ) u_dma (
@@ -421,8 +438,18 @@ module cas_mpu
       .rgn_last (rgn_last_q),
       .rgn_sup  (rgn_sup_q),
       .rgn_user (rgn_user_q),
-      .port     (dma)
+      .port     (dma_check)
   );
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      dma_allow_q <= 1'b1;
+    end else begin
+      dma_allow_q <= dma_check.allow;
+    end
+  end
+
+  assign dma.allow = dma_allow_q;
 
   cas_mpu_lookup #(
       .GRAN_W(GRAN_W)
