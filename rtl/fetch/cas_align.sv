@@ -32,6 +32,7 @@ module cas_align
     output logic                          restart_suppress,
     output logic                          restart_aligned,
     output loop_set_t                     restart_loops,
+    output logic        [      LOOPS-1:0] restart_moved,
     output logic                          trim,
     output logic        [QUEUE_CNT_W-1:0] trim_keep,
     output logic        [  SYL_CNT_W-1:0] trim_last,
@@ -74,6 +75,7 @@ module cas_align
   logic      [ADDR_W-1:0] expect_pc;
   loop_set_t              loops_q;
   logic                   reload;
+  logic                   skid_valid;
 
   assign loops_eff = reload ? arch_loops : loops_q;
 
@@ -246,7 +248,24 @@ module cas_align
 
   // Count register of a LOOPR, read from the register file as the setup is emitted. Decode marks
   // it final when no bundle in flight writes it, and the loop is then set up as a LOOPI would be.
-  assign count_reg = scalar[16:12];
+  // The field is taken from the first scalar syllable of the window without waiting for the stop
+  // bits, because the read goes through decode and back. A bundle without a scalar may name a
+  // register of a later bundle, and that value is not used.
+  logic [MAX_SYL-1:0][SYL_W-1:0] count_window;
+  logic [        4:0]            count_field;
+
+  assign count_window = replay ? lbuf_entry.syl : window;
+
+  always_comb begin
+    count_field = '0;
+    for (int k = MAX_SYL - 1; k >= 0; k--) begin
+      if (syl_class_e'(count_window[k][30:28]) == CLS_S) begin
+        count_field = count_window[k][16:12];
+      end
+    end
+  end
+
+  assign count_reg = count_field;
 
   always_comb begin
     setup_loop         = scalar[21];
@@ -310,7 +329,7 @@ module cas_align
 
   assign head_ok = active && !redirect && view_valid[0] && !mismatch && !resync;
   assign src_ok  = replay || (view_valid[0] && !mismatch && whole);
-  assign emit    = active && !redirect && !resync && src_ok && (!fb_valid || fb_ready);
+  assign emit    = active && !redirect && !resync && src_ok && !skid_valid;
   assign plain   = !src_fault && !is_jump && !is_hint && !is_loopi && !is_loopr;
 
   always_comb begin
@@ -347,7 +366,7 @@ module cas_align
   assign park = enter && (!replay || prefetched);
 
   logic unused_exit;
-  assign unused_exit = ^{exit_eval.back, exit_eval.skip, exit_eval.moved, exit_eval.cut_pc};
+  assign unused_exit = ^{exit_eval.back, exit_eval.skip, exit_eval.cut_pc};
 
   // --------------------------------------------------------------------------
   // First loop-back of a new loop
@@ -439,17 +458,20 @@ module cas_align
   assign skip_first = setup_end[4:2];
 
   logic unused_first;
-  assign unused_first = ^{first_back.skip, first_back.moved, first_back.cut_pc};
+  assign unused_first = ^{first_back.skip, first_back.cut_pc};
 
   // --------------------------------------------------------------------------
   // Restarts of the line fetcher
   // --------------------------------------------------------------------------
+  // The loops advanced in the restart state are named by the evaluations that made it, not found
+  // by comparing counts in F1, which would put a 32-bit compare behind the whole align stage.
   always_comb begin
     restart          = 1'b0;
     restart_pc       = expect_pc;
     restart_suppress = 1'b0;
     restart_aligned  = 1'b1;
     restart_loops    = loops_eff;
+    restart_moved    = '0;
     if (active && !redirect) begin
       if (resync) begin
         restart = 1'b1;
@@ -458,10 +480,12 @@ module cas_align
           restart       = 1'b1;
           restart_pc    = exit_eval.next_pc;
           restart_loops = exit_eval.loops;
+          restart_moved = next_moved | exit_eval.moved;
         end else if (leave && !prefetched) begin
           restart       = 1'b1;
           restart_pc    = next_pc;
           restart_loops = loops_next;
+          restart_moved = next_moved;
         end
       end else if (mismatch) begin
         restart = 1'b1;
@@ -473,14 +497,17 @@ module cas_align
         restart_pc      = {setup_end[ADDR_W-1:5] + (ADDR_W - 5)'(1), 5'b0};
         restart_aligned = 1'b0;
         restart_loops   = loops_next;
+        restart_moved   = next_moved;
       end else if (emit && jump_now && !skip && !followed) begin
         restart       = 1'b1;
         restart_pc    = next_pc;
         restart_loops = loops_next;
+        restart_moved = next_moved;
       end else if (trim && !jump_now) begin
         restart       = 1'b1;
         restart_pc    = first_back.next_pc;
         restart_loops = first_back.loops;
+        restart_moved = next_moved | first_back.moved;
       end
     end
   end
@@ -552,27 +579,47 @@ module cas_align
   end
 
   // --------------------------------------------------------------------------
-  // Output register
+  // Output register and skid entry
   // --------------------------------------------------------------------------
+  // AL emits while the skid entry is free, which is known from registers, so the ready from decode
+  // only steers these two registers and stays off every path through AL. A bundle emitted while
+  // decode holds fb waits in the skid entry, so the rate stays at one bundle a cycle.
+  fbundle_t emitted;
+  fbundle_t skid;
+  logic     fb_take;
+
+  assign fb_take = !fb_valid || fb_ready;
+
+  always_comb begin
+    emitted.pc          = src_pc;
+    emitted.next_pc     = next_pc;
+    emitted.nsyl        = src_nsyl;
+    emitted.syl         = src_syl;
+    emitted.tail_mask   = loop_tail_mask(loops_eff, src_pc);
+    emitted.fetch_fault = src_fault;
+    emitted.no_stop     = src_no_stop;
+  end
+
   always_ff @(posedge clk) begin
     if (rst || redirect) begin
-      fb_valid <= 1'b0;
+      fb_valid   <= 1'b0;
+      skid_valid <= 1'b0;
+    end else if (fb_take) begin
+      fb_valid   <= skid_valid || emit;
+      skid_valid <= 1'b0;
     end else if (emit) begin
-      fb_valid <= 1'b1;
-    end else if (fb_ready) begin
-      fb_valid <= 1'b0;
+      skid_valid <= 1'b1;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (emit) begin
-      fb.pc          <= src_pc;
-      fb.next_pc     <= next_pc;
-      fb.nsyl        <= src_nsyl;
-      fb.syl         <= src_syl;
-      fb.tail_mask   <= loop_tail_mask(loops_eff, src_pc);
-      fb.fetch_fault <= src_fault;
-      fb.no_stop     <= src_no_stop;
+    if (fb_take && skid_valid) begin
+      fb <= skid;
+    end else if (fb_take && emit) begin
+      fb <= emitted;
+    end
+    if (!fb_take && emit) begin
+      skid <= emitted;
     end
   end
 

@@ -68,6 +68,7 @@ module cas_fetch
   logic      [QUEUE_CNT_W-1:0]                  trim_keep;
   logic      [  SYL_CNT_W-1:0]                  trim_last;
   loop_set_t                                    restart_loops;
+  logic      [      LOOPS-1:0]                  restart_moved;
   logic                                         setup_valid;
   logic                                         setup_loop;
   loop_reg_t                                    setup_reg;
@@ -144,6 +145,7 @@ module cas_fetch
       .restart_suppress(restart_suppress),
       .restart_aligned (restart_aligned),
       .restart_loops   (restart_loops),
+      .restart_moved   (restart_moved),
       .restart_base    (loops_eff),
       .setup_valid     (setup_valid),
       .setup_loop      (setup_loop),
@@ -215,6 +217,7 @@ module cas_fetch
       .restart_suppress(restart_suppress),
       .restart_aligned (restart_aligned),
       .restart_loops   (restart_loops),
+      .restart_moved   (restart_moved),
       .trim            (trim),
       .trim_keep       (trim_keep),
       .trim_last       (trim_last),

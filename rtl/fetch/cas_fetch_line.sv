@@ -18,6 +18,7 @@ module cas_fetch_line
     input  logic                                                   restart_suppress,
     input  logic                                                   restart_aligned,
     input  loop_set_t                                              restart_loops,
+    input  logic                [      LOOPS-1:0]                  restart_moved,
     input  loop_set_t                                              restart_base,
     input  logic                                                   setup_valid,
     input  logic                                                   setup_loop,
@@ -40,6 +41,7 @@ module cas_fetch_line
 
   localparam logic [ADDR_W-1:0] ONE_LINE = ADDR_W'(LINE_BYTES);
   localparam logic [ADDR_W-1:0] TWO_LINES = ADDR_W'(2 * LINE_BYTES);
+  localparam int OFFSET_W = 7;
 
   // --------------------------------------------------------------------------
   // F1 state
@@ -92,7 +94,7 @@ module cas_fetch_line
   loop_result_t                 back;
   logic         [   ADDR_W-1:0] line_base;
   logic         [   ADDR_W-1:0] range_end;
-  logic         [   ADDR_W-1:0] cut_offset;
+  logic         [ OFFSET_W-1:0] cut_offset;
   logic                         cut_first;
   logic                         second;
   logic         [SYL_CNT_W-1:0] last0;
@@ -106,22 +108,19 @@ module cas_fetch_line
   assign loops_eff = reload ? arch_loops : loops_q;
 
   // A count forwarded for a loop set up in AL in this cycle, or set up in the last cycle and
-  // applied now, belongs to an older setup of that loop
-  loop_count_t             count_fwd;
-  logic        [LOOPS-1:0] restart_moved;
-
-  // Loops that AL advanced in the state it restarts F1 with
-  always_comb begin
-    for (int n = 0; n < LOOPS; n++) begin
-      restart_moved[n] = restart_loops[n].count != restart_base[n].count;
-    end
-  end
+  // applied now, belongs to an older setup of that loop. A setup from AL overwrites that loop
+  // after the own updates of F1, so only the restart state needs the late setup term.
+  loop_count_t count_fwd;
+  loop_count_t count_restart;
 
   always_comb begin
     count_fwd = loop_count;
-    if ((setup_valid && setup_loop == loop_count.loop) ||
-        (redo && setup_loop_q == loop_count.loop)) begin
+    if (redo && setup_loop_q == loop_count.loop) begin
       count_fwd.valid = 1'b0;
+    end
+    count_restart = count_fwd;
+    if (setup_valid && setup_loop == loop_count.loop) begin
+      count_restart.valid = 1'b0;
     end
   end
   assign line_base = {pc[ADDR_W-1:5], 5'b0};
@@ -138,8 +137,9 @@ module cas_fetch_line
     end
   end
 
-  assign cut_offset = back.cut_pc - line_base;
-  assign cut_first  = back.back && cut_offset <= ONE_LINE;
+  // A cut lies after pc and at most two lines past line_base, so its offset fits in seven bits
+  assign cut_offset = back.cut_pc[OFFSET_W-1:0] - line_base[OFFSET_W-1:0];
+  assign cut_first  = back.back && cut_offset <= OFFSET_W'(LINE_BYTES);
   assign second     = window && !cut_first;
 
   always_comb begin
@@ -158,22 +158,28 @@ module cas_fetch_line
 
   // The fetcher stops at the END of a loop that has gone back PENDING_BACKS times on a pending
   // count, so that it overruns a loop of few trips by few lines
+  localparam logic [31:0] WAIT_TRIPS = 32'(PENDING_BACKS) * STEP_TRIP;
+  localparam logic [31:0] WAIT_ELEMENTS = 32'(PENDING_BACKS) * STEP_ELEMENT;
+
   always_comb begin
     wait_count = 1'b0;
     for (int n = 0; n < LOOPS; n++) begin
-      if (!suppress && loops_eff[n].active && loops_eff[n].pending &&
-          loops_eff[n].count >= 32'(PENDING_BACKS) * loop_step(
-              loops_eff[n].elem
-          ) && loops_eff[n].end_pc > pc && loops_eff[n].end_pc <= range_end) begin
+      logic spent;
+      spent = loops_eff[n].elem ? loops_eff[n].count >= WAIT_ELEMENTS :
+          loops_eff[n].count >= WAIT_TRIPS;
+      if (!suppress && loops_eff[n].active && loops_eff[n].pending && spent &&
+          loops_eff[n].end_pc > pc && loops_eff[n].end_pc <= range_end) begin
         wait_count = 1'b1;
       end
     end
   end
 
-  assign fetch_req = active && credit && !f2_retry && !restart && !redirect && !park && !wait_count;
+  // The ITCM is read on the terms known early in the cycle. A restart, redirect or park arrives
+  // late from AL or commit, so it drops the read at F2 and stays off the macro and host grant paths.
+  assign fetch_req = active && credit && !f2_retry && !wait_count;
   assign fetch_line = pc[ITCM_ADDR_W-1:5];
   assign fetch_window = window;
-  assign fetch_go = fetch_req && fetch_gnt;
+  assign fetch_go = fetch_gnt && !restart && !redirect && !park;
 
   // --------------------------------------------------------------------------
   // Execute lookup
@@ -215,7 +221,7 @@ module cas_fetch_line
       suppress <= restart_suppress;
       reload   <= 1'b0;
       target   <= restart_aligned;
-      loops_q  <= loop_resolve(restart_base, restart_loops, restart_moved, count_fwd, 1'b1);
+      loops_q  <= loop_resolve(restart_base, restart_loops, restart_moved, count_restart, 1'b1);
     end else begin
       reload <= 1'b0;
       if (f2_retry) begin
@@ -236,7 +242,8 @@ module cas_fetch_line
         suppress <= 1'b0;
         target   <= 1'b1;
         loops_q  <= loop_resolve(f2_loops, f2_loops, '0, count_fwd, 1'b1);
-      end else if (fetch_go) begin
+      end else if (fetch_gnt) begin
+        // No restart, redirect or park gets here, so the grant alone means the read went out
         pc       <= back.back ? back.next_pc : range_end;
         window   <= back.back;
         suppress <= 1'b0;
@@ -305,7 +312,7 @@ module cas_fetch_line
   end
 
   always_ff @(posedge clk) begin
-    if (fetch_go) begin
+    if (fetch_gnt) begin
       f2_pc       <= pc;
       f2_window   <= window;
       f2_second   <= second;
@@ -540,7 +547,8 @@ module cas_fetch_line
       zero_jump = 1'b1;
       zero_from = zero_fallthrough;
       zero_to   = zero_end;
-    end else if (fetch_go && back.skip && !redo) begin
+    end else if (fetch_gnt && back.skip && !redo) begin
+      // A skip on a read that AL cancels is cleared there by the same restart, redirect or park
       zero_jump = 1'b1;
     end
   end

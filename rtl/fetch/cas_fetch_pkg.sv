@@ -95,15 +95,20 @@ package cas_fetch_pkg;
     return mask;
   endfunction
 
+  // The count one step on, with the step as a constant
+  function automatic logic [31:0] loop_up(logic [31:0] count, logic elem);
+    return elem ? count + STEP_ELEMENT : count + STEP_TRIP;
+  endfunction
+
   // One loop at its end: go back or finish
   function automatic loop_reg_t loop_advance(loop_reg_t loop, output logic back);
     loop_reg_t next;
     next = loop;
     back = loop.pending || loop.count > loop_step(loop.elem);
     if (loop.pending) begin
-      next.count = loop.count + loop_step(loop.elem);
+      next.count = loop_up(loop.count, loop.elem);
     end else if (back) begin
-      next.count = loop.count - loop_step(loop.elem);
+      next.count = loop.elem ? loop.count - STEP_ELEMENT : loop.count - STEP_TRIP;
     end else begin
       next.count  = '0;
       next.active = 1'b0;
@@ -120,26 +125,32 @@ package cas_fetch_pkg;
   function automatic loop_set_t loop_resolve(loop_set_t base, loop_set_t next,
                                              logic [LOOPS-1:0] advance, loop_count_t fwd,
                                              logic spent_ends);
-    loop_set_t        result;
-    logic      [31:0] used;
-    logic      [31:0] step;
-    logic      [31:0] stay;
-    logic      [31:0] moved;
-    logic             ahead_stay;
-    logic             ahead_moved;
-    logic             advanced;
-    result      = next;
-    used        = base[fwd.loop].count;
-    step        = loop_step(base[fwd.loop].elem);
-    stay        = fwd.count - used;
-    moved       = fwd.count - used - step;
-    ahead_stay  = fwd.count > used;
-    ahead_moved = fwd.count > used + step;
-    advanced    = advance[fwd.loop];
+    loop_set_t                   result;
+    logic      [LOOPS-1:0]       ahead_stay;
+    logic      [LOOPS-1:0]       ahead_moved;
+    logic      [LOOPS-1:0][31:0] stay;
+    logic      [LOOPS-1:0][31:0] moved;
+    logic                        advanced;
+
+    // Both loops are worked out from the base alone and the forwarded loop only selects, so
+    // the late loop number and loop-back stay off the subtractions
+    for (int n = 0; n < LOOPS; n++) begin
+      logic [31:0] used;
+      logic [31:0] reach;
+      used           = base[n].count;
+      reach          = loop_up(base[n].count, base[n].elem);
+      stay[n]        = fwd.count - used;
+      moved[n]       = fwd.count - reach;
+      ahead_stay[n]  = fwd.count > used;
+      ahead_moved[n] = fwd.count > reach;
+    end
+
+    result   = next;
+    advanced = advance[fwd.loop];
     if (fwd.valid && base[fwd.loop].pending && next[fwd.loop].pending) begin
-      if (advanced ? ahead_moved : ahead_stay) begin
+      if (advanced ? ahead_moved[fwd.loop] : ahead_stay[fwd.loop]) begin
         result[fwd.loop].pending = 1'b0;
-        result[fwd.loop].count   = advanced ? moved : stay;
+        result[fwd.loop].count   = advanced ? moved[fwd.loop] : stay[fwd.loop];
       end else if (spent_ends) begin
         result[fwd.loop].pending = 1'b0;
         result[fwd.loop].count   = '0;
