@@ -131,6 +131,16 @@ Unconditional direct branches and conditional branches with the taken hint are
 redirected from the align stage. The line fetcher follows loop-backs from its
 copy of the loop state, so a loop runs from the ITCM without a bubble.
 
+F1 requests the ITCM on terms it holds in registers: it is active, the queue
+has room, no window is being retried and no pending count is awaited. A
+restart, park or redirect arrives late in the cycle from the align stage or
+commit, so it does not withdraw the request. It drops the read at F2 instead,
+and a host access that wanted the port in that cycle waits for the next. The
+align stage emits while a one-bundle skid entry beside its output register is
+free. The ready from decode only moves bundles between the two registers, so
+it never reaches the decisions of the align stage, and the rate stays at one
+bundle a cycle.
+
 The line fetcher learns of a loop setup when the align stage emits it, and may
 have read past END by then. The align stage therefore looks for the line that
 holds the last body syllable among the queued lines and the lines arriving
@@ -158,14 +168,17 @@ made for that loop has left END in a queued line, and the align stage restores
 that line and restarts the line fetcher after it.
 
 The align stage reads the count register of a LOOPR through a read port of
-the scalar register file as it emits the setup. Decode marks the value final
-when no bundle in DE, EX1 or EX2 and no load in flight writes that register,
-and the loop is then set up exactly as a LOOPI is. Otherwise fetch marks the
-loop pending in both of its loop copies and counts the loop-backs it takes
-meanwhile. Decode forwards the count from the EX1 operand as the LOOPR enters
-EX2, and fetch subtracts the loop-backs already taken, so the exit and the
-tail mask are predicted exactly from then on. The line fetcher goes round a
-pending loop at most three times before it waits for the count.
+the scalar register file as it emits the setup. The register number is taken
+from the first scalar syllable of the aligned window, before the stop bits
+have marked the bundle, because the value returns through decode in the same
+cycle. Decode marks the value final when no bundle in DE, EX1 or EX2 and no
+load in flight writes that register, and the loop is then set up exactly as a
+LOOPI is. Otherwise fetch marks the loop pending in both of its loop copies
+and counts the loop-backs it takes meanwhile. Decode forwards the count from
+the EX1 operand as the LOOPR enters EX2, and fetch subtracts the loop-backs
+already taken, so the exit and the tail mask are predicted exactly from then
+on. The line fetcher goes round a pending loop at most three times before it
+waits for the count.
 
 The loop buffer holds 64 bundles in one 64x256 macro. Each entry holds the
 syllables, the syllable count and a last-entry bit. The first bundle of the
