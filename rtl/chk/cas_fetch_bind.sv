@@ -13,6 +13,7 @@ bind cas_fetch cas_fetch_chk u_cas_fetch_chk (
     .fb_valid         (fb_valid),
     .fb               (fb),
     .fb_ready         (fb_ready),
+    .skid_valid       (u_align.skid_valid),
     .redirect         (redirect),
     .commit_valid     (loop_commit.valid),
     .commit_setup     (loop_commit.setup),

@@ -16,6 +16,7 @@ module cas_fetch_chk
     input logic                        fb_valid,
     input fbundle_t                    fb,
     input logic                        fb_ready,
+    input logic                        skid_valid,
     input logic                        redirect,
     input logic                        commit_valid,
     input logic                        commit_setup,
@@ -158,6 +159,13 @@ module cas_fetch_chk
       fb_valid && !fb_ready && !redirect |=> fb_valid && $stable(
       fb
   ));
+
+  a_skid_behind_fb :
+  assert property (@(posedge clk) disable iff (core_rst) skid_valid |-> fb_valid && !emit);
+
+  a_skid_catches :
+  assert property (@(posedge clk) disable iff (core_rst)
+      fb_valid && !fb_ready && emit && !redirect |=> skid_valid);
 
   a_fb_nsyl :
   assert property (@(posedge clk) disable iff (core_rst)
