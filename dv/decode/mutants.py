@@ -79,7 +79,7 @@ def main():
     for name, path, old, new in MUTANTS:
         if args.only and name not in args.only:
             continue
-        tree = args.build / name
+        tree = args.build.resolve() / name
         shutil.rmtree(tree, ignore_errors=True)
         for part in ("rtl", "dv"):
             shutil.copytree(REPO / part, tree / part)
