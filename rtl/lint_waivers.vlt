@@ -13,3 +13,7 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/top/cas_dsp.sv" -match "*'trace'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/cas_dsp.sv" -match "*'arb_urgent'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/cas_dsp.sv" -match "*'arb_wait'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/cas_dsp.sv" -match "*'host_domain'*"
+
+// The bound checkers wait for the first reset, so the flags that record it
+// start from their initial values.
+lint_off -rule PROCASSINIT -file "*rtl/chk/*" -match "*reset_seen_q*"

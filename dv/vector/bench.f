@@ -10,7 +10,7 @@ rtl/vector/cas_turbo_ext.sv
 rtl/vector/cas_v0.sv
 rtl/vector/cas_v1.sv
 rtl/chk/cas_vector_chk.sv
-rtl/chk/cas_vector_bind.sv
+dv/vector/cas_vector_tb_bind.sv
 dv/vector/cas_vector_ref_pkg.sv
 dv/vector/cas_vector_stim_pkg.sv
 dv/vector/tb_vector.sv

@@ -3,7 +3,7 @@
 // ============================================================================
 bind cas_pipe cas_decode_chk u_cas_decode_chk (
     .clk       (clk),
-    .rst       (rst),
+    .rst_in    (rst),
     .fb_valid  (fb_valid),
     .fb_ready  (fb_ready),
     .hazard    (hazard),

@@ -6,7 +6,7 @@ module cas_decode_chk
   import cas_decode_pkg::*;
 (
     input logic                                clk,
-    input logic                                rst,
+    input logic                                rst_in,
     input logic                                fb_valid,
     input logic                                fb_ready,
     input logic                                hazard,
@@ -32,6 +32,21 @@ module cas_decode_chk
     input logic                                running,
     input logic                                waiting
 );
+
+  // --------------------------------------------------------------------------
+  // Reset gate
+  // --------------------------------------------------------------------------
+  // The checks wait for the first edge of the unit reset, because a reset
+  // taken from a register, such as the core reset, starts at a random value.
+  // The flag is testbench state, so it has an initial value.
+  logic reset_seen_q = 1'b0;
+  logic rst;
+
+  always_ff @(posedge clk) begin
+    if (rst_in) reset_seen_q <= 1'b1;
+  end
+
+  assign rst = rst_in || !reset_seen_q;
 
   // --------------------------------------------------------------------------
   // Derived terms

@@ -5,13 +5,28 @@ module cas_dma_ahb_chk
   import cas_pkg::*;
 (
     input logic              clk,
-    input logic              rst,
+    input logic              rst_in,
     input logic [ADDR_W-1:0] haddr,
     input logic [       1:0] htrans,
     input logic              hwrite,
     input logic              hready,
     input logic              hresp
 );
+
+  // --------------------------------------------------------------------------
+  // Reset gate
+  // --------------------------------------------------------------------------
+  // The checks wait for the first edge of the unit reset, because a reset
+  // taken from a register, such as the core reset, starts at a random value.
+  // The flag is testbench state, so it has an initial value.
+  logic reset_seen_q = 1'b0;
+  logic rst;
+
+  always_ff @(posedge clk) begin
+    if (rst_in) reset_seen_q <= 1'b1;
+  end
+
+  assign rst = rst_in || !reset_seen_q;
 
   localparam logic [1:0] TRANS_IDLE = 2'b00;
   localparam logic [1:0] TRANS_NONSEQ = 2'b10;

@@ -5,7 +5,7 @@ bind cas_dma cas_dma_chk #(
     .ROW_W(ROW_W)
 ) u_cas_dma_chk (
     .clk          (clk),
-    .rst          (rst),
+    .rst_in       (rst),
     .ar_valid     (sysbus.ar_valid),
     .ar_ready     (sysbus.ar_ready),
     .ar_addr      (sysbus.ar_addr),

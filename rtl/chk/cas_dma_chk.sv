@@ -7,7 +7,7 @@ module cas_dma_chk
     parameter int ROW_W = DTCM_ROW_W_M
 ) (
     input logic                             clk,
-    input logic                             rst,
+    input logic                             rst_in,
     // System port
     input logic                             ar_valid,
     input logic                             ar_ready,
@@ -39,6 +39,21 @@ module cas_dma_chk
     input logic [           3:0]            done,
     input logic [           3:0]            err
 );
+
+  // --------------------------------------------------------------------------
+  // Reset gate
+  // --------------------------------------------------------------------------
+  // The checks wait for the first edge of the unit reset, because a reset
+  // taken from a register, such as the core reset, starts at a random value.
+  // The flag is testbench state, so it has an initial value.
+  logic reset_seen_q = 1'b0;
+  logic rst;
+
+  always_ff @(posedge clk) begin
+    if (rst_in) reset_seen_q <= 1'b1;
+  end
+
+  assign rst = rst_in || !reset_seen_q;
 
   localparam int MAX_OUT = 8;
   localparam int COUNT_W = 5;

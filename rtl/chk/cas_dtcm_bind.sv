@@ -5,7 +5,7 @@ bind cas_dtcm cas_dtcm_chk #(
     .ROW_W(ROW_W)
 ) u_cas_dtcm_chk (
     .clk        (clk),
-    .rst        (rst),
+    .rst_in     (rst),
     .req        (req),
     .bank_sel   (bank_sel),
     .row        (row),

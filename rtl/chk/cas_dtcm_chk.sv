@@ -8,7 +8,7 @@ module cas_dtcm_chk
     parameter int BOUND_MIN = 7
 ) (
     input logic                                              clk,
-    input logic                                              rst,
+    input logic                                              rst_in,
     input logic [   NUM_REQ-1:0]                             req,
     input logic [   NUM_REQ-1:0][ DTCM_BANKS-1:0]            bank_sel,
     input logic [   NUM_REQ-1:0][ DTCM_BANKS-1:0][ROW_W-1:0] row,
@@ -23,6 +23,21 @@ module cas_dtcm_chk
     input logic [   NUM_REQ-1:0][            7:0]            wait_cycles,
     input logic [   NUM_REQ-1:0][ARB_BOUND_W-1:0]            bound
 );
+
+  // --------------------------------------------------------------------------
+  // Reset gate
+  // --------------------------------------------------------------------------
+  // The checks wait for the first edge of the unit reset, because a reset
+  // taken from a register, such as the core reset, starts at a random value.
+  // The flag is testbench state, so it has an initial value.
+  logic reset_seen_q = 1'b0;
+  logic rst;
+
+  always_ff @(posedge clk) begin
+    if (rst_in) reset_seen_q <= 1'b1;
+  end
+
+  assign rst = rst_in || !reset_seen_q;
 
   // --------------------------------------------------------------------------
   // Derived terms
@@ -76,7 +91,7 @@ module cas_dtcm_chk
   // --------------------------------------------------------------------------
   for (genvar r = 0; r < NUM_REQ; r++) begin : g_req
     a_gnt_has_req :
-    assert property (@(posedge clk) gnt[r] |-> req[r] && !rst)
+    assert property (@(posedge clk) disable iff (!reset_seen_q) gnt[r] |-> req[r] && !rst_in)
     else $error("requester %0d granted without a request or in reset", r);
 
     a_gnt_banks_free :

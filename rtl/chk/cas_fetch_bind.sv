@@ -3,8 +3,8 @@
 // ============================================================================
 bind cas_fetch cas_fetch_chk u_cas_fetch_chk (
     .clk              (clk),
-    .rst              (rst),
-    .core_rst         (core_rst),
+    .rst_in           (rst),
+    .core_rst_in      (core_rst),
     .queue_count      (queue_count),
     .pop              (pop),
     .push_valid       (push_valid),

@@ -6,8 +6,8 @@ module cas_fetch_chk
   import cas_fetch_pkg::*;
 (
     input logic                        clk,
-    input logic                        rst,
-    input logic                        core_rst,
+    input logic                        rst_in,
+    input logic                        core_rst_in,
     input logic      [QUEUE_CNT_W-1:0] queue_count,
     input logic      [            1:0] pop,
     input logic      [            1:0] push_valid,
@@ -66,6 +66,25 @@ module cas_fetch_chk
     input logic                        f2_retry,
     input loop_set_t                   line_loops
 );
+
+  // --------------------------------------------------------------------------
+  // Reset gate
+  // --------------------------------------------------------------------------
+  // The checks wait for the first edge of each reset, because the core reset
+  // is taken from a register and starts at a random value. The flags are
+  // testbench state, so they have initial values.
+  logic reset_seen_q = 1'b0;
+  logic core_reset_seen_q = 1'b0;
+  logic rst;
+  logic core_rst;
+
+  always_ff @(posedge clk) begin
+    if (rst_in) reset_seen_q <= 1'b1;
+    if (core_rst_in) core_reset_seen_q <= 1'b1;
+  end
+
+  assign rst      = rst_in || !reset_seen_q;
+  assign core_rst = core_rst_in || !core_reset_seen_q;
 
   logic rb_write;
 

@@ -3,7 +3,7 @@
 // ============================================================================
 bind cas_mpu cas_irq_chk u_cas_irq_chk (
     .clk         (clk),
-    .rst         (rst || core_rst),
+    .rst_in      (rst || core_rst),
     .ie          (ie_q),
     .stopped     (stopped_q),
     .entry       (entry),

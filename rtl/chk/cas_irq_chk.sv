@@ -5,7 +5,7 @@ module cas_irq_chk
   import cas_pkg::*;
 (
     input logic                                     clk,
-    input logic                                     rst,
+    input logic                                     rst_in,
     input logic                                     ie,
     input logic                                     stopped,
     input logic                                     entry,
@@ -20,6 +20,21 @@ module cas_irq_chk
     input logic [    IRQ_SRC_W-1:0]                 irq_source,
     input logic [    IRQ_SRC_W-1:0]                 entry_source
 );
+
+  // --------------------------------------------------------------------------
+  // Reset gate
+  // --------------------------------------------------------------------------
+  // The checks wait for the first edge of the unit reset, because a reset
+  // taken from a register, such as the core reset, starts at a random value.
+  // The flag is testbench state, so it has an initial value.
+  logic reset_seen_q = 1'b0;
+  logic rst;
+
+  always_ff @(posedge clk) begin
+    if (rst_in) reset_seen_q <= 1'b1;
+  end
+
+  assign rst = rst_in || !reset_seen_q;
 
   localparam int LEVELS = 2 ** IRQ_PRIO_W;
   localparam int MAX_DEPTH = LEVELS - 1;

@@ -5,7 +5,7 @@ bind cas_lsu cas_lsu_chk #(
     .ROW_W(ROW_W)
 ) u_cas_lsu_chk (
     .clk           (clk),
-    .rst           (rst),
+    .rst_in        (rst),
     .ex2_commit    (ex2_commit),
     .ex2           (ex2),
     .hold          (hold),

@@ -8,7 +8,7 @@ module cas_lsu_chk
     parameter int ROW_W = DTCM_ROW_W_M
 ) (
     input logic                                       clk,
-    input logic                                       rst,
+    input logic                                       rst_in,
     input logic                                       ex2_commit,
     input ls_ex2_t   [1:0]                            ex2,
     input logic                                       hold,
@@ -39,6 +39,21 @@ module cas_lsu_chk
     input logic                                       ctrl_window_q,
     input logic                                       stores_pending
 );
+
+  // --------------------------------------------------------------------------
+  // Reset gate
+  // --------------------------------------------------------------------------
+  // The checks wait for the first edge of the unit reset, because a reset
+  // taken from a register, such as the core reset, starts at a random value.
+  // The flag is testbench state, so it has an initial value.
+  logic reset_seen_q = 1'b0;
+  logic rst;
+
+  always_ff @(posedge clk) begin
+    if (rst_in) reset_seen_q <= 1'b1;
+  end
+
+  assign rst = rst_in || !reset_seen_q;
 
   localparam int COUNT_W = 32;
 

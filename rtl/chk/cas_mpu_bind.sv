@@ -3,8 +3,8 @@
 // ============================================================================
 bind cas_mpu cas_mpu_chk u_cas_mpu_chk (
     .clk(clk),
-    .rst(rst),
-    .core_rst(core_rst),
+    .rst_in(rst),
+    .core_rst_in(core_rst),
     .rb_req(mpu_rb.req),
     .rb_we(mpu_rb.we),
     .rb_host(mpu_rb.host),

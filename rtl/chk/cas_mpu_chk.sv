@@ -5,8 +5,8 @@ module cas_mpu_chk
   import cas_pkg::*;
 (
     input logic                   clk,
-    input logic                   rst,
-    input logic                   core_rst,
+    input logic                   rst_in,
+    input logic                   core_rst_in,
     input logic                   rb_req,
     input logic                   rb_we,
     input logic                   rb_host,
@@ -23,6 +23,25 @@ module cas_mpu_chk
     input logic [4:0][ADDR_W-1:0] last,
     input logic [4:0]             valid
 );
+
+  // --------------------------------------------------------------------------
+  // Reset gate
+  // --------------------------------------------------------------------------
+  // The checks wait for the first edge of each reset, because the core reset
+  // is taken from a register and starts at a random value. The flags are
+  // testbench state, so they have initial values.
+  logic reset_seen_q = 1'b0;
+  logic core_reset_seen_q = 1'b0;
+  logic rst;
+  logic core_rst;
+
+  always_ff @(posedge clk) begin
+    if (rst_in) reset_seen_q <= 1'b1;
+    if (core_rst_in) core_reset_seen_q <= 1'b1;
+  end
+
+  assign rst      = rst_in || !reset_seen_q;
+  assign core_rst = core_rst_in || !core_reset_seen_q;
 
   localparam logic [ADDR_W-1:0] GRANULE = 32'd64;
 

@@ -3,7 +3,7 @@
 // ============================================================================
 bind cas_sys cas_sys_chk u_sys_chk (
     .clk             (clk),
-    .rst             (rst),
+    .rst_in          (rst),
     .awvalid         (s_axi_awvalid),
     .awready         (s_axi_awready),
     .wvalid          (s_axi_wvalid),

@@ -8,6 +8,7 @@ module cas_vector_chk
     parameter int SLOT = 0
 ) (
     input logic      clk,
+    input logic      rst_in,
     input logic      en,
     // Operand values are not checked here
     /* verilator lint_off UNUSEDSIGNAL */
@@ -15,6 +16,22 @@ module cas_vector_chk
     /* verilator lint_on UNUSEDSIGNAL */
     input v_result_t result
 );
+
+  // --------------------------------------------------------------------------
+  // Reset gate
+  // --------------------------------------------------------------------------
+  // The slot has no reset of its own. Its checks wait for the first edge of
+  // the reset of the stage that issues to it, because that reset is taken
+  // from a register and starts at a random value. The flag is testbench
+  // state, so it has an initial value.
+  logic reset_seen_q = 1'b0;
+  logic rst;
+
+  always_ff @(posedge clk) begin
+    if (rst_in) reset_seen_q <= 1'b1;
+  end
+
+  assign rst = rst_in || !reset_seen_q;
 
   // --------------------------------------------------------------------------
   // Issue decode
@@ -46,25 +63,29 @@ module cas_vector_chk
   // Assertions
   // --------------------------------------------------------------------------
   a_mac_even_destination :
-  assert property (@(posedge clk) en && issue.valid && mac_pair |-> !issue.op[VD_LSB])
+  assert property (@(posedge clk) disable iff (rst)
+      en && issue.valid && mac_pair |-> !issue.op[VD_LSB])
   else $error("MAC form issued with an odd destination");
 
   a_round_even_source :
-  assert property (@(posedge clk) en && issue.valid && SLOT == 0 && opc == V0_RND |->
-                   !issue.op[VA_LSB])
+  assert property (@(posedge clk) disable iff (rst)
+      en && issue.valid && SLOT == 0 && opc == V0_RND |-> !issue.op[VA_LSB])
   else $error("VRND issued with an odd accumulator pair");
 
   // The slot has no reset, so each check starts from an issue that is captured
   a_sticky_enabled_lanes :
-  assert property (@(posedge clk) en && issue.valid && enabled == '0 |=> result.sat == '0)
+  assert property (@(posedge clk) disable iff (rst)
+      en && issue.valid && enabled == '0 |=> result.sat == '0)
   else $error("sticky flag set with every lane disabled");
 
   a_sticky_own_flag :
-  assert property (@(posedge clk) en && issue.valid |=> (result.sat & ~$past(allowed)) == '0)
+  assert property (@(posedge clk) disable iff (rst) en && issue.valid |=> (result.sat & ~$past(
+      allowed
+  )) == '0)
   else $error("sticky flag outside the class of the operation");
 
   a_result_held :
-  assert property (@(posedge clk) !en |=> $stable(result))
+  assert property (@(posedge clk) disable iff (rst) !en |=> $stable(result))
   else $error("result changed while EX1 was held");
 
 endmodule

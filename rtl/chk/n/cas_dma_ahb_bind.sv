@@ -3,7 +3,7 @@
 // ============================================================================
 bind cas_dma_ahb cas_dma_ahb_chk u_cas_dma_ahb_chk (
     .clk   (clk),
-    .rst   (rst),
+    .rst_in(rst),
     .haddr (m_ahb_haddr),
     .htrans(m_ahb_htrans),
     .hwrite(m_ahb_hwrite),
