@@ -26,17 +26,17 @@ all: lint test elab
 # ----------------------------------------------------------------------------
 # Lint
 # ----------------------------------------------------------------------------
-# The bound checkers are linted with each build.
+# The bound checkers are linted with each build, from the lists the
+# top-level benches compile.
 LINT_TARGETS := $(BUILDS:%=lint-%)
-CHECKERS     := $(sort $(wildcard rtl/chk/*.sv))
 .PHONY: $(LINT_TARGETS)
 
 lint: $(LINT_TARGETS)
 
 $(LINT_TARGETS): lint-%:
 	verilator --lint-only -Wall --top-module cas_top_$* rtl/lint_waivers.vlt \
-	  -f rtl/cas_$*.f $(CHECKERS)
-	slang --quiet --top cas_top_$* -f rtl/cas_$*.f $(CHECKERS)
+	  -f rtl/cas_$*.f -f rtl/chk/cas_chk_$*.f
+	slang --quiet --top cas_top_$* -f rtl/cas_$*.f -f rtl/chk/cas_chk_$*.f
 
 # ----------------------------------------------------------------------------
 # Simulation

@@ -3,6 +3,7 @@
 +incdir+dv/tb
 dv/tb/bench.vlt
 -f rtl/cas_m.f
+-f rtl/chk/cas_chk_m.f
 dv/model/cas_isa_pkg.sv
 dv/tb/cas_tb_ctl_if.sv
 dv/tb/cas_tb_axi_if.sv

@@ -1,0 +1,23 @@
+// ============================================================================
+// cas_chk_m.f : bound checkers of build M
+// ============================================================================
+rtl/chk/cas_common_chk.sv
+rtl/chk/cas_common_bind.sv
+rtl/chk/cas_fetch_chk.sv
+rtl/chk/cas_fetch_bind.sv
+rtl/chk/cas_decode_chk.sv
+rtl/chk/cas_decode_bind.sv
+rtl/chk/cas_vector_chk.sv
+rtl/chk/cas_vector_bind.sv
+rtl/chk/cas_lsu_chk.sv
+rtl/chk/cas_lsu_bind.sv
+rtl/chk/cas_mpu_chk.sv
+rtl/chk/cas_mpu_bind.sv
+rtl/chk/cas_irq_chk.sv
+rtl/chk/cas_irq_bind.sv
+rtl/chk/cas_dtcm_chk.sv
+rtl/chk/cas_dtcm_bind.sv
+rtl/chk/cas_dma_chk.sv
+rtl/chk/cas_dma_bind.sv
+rtl/chk/cas_sys_chk.sv
+rtl/chk/cas_sys_bind.sv
