@@ -53,6 +53,8 @@ File                                   Contents
 ``dv/tb/tb_cas_top.sv``                Top, clock, port monitors, cycle watchdog
 ``dv/tb/bench.vlt``                    Lint waivers of the bench, each with its reason
 ``dv/tb/n/bench.f``                    The same bench compiled for build N
+``rtl/chk/cas_chk_m.f``                Bound checkers compiled into the top-level benches of
+                                       build M, and ``cas_chk_n.f`` those of build N
 ``dv/tb/kernels/tb_turbo_kernel.sv``   Turbo half-iteration kernel on the top level, checked
                                        against case files of the fixed-point model
 ``dv/irq/tb_irq.sv``                   Interrupt controller in ``cas_mpu`` through its register
@@ -198,6 +200,48 @@ stage (``s2_chan_q`` in ``cas_dma_tcm``) is read because the DTCM interface
 does not carry it. A test may give each channel DTCM ranges of its own, and the
 monitor then assigns every DMA bank cycle to the channel that owns its address
 and counts the grants where the probed channel differs.
+
+1.6 Bound checkers
+------------------
+
+The checker modules of ``rtl/chk`` hold the concurrent assertions of each
+unit. They are compiled into every top-level bench and into the turbo kernel
+bench, as they are into the unit benches, and bound into the design. A failed
+assertion prints an ``%Error`` line and stops the simulation, which fails the
+test. They are left out of ``dv/gate/top.f``, because a synthesized netlist
+has none of the nets they read.
+
+Every test starts from random register values. The core reset is a register
+that follows the block reset and can start deasserted. Each checker
+therefore keeps its assertions off while its unit's reset is asserted
+and until it has seen that reset once. The checkers and the resets they wait
+for are listed below.
+
+===================  ================================  ==========================================
+Checker              Bound in                          Reset
+===================  ================================  ==========================================
+``cas_fetch_chk``    ``cas_fetch``                     Block reset for the ITCM host port, core
+                                                       reset for the rest
+``cas_decode_chk``   ``cas_pipe``                      Core reset
+``cas_vector_chk``   ``cas_core``                      Core reset, which clears the issue stage
+                                                       of the slots
+``cas_lsu_chk``      ``cas_lsu``                       Core reset
+``cas_mpu_chk``      ``cas_mpu``                       Block reset, and the core reset as well
+                                                       for the fault state
+``cas_irq_chk``      ``cas_mpu``                       Block or core reset
+``cas_dtcm_chk``     ``cas_dtcm``                      Block reset
+``cas_dma_chk``      ``cas_dma``                       Block reset
+``cas_dma_ahb_chk``  ``cas_dma_ahb``, build N          Block reset
+``cas_sys_chk``      ``cas_sys``                       Block reset
+``cas_common_chk``   ``cas_ram_sp``, ``cas_ram_1r1w``  None
+===================  ================================  ==========================================
+
+The checks of the reset values themselves (the host port's ready signals and
+the DTCM grants during reset) start at the second edge of the first reset.
+The vector slots have no reset, so their checkers are bound in ``cas_core``;
+the vector unit bench binds them to its own first cycle instead. The RAM
+wrappers have no reset either, and their address check cannot fail at the
+power-of-two depths the design uses.
 
 2 Running
 =========
@@ -1252,9 +1296,9 @@ tests with ``verilator_coverage``. ``dv/coverage_report.py`` then sums the
 points of each source location over all instances and benches, so a line
 reached in a unit bench and in the top-level bench counts once. The figures are
 taken over the files of ``rtl/cas_m.f`` and ``rtl/cas_n.f``, and the checkers
-in ``rtl/chk`` are left out. The report is printed and written to
-``coverage/report.txt`` in the build folder, beside ``uncovered.txt``, the
-merged database and an annotated copy of each source.
+in ``rtl/chk`` are left out, although the benches compile them. The report is
+printed and written to ``coverage/report.txt`` in the build folder, beside
+``uncovered.txt``, the merged database and an annotated copy of each source.
 
 8.1 Counted items
 -----------------

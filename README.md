@@ -201,9 +201,6 @@ The known issues are listed below, one line each with its reason.
   interrupted inside its own epilogue and then pops from below its stack, so
   it reads DTCM words that were never written. The design and the model
   agree on every bundle, interrupt and register up to that load.
-- The bound checkers of `rtl/chk` run in the unit benches only. The
-  top-level bench does not compile them, and with random start values the
-  fetch and load-store checkers fire before the reset reaches them.
 - An interrupt entry is judged at the top level against conditions that each
   held in some cycle of an 8-cycle window, not all in one cycle, and the
   same-cycle meeting of an `IRQ_PENDING` clear with a new event is not pinned
