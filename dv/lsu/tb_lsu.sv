@@ -267,6 +267,8 @@ module tb_lsu
     bus_promise <= !rst && bus_accept;
   end
 
+  assign core_rb.promise = bus_promise;
+
   always @(posedge clk) begin
     if (rst) begin
       loop_busy <= 1'b0;

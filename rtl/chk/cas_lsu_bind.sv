@@ -29,10 +29,10 @@ bind cas_lsu cas_lsu_chk #(
     .rb_commit     (core_rb.commit),
     .rb_ready      (core_rb.ready),
     .rb_err        (core_rb.err),
+    .rb_promise    (core_rb.promise),
     .ctrl_go       (ctrl_go),
     .ctrl_we       (ctrl_we),
     .ctrl_done_q   (ctrl_done_q),
     .ctrl_err_q    (ctrl_err_q),
-    .ctrl_window_q (ctrl_window_q),
     .stores_pending(stores_pending)
 );

@@ -32,11 +32,11 @@ module cas_lsu_chk
     input logic                                       rb_commit,
     input logic                                       rb_ready,
     input logic                                       rb_err,
+    input logic                                       rb_promise,
     input logic                                       ctrl_go,
     input logic                                       ctrl_we,
     input logic                                       ctrl_done_q,
     input logic                                       ctrl_err_q,
-    input logic                                       ctrl_window_q,
     input logic                                       stores_pending
 );
 
@@ -61,22 +61,26 @@ module cas_lsu_chk
   // Control-register access
   // --------------------------------------------------------------------------
   // Once the first answer is in, the hold follows the registered answer and
-  // the promise flop only, never the bus's ready in the same cycle.
+  // the arbiter's promise only, never the bus's ready in the same cycle.
   a_ctrl_hold_registered :
   assert property (@(posedge clk) disable iff (rst)
-      ctrl_go && ctrl_done_q |-> hold == (ctrl_we && !ctrl_err_q && !ctrl_window_q))
+      ctrl_go && ctrl_done_q |-> hold == (ctrl_we && !ctrl_err_q && !rb_promise))
   else $error("control access hold not formed from the registered answer");
 
   a_ctrl_promise_kept :
-  assert property (@(posedge clk) disable iff (rst) ctrl_window_q && rb_req |-> rb_ready && !rb_err)
+  assert property (@(posedge clk) disable iff (rst) rb_promise && rb_req |-> rb_ready && !rb_err)
   else $error("register bus broke its promise to a control write");
+
+  a_ctrl_write_promised :
+  assert property (@(posedge clk) disable iff (rst) rb_req && rb_we && rb_commit |-> rb_promise)
+  else $error("control write committed outside a promised cycle");
 
   a_ctrl_write_taken :
   assert property (@(posedge clk) disable iff (rst) rb_req && rb_we && rb_commit |-> rb_ready && !rb_err)
   else $error("control write committed without the bus taking it");
 
-  c_ctrl_window_missed :
-  cover property (@(posedge clk) disable iff (rst) ctrl_window_q && rb_req && !rb_commit);
+  c_ctrl_promise_missed :
+  cover property (@(posedge clk) disable iff (rst) rb_promise && rb_req && !rb_commit);
 
   a_ctrl_write_after_stores :
   assert property (@(posedge clk) disable iff (rst) rb_req && rb_we && rb_commit |-> !stores_pending)

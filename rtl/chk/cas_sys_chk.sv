@@ -35,7 +35,12 @@ module cas_sys_chk (
     input logic        host_rb_ready,
     input logic [48:0] host_rb_payload,
     input logic        core_rb_req,
+    input logic        core_rb_we,
     input logic        core_rb_ready,
+    input logic        core_rb_err,
+    input logic        core_rb_promise,
+    input logic [48:0] core_rb_payload,
+    input logic        core_rb_blocked,
     input logic        host_grant,
     input logic        core_grant,
     input logic [ 4:0] slave_req,
@@ -122,6 +127,23 @@ module cas_sys_chk (
 
   a_core_served_when_alone :
   assert property (@(posedge clk) disable iff (rst) core_rb_req && !host_rb_req |-> core_grant);
+
+  // A core write accepted outside a promised cycle is promised the next one
+  a_core_promise_made :
+  assert property (@(posedge clk) disable iff (rst)
+      core_rb_req && core_rb_we && core_rb_ready && !core_rb_err && !core_rb_promise |=>
+      core_rb_promise);
+
+  a_core_promise_source :
+  assert property (@(posedge clk) disable iff (rst) core_rb_promise |-> $past(
+      core_rb_req && core_rb_we && core_rb_ready && !core_rb_err && !core_rb_promise
+  ));
+
+  // The core asks again with the same write, and the arbiter holds none of it back
+  a_core_promise_kept :
+  assert property (@(posedge clk) disable iff (rst) core_rb_promise && core_rb_req && $stable(
+      core_rb_payload
+  ) |-> core_grant && !core_rb_blocked);
 
   // No host access checked under old MPU settings is still waiting when they change
   a_mpu_write_ordered :

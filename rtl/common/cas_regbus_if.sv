@@ -21,6 +21,9 @@ interface cas_regbus_if;
   logic                  err;
   logic [31:0]           rdata;
 
+  // Arbiter to the core, a registered promise of this cycle to a write
+  logic                  promise;
+
   modport master(
       output req,
       output we,
@@ -32,7 +35,8 @@ interface cas_regbus_if;
       output drain,
       input  ready,
       input  err,
-      input  rdata
+      input  rdata,
+      input  promise
   );
 
   modport slave(
@@ -46,6 +50,7 @@ interface cas_regbus_if;
       input  drain,
       output ready,
       output err,
-      output rdata
+      output rdata,
+      output promise
   );
 endinterface

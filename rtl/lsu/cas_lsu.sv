@@ -158,10 +158,10 @@ module cas_lsu
   // Control-register access
   // --------------------------------------------------------------------------
   // The access is made in a first EX2 cycle that always holds, and its answer
-  // is registered. A write answered ready without error is promised the bus
-  // for the next cycle, which is the only cycle in which it can commit. If the
-  // bundle does not commit then, the write asks again. The hold is therefore
-  // formed from flops alone and never from the bus's ready.
+  // is registered. A write answered ready without error is promised the next
+  // cycle by the arbiter, and that is the only cycle in which it can commit. If
+  // the bundle does not commit then, the write asks again. The hold is formed
+  // from these flops and the arbiter's promise flop, never from the bus's ready.
   logic [SLOTS-1:0] priv_fault;
   logic [SLOTS-1:0] mpu_write;
   logic             both_ctrl;
@@ -171,8 +171,6 @@ module cas_lsu
   logic             ctrl_done_q;
   logic             ctrl_err_q;
   logic [     31:0] ctrl_rdata_q;
-  logic             ctrl_accept;
-  logic             ctrl_window_q;
   logic             stores_pending;
 
   always_comb begin
@@ -212,17 +210,7 @@ module cas_lsu
     end
   end
 
-  assign ctrl_accept = core_rb.req && core_rb.ready && !core_rb.err && ctrl_we && !ctrl_window_q;
-
-  always_ff @(posedge clk) begin
-    if (rst || flush || ex1_adv || ex2_commit) begin
-      ctrl_window_q <= 1'b0;
-    end else begin
-      ctrl_window_q <= ctrl_accept;
-    end
-  end
-
-  assign hold = ctrl_go && (!ctrl_done_q || (ctrl_we && !ctrl_err_q && !ctrl_window_q));
+  assign hold = ctrl_go && (!ctrl_done_q || (ctrl_we && !ctrl_err_q && !core_rb.promise));
   assign sync = ctrl_go && ctrl_we &&
       (ctrl_page[ctrl_slot] == PAGE_LOOP || ctrl_page[ctrl_slot] == PAGE_MPU ||
        ctrl_page[ctrl_slot] == PAGE_TRAP);

@@ -39,10 +39,11 @@ module cas_regbus_arb
   // Core first, host after a bounded wait
   // --------------------------------------------------------------------------
   // A core write that is answered ready without error is promised the next
-  // cycle as well, in which it may commit. The LSU forms its EX2 hold from the
-  // same registered answer, so the hold never waits on this bus. No promise is
-  // made in the cycle that hands the next one to the host, and the host turn
-  // is set only then or with a grant, so the host never takes a promised cycle.
+  // cycle as well, in which it may commit. The promise flop is driven to the
+  // core, whose EX2 hold is formed from it, so the hold never waits on this
+  // bus. No promise is made in the cycle that hands the next one to the host,
+  // and the host turn is set only then or with a grant, so the host never
+  // takes a promised cycle.
   logic                host_grant;
   logic                core_grant;
   logic                host_turn;
@@ -262,10 +263,12 @@ module cas_regbus_arb
   assign core_rb.ready = core_grant && sel_ready && !core_withhold && !drain_wait;
   assign core_rb.err = core_grant && sel_err;
   assign core_rb.rdata = sel_rdata;
+  assign core_rb.promise = core_promise_q;
 
   assign host_rb.ready = host_grant && sel_ready;
   assign host_rb.err = host_grant && sel_err;
   assign host_rb.rdata = sel_rdata;
+  assign host_rb.promise = 1'b0;
 
   assign host_done = host_rb.ready;
 

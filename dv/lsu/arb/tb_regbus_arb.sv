@@ -66,6 +66,8 @@ module tb_regbus_arb;
   // ==========================================================================
   // Core, as the LSU drives it
   // ==========================================================================
+  // The core keeps its own record of the promised cycle and checks the
+  // arbiter's promise against it.
   logic            core_window;
   logic            core_accept;
   int unsigned     windows;
@@ -98,6 +100,9 @@ module tb_regbus_arb;
       core_rb.commit <= 1'b0;
     end else begin
       core_window <= core_accept;
+      if (core_rb.promise !== core_window) begin
+        fail($sformatf("arbiter promise %b, expected %b", core_rb.promise, core_window));
+      end
       if (core_window && core_rb.req && (!core_rb.ready || core_rb.err)) begin
         fail("core write lost its promised cycle");
       end
