@@ -873,21 +873,22 @@ The control register bus connects the core and the host to the register
 pages. The arbiter in the system unit passes one access at a time to the
 slave of the addressed page. The signals of one slave port are listed below.
 
-==========  ======  =====  ====================================================
-Signal      From    Width  Description
-==========  ======  =====  ====================================================
-``req``     master  1      Access valid, address and data held until ready
-``we``      master  1      Write
-``addr``    master  16     Byte offset in the control region, word aligned
-``wdata``   master  32     Write data
-``priv``    master  1      Supervisor access
-``host``    master  1      Host access
-``commit``  master  1      The write may take effect
-``drain``   master  1      An MPU page write was on the bus in the last cycle
-``ready``   slave   1      The access is done in this cycle
-``err``     slave   1      The access is refused
-``rdata``   slave   32     Read data, valid while req and ready are high
-==========  ======  =====  ====================================================
+===========  ======  =====  ====================================================
+Signal       From    Width  Description
+===========  ======  =====  ====================================================
+``req``      master  1      Access valid, address and data held until ready
+``we``       master  1      Write
+``addr``     master  16     Byte offset in the control region, word aligned
+``wdata``    master  32     Write data
+``priv``     master  1      Supervisor access
+``host``     master  1      Host access
+``commit``   master  1      The write may take effect
+``drain``    master  1      An MPU page write was on the bus in the last cycle
+``ready``    slave   1      The access is done in this cycle
+``err``      slave   1      The access is refused
+``rdata``    slave   32     Read data, valid while req and ready are high
+``promise``  slave   1      Registered, this cycle is promised to a core write
+===========  ======  =====  ====================================================
 
 The slave drives ``ready``, ``err`` and ``rdata`` as combinational functions of
 ``req``, ``addr``, ``we``, ``priv``, ``host`` and its own registered state,
@@ -909,11 +910,13 @@ A core write takes two cycles at least. In the first, ``commit`` is low and
 the answer is registered by the core. A write answered with ``ready`` high and
 ``err`` low is promised the next cycle, in which the arbiter grants the core
 again and the slave must answer the same access with ``ready`` high and
-``err`` low. The core commits the write only in such a promised cycle, so its
-EX2 hold is formed from registered state and never from ``ready``. A bundle
-that does not commit in the promised cycle asks again, and the next answer
-makes a new promise. The arbiter makes no promise in the cycle after which the
-host is due (section 7), and makes none from a promised cycle.
+``err`` low. The arbiter registers the promise and drives it to the core as
+``promise``. It is low to the host, and the page slaves leave it undriven. The
+core commits the write only in a cycle with ``promise`` high, so its EX2 hold
+is formed from registered state and never from ``ready``. A bundle that does
+not commit in the promised cycle asks again, and the next answer makes a new
+promise. The arbiter makes no promise in the cycle after which the host is due
+(section 7), and makes none from a promised cycle.
 
 The promise is kept as follows. The SYS, LOOP, TRAP, IRQ and DMA pages are
 always ready to the core. An MPU page write is ready only while ``pending`` of

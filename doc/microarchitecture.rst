@@ -212,9 +212,9 @@ effect at the commit edge, and waits until every older core DTCM store has
 been granted. The first EX2 cycle of a control-register access always holds
 and registers the slave's answer. A write answered ready without error is
 promised the bus for the next cycle, and that cycle is the one in which it can
-commit. The EX2 hold is formed from the registered answer and a flop that
-marks the promised cycle, so it never depends on the bus's ready in the same
-cycle. If the bundle does not commit in the promised cycle, the write asks
+commit. The EX2 hold is formed from the registered answer and the arbiter's
+promise flop, which reaches the LSU as ``promise`` on the register bus, so it
+never depends on the bus's ready in the same cycle. If the bundle does not commit in the promised cycle, the write asks
 again. Control-register reads return through EX3 and EX4 with the load
 latency.
 

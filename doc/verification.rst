@@ -846,9 +846,11 @@ The test is described below.
 ======================  =====================================================================
 Test                    Checks
 ======================  =====================================================================
-lsu_regbus_promise      Over 200,000 cycles every promised cycle must be ready without error
-                        and the host must be granted within 4 cycles. A promise left
-                        uncommitted and a host turn during a core write must both occur
+lsu_regbus_promise      Over 200,000 cycles the arbiter's ``promise`` must match the bench's
+                        own record of accepted writes, every promised cycle must be ready
+                        without error and the host must be granted within 4 cycles. A
+                        promise left uncommitted and a host turn during a core write must
+                        both occur
 ======================  =====================================================================
 
 4 Cover points
