@@ -14,6 +14,7 @@ module sys_rb_slave_model #(
 
   logic        [31:0] regs       [REGS];
   logic               ready_roll;
+  logic               accepted;
   logic        [11:0] offset;
   logic               page_ok;
   int unsigned        writes;
@@ -23,7 +24,9 @@ module sys_rb_slave_model #(
   endfunction
 
   assign offset     = port.addr[11:0];
-  assign port.ready = RESERVED || ready_roll;
+  // Ready again in the cycle after a core write is accepted, which the arbiter
+  // has promised to the core
+  assign port.ready = RESERVED || ready_roll || accepted;
   // The MPU unit also answers the TRAP page and refuses the reserved IRQ page
   assign page_ok    = (PAGE == 4'h4) ? (port.addr[15:12] != 4'h6) : (port.addr[15:12] == PAGE);
   assign port.err   = RESERVED || offset >= 12'h040 || (port.we && offset == 12'h03C) || !page_ok;
@@ -31,6 +34,7 @@ module sys_rb_slave_model #(
 
   always_ff @(posedge clk) begin
     ready_roll <= ($urandom_range(99) < ready_percent);
+    accepted   <= !rst && port.req && port.we && port.ready && !port.err && !port.host;
     if (rst) begin
       for (int r = 0; r < REGS; r++) begin
         regs[r] <= reset_value(r);

@@ -447,8 +447,10 @@ module tb_sys #(
     join
     compare_memories(32'hFFFF_FFFF, 0);
     if (core_mpu_writes) begin
-      $display("register bus held %0d cycles for MPU writes", mpu_hold_cycles);
+      $display("register bus held %0d cycles for MPU writes, %0d core writes promised",
+               mpu_hold_cycles, u_core.promised_writes);
       check(mpu_hold_cycles > 0, "no MPU write waited for a host beat");
+      check(u_core.promised_writes > 0, "no core MPU write reached its promised cycle");
     end
     $display(
         "read beats OKAY %0d SLVERR %0d DECERR %0d, write bursts OKAY %0d SLVERR %0d DECERR %0d",
@@ -703,9 +705,10 @@ module tb_sys #(
         end
       end
     join
-    $display("host register bus wait: max %0d cycles, core accesses %0d", host_wait_max,
-             u_core.stream_done);
+    $display("host register bus wait: max %0d cycles, core accesses %0d, %0d writes promised",
+             host_wait_max, u_core.stream_done, u_core.promised_writes);
     check(host_wait_max == 4, $sformatf("host wait max %0d, expected exactly 4", host_wait_max));
+    check(u_core.promised_writes > 0, "no core write reached its promised cycle");
   endtask
 
   // --------------------------------------------------------------------------
@@ -951,6 +954,11 @@ module tb_sys #(
     wait_cycles(10);
     check(master.stray_beats == 0, "R beats without a burst");
     check(mpu_priv_errors == 0, "MPU lookups with supervisor permissions or reversed span");
+    check(u_core.broken_promises == 0, $sformatf(
+          "%0d of %0d core writes not taken in their promised cycle",
+          u_core.broken_promises,
+          u_core.promised_writes
+          ));
     if (errors == 0) begin
       $display("TEST PASSED: %s, %0d cycles", test, cycle);
     end else begin
