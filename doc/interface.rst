@@ -309,8 +309,9 @@ boundary. RESUME restarts a halted core at ``DBG_PC``. STEP runs exactly one
 bundle from ``DBG_PC`` and halts again. If several bits are written at once,
 only the first of HALT, STEP and RESUME in that order is taken. A request that does not fit
 the state (HALT while halted, RESUME or STEP while running) has no effect.
-RESUME and STEP after a breakpoint halt execute the bundle at the breakpoint
-address without stopping on it again.
+The first bundle that RESUME or STEP executes is never stopped by a
+breakpoint, whatever the cause of the halt, so the core can leave a
+breakpoint address by either request.
 
 ``DBG_PC`` reads the address of the next bundle to execute. Until the first
 resume after a reset, and unless it has been written, that is
