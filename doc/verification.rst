@@ -1024,10 +1024,10 @@ gave the same values.
 ==========  =====  ====  ====  ===  ====
 Test        Build  LS0   LS1   DMA  Host
 ==========  =====  ====  ====  ===  ====
-dma_load    M      4     5     5    6
-dma_load    N      3     4     5    6
-arb_skewed  M      3     4     5    5
-arb_skewed  N      4     5     6    6
+dma_load    M      3     5     5    6
+dma_load    N      3     4     4    6
+arb_skewed  M      3     5     4    5
+arb_skewed  N      3     5     5    5
 ==========  =====  ====  ====  ===  ====
 
 In ``dma_load`` every channel owns its descriptor and 2 KiB of DTCM rows, so
@@ -1048,15 +1048,15 @@ The shares are listed below (``make test``, tests ``top_dma_load`` and
 =======  ======  ======  ===============  ========  ===============  ========
 Channel  Weight  Target  Bank cycles (M)  Dev. (M)  Bank cycles (N)  Dev. (N)
 =======  ======  ======  ===============  ========  ===============  ========
-0        1       0.100   653              +1.9 %    324              +0.3 %
-1        2       0.200   1,338            +4.4 %    641              -0.8 %
-2        3       0.300   1,811            -5.8 %    970              +0.1 %
-3        4       0.400   2,608            +1.7 %    1,296            +0.3 %
+0        1       0.100   647              +2.4 %    324              +1.2 %
+1        2       0.200   1,322            +4.6 %    632              -1.3 %
+2        3       0.300   1,763            -7.0 %    961              +0.1 %
+3        4       0.400   2,588            +2.4 %    1,284            +0.3 %
 =======  ======  ======  ===============  ========  ===============  ========
 
-The DMA took 6,410 of the 10,000 bank cycles in build M and 3,231 in build N.
-In ``arb_skewed`` the largest deviation was 6.4 percent (channel 2) in build M
-and 1.4 percent (channel 1) in build N.
+The DMA took 6,320 of the 10,000 bank cycles in build M and 3,201 in build N.
+In ``arb_skewed`` the largest deviation was 7.0 percent (channel 2) in build M
+and 0.4 percent (channels 0 and 1) in build N.
 
 The ``dtcm_load`` figures are listed below.
 
