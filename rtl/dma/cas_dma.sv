@@ -141,8 +141,6 @@ module cas_dma
   // The port is given from registered state only. A requester whose channel
   // stops drops its access and ignores the answer. DTCM words are aligned, so
   // the last byte of a word is taken without an adder.
-  localparam int WORD_LSB = $clog2(WORD_BYTES);
-
   logic                     rd_lookup_req;
   logic        [ADDR_W-1:0] rd_lookup_addr;
   logic        [ADDR_W-1:0] rd_lookup_last;

@@ -108,4 +108,22 @@ package cas_dma_pkg;
   localparam int STATUS_ERROR = 2;
   localparam int STATUS_CAUSE = 8;
 
+  // --------------------------------------------------------------------------
+  // Last byte of a system burst
+  // --------------------------------------------------------------------------
+  localparam int WORD_LSB = 3;
+  localparam int BLOCK_LSB = WORD_LSB + BEAT_W;
+
+  // A burst never crosses 64 bytes, so only the beat field is added. One that
+  // did would get a last byte below its first, which the MPU refuses.
+  function automatic logic [ADDR_W-1:0] burst_last(logic [ADDR_W-1:WORD_LSB] first,
+                                                   logic [BEAT_W-1:0] len);
+    logic [BEAT_W:0] beat;
+    beat = {1'b0, first[BLOCK_LSB-1:WORD_LSB]} + {1'b0, len};
+    if (beat[BEAT_W]) begin
+      return {first[ADDR_W-1:BLOCK_LSB], BLOCK_LSB'(0)};
+    end
+    return {first[ADDR_W-1:BLOCK_LSB], beat[BEAT_W-1:0], WORD_LSB'(WORD_BYTES - 1)};
+  endfunction
+
 endpackage

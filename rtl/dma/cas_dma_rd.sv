@@ -67,7 +67,6 @@ module cas_dma_rd
   logic                                                 ar_asked_q;
   logic [       CH_W-1:0]                               ar_chan_q;
   logic [     ADDR_W-1:0]                               ar_addr_q;
-  logic [     ADDR_W-1:0]                               ar_last_q;
   logic [     BEAT_W-1:0]                               ar_len_q;
   logic [    BLOCK_W-1:0]                               ar_blk_q;
 
@@ -122,7 +121,7 @@ module cas_dma_rd
   assign ar_deny = ar_asked_q && !stop[ar_chan_q] && !allow;
   assign ar_pass = ar_asked_q && !stop[ar_chan_q] && allow;
   assign lookup_addr = ar_addr_q;
-  assign lookup_last = ar_last_q;
+  assign lookup_last = burst_last(ar_addr_q[ADDR_W-1:WORD_LSB], ar_len_q);
   assign lookup_chan = ar_chan_q;
 
   assign ar_valid = ar_valid_q && ar_checked_q;
@@ -138,7 +137,6 @@ module cas_dma_rd
       ar_asked_q   <= 1'b0;
       ar_chan_q    <= '0;
       ar_addr_q    <= '0;
-      ar_last_q    <= '0;
       ar_len_q     <= '0;
       ar_blk_q     <= '0;
     end else if (load) begin
@@ -147,8 +145,6 @@ module cas_dma_rd
       ar_asked_q   <= 1'b0;
       ar_chan_q    <= pick_chan;
       ar_addr_q    <= bursts[pick_chan].sys_addr;
-      ar_last_q    <= bursts[pick_chan].sys_addr +
-          ((ADDR_W'(bursts[pick_chan].len) + ADDR_W'(1)) << 3) - ADDR_W'(1);
       ar_len_q     <= bursts[pick_chan].len;
       ar_blk_q     <= new_blk;
     end else if (ar_drop || ar_deny || ar_done) begin

@@ -117,7 +117,6 @@ module cas_dma_wr
   logic [    CH_W-1:0] aw_chan_q;
   logic                aw_slot_q;
   logic [  ADDR_W-1:0] aw_addr_q;
-  logic [  ADDR_W-1:0] aw_last_q;
   logic [  BEAT_W-1:0] aw_len_q;
 
   always_comb begin
@@ -154,7 +153,7 @@ module cas_dma_wr
   assign aw_deny = aw_asked_q && !stop[aw_chan_q] && !allow;
   assign aw_pass = aw_asked_q && !stop[aw_chan_q] && allow;
   assign lookup_addr = aw_addr_q;
-  assign lookup_last = aw_last_q;
+  assign lookup_last = burst_last(aw_addr_q[ADDR_W-1:WORD_LSB], aw_len_q);
   assign lookup_chan = aw_chan_q;
 
   assign aw_valid = aw_valid_q && aw_checked_q;
@@ -171,7 +170,6 @@ module cas_dma_wr
       aw_chan_q    <= '0;
       aw_slot_q    <= 1'b0;
       aw_addr_q    <= '0;
-      aw_last_q    <= '0;
       aw_len_q     <= '0;
     end else if (load) begin
       aw_valid_q   <= 1'b1;
@@ -180,8 +178,6 @@ module cas_dma_wr
       aw_chan_q    <= pick_chan;
       aw_slot_q    <= send_ptr_q[pick_chan];
       aw_addr_q    <= slot_sys_q[pick_chan][send_ptr_q[pick_chan]];
-      aw_last_q    <= slot_sys_q[pick_chan][send_ptr_q[pick_chan]] +
-          ((ADDR_W'(slot_len_q[pick_chan][send_ptr_q[pick_chan]]) + ADDR_W'(1)) << 3) - ADDR_W'(1);
       aw_len_q     <= slot_len_q[pick_chan][send_ptr_q[pick_chan]];
     end else if (aw_drop || aw_deny || aw_done) begin
       aw_valid_q   <= 1'b0;
