@@ -792,6 +792,13 @@ class cas_gen;
   // writes, so the handler can be nested. Branch tests compare with r0 because
   // no register holds zero: a shifted flag is 0 or all ones, and r0 lies
   // between the two.
+  //
+  // r0 points at the top word of the stack. A push claims its word before it
+  // writes it and a pop reads its word before it releases it, because an
+  // entry between the two bundles stacks its frame just above r0. A word
+  // released before its load could be overwritten by a nested frame, and a
+  // saved STATUS lost that way can leave IE set after the restore, so that a
+  // further entry overwrites the restored EPC.
   static function void skip_unless(cas_prog p, int bit_index, string label);
     p.one(cas_enc::i("SLLI", 28, 31, 31 - bit_index));
     p.one(cas_enc::i("SRAI", 28, 28, 31));
@@ -799,17 +806,27 @@ class cas_gen;
     p.stop();
   endfunction
 
+  static function void push(cas_prog p, int rt);
+    p.one(cas_enc::i("ADDI", R_SP, R_SP, 4));
+    p.one(cas_enc::m_imm("SW", rt, R_SP, 0));
+  endfunction
+
   static function void pop(cas_prog p, int rd);
-    p.one(cas_enc::i("ADDI", R_SP, R_SP, -4));
     p.one(cas_enc::m_imm("LW", rd, R_SP, 0));
+    p.one(cas_enc::i("ADDI", R_SP, R_SP, -4));
+  endfunction
+
+  // Empty stack, with the first push landing on IRQ_STACK
+  static function void stack_init(cas_prog p);
+    p.li(R_SP, IRQ_STACK - 32'd4);
   endfunction
 
   static function void irq_handler(cas_prog p, string prefix = "");
     logic [31:0] trap_page = cas_pkg::CTRL_BASE + 32'h5000;
     logic [31:0] irq_page = cas_pkg::CTRL_BASE + 32'h6000;
     p.label({prefix, "handler"});
-    p.one(cas_enc::m_imm("SW", 31, R_SP, 1));
-    p.one(cas_enc::m_imm("SW", 30, R_SP, 1));
+    push(p, 31);
+    push(p, 30);
     p.li(30, trap_page + 32'(cas_pkg::TRAP_CAUSE));
     p.one(cas_enc::m_imm("LW", 31, 30, 0));
     p.add_ref(cas_enc::b("BLTU", R_SP, 31, 0), {prefix, "irq_entry"}, FIX_B);
@@ -826,14 +843,14 @@ class cas_gen;
 
     // Interrupt: save, then r31 = CAUSE and r29 = the source's bit
     p.label({prefix, "irq_entry"});
-    p.one(cas_enc::m_imm("SW", 29, R_SP, 1));
-    p.one(cas_enc::m_imm("SW", 28, R_SP, 1));
+    push(p, 29);
+    push(p, 28);
     p.li(30, trap_page);
     p.one(cas_enc::m_imm("LW", 29, 30, 3));
-    p.one(cas_enc::m_imm("SW", 29, R_SP, 1));
+    push(p, 29);
     p.one(cas_enc::m_imm("LW", 28, 30, 0));
-    p.one(cas_enc::m_imm("SW", 28, R_SP, 1));
-    p.one(cas_enc::m_imm("SW", 31, R_SP, 1));
+    push(p, 28);
+    push(p, 31);
     p.one(cas_enc::i("ANDI", 31, 31, 31));
     p.one(cas_enc::u("MOVI", 29, 1));
     p.one(cas_enc::r("SLL", 29, 29, 31));
@@ -912,7 +929,7 @@ class cas_gen;
   logic [31:0] irq_action_set[25];
 
   function void irq_prologue();
-    prog.li(R_SP, IRQ_STACK);
+    stack_init(prog);
     foreach (irq_action_set[source]) begin
       bit external = (source < 16);
       logic [31:0] action = ACT_CLEAR;

@@ -44,7 +44,7 @@ class cas_irq_tests extends cas_dma_tests;
     prog.stop();
     cas_gen::irq_handler(prog);
     prog.label("start");
-    prog.li(cas_gen::R_SP, cas_gen::IRQ_STACK);
+    cas_gen::stack_init(prog);
     prog.li(R_ADDR, env.TRAP + 32'(cas_pkg::TRAP_TVEC));
     prog.li(R_SCRATCH, prog.addr_of("handler"));
     prog.one(cas_enc::m_imm("SW", R_SCRATCH, R_ADDR, 0));
