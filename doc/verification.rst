@@ -140,9 +140,11 @@ shared interrupt handler, writes a random action word for every source
 (clear its pending bit, mask it, set IE for nesting, delay loop), random
 priorities and a random enable set, and about 3 percent of the bundles
 enable that set again. The handler saves r28 to r31, EPC, STATUS and CAUSE on
-a stack at r0, which no generated syllable writes. While the program runs,
-the bench raises random lines for 1 to 300 cycles, writes the doorbell and
-starts DMA transfers that complete or are aborted, with their events armed
+a stack at r0, which no generated syllable writes. A push claims its word
+before writing it and a pop reads its word before releasing it, so an entry
+at any bundle of the handler stacks above every saved word. While the program
+runs, the bench raises random lines for 1 to 300 cycles, writes the doorbell
+and starts DMA transfers that complete or are aborted, with their events armed
 as described in section 1.2.
 
 With the MPU option (test ``random_mpu``) the prologue enables the MPU. Region 0
@@ -425,6 +427,10 @@ top_random_irq_1            tb            121   ``+test=random_irq +seed=121``
 top_random_irq_2            tb            122   ``+test=random_irq +seed=122``
 top_random_irq_3            tb            123   ``+test=random_irq +seed=123``
 top_n_random_irq            tb/n          221   ``+test=random_irq +seed=221``
+top_random_irq_4            tb            124   ``+test=random_irq +seed=124``
+top_random_irq_5            tb            125   ``+test=random_irq +seed=125``
+top_n_random_irq_2          tb/n          222   ``+test=random_irq +seed=222``
+top_n_random_irq_3          tb/n          223   ``+test=random_irq +seed=223``
 dma_drain                   dma           10    ``+test=drain``
 dma_n_drain                 dma/n         10    ``+test=drain``
 dma_bus_err_cancel          dma           11    ``+test=bus_err_cancel``
