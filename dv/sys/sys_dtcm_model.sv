@@ -44,6 +44,18 @@ module sys_dtcm_model #(
 
   assign port.gnt = port.req && gnt_roll;
 
+  // A request once the first reset edge has passed means the port ignores
+  // the reset. Before that edge the port shows its random start, which must
+  // not reach the memory, because the bench fills it before the run.
+  logic reset_taken;
+
+  initial reset_taken = 1'b0;
+
+  always @(posedge clk) begin
+    reset_taken <= rst;
+    if (rst && reset_taken && port.req) $display("[ERROR] DTCM host request during reset");
+  end
+
   always @(posedge clk) begin
     if (rst) begin
       port.rvalid <= 1'b0;
@@ -52,7 +64,7 @@ module sys_dtcm_model #(
       port.rvalid <= port.gnt && (port.rd != '0);
       if (port.gnt) grants <= grants + 1;
     end
-    if (port.gnt) begin
+    if (port.gnt && !rst) begin
       for (int b = 0; b < DTCM_BANKS; b++) begin
         if (port.bank_sel[b]) begin
           port.rdata[b] <= mem[b][port.row[b]];
