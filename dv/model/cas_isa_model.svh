@@ -1142,7 +1142,7 @@ class cas_isa_model;
     // Next bundle
     if (trap_syl) begin
       pc = fallthrough;
-      take_trap(rec, cas_pkg::CAUSE_TRAP, 32'(trap_value), fallthrough);
+      take_trap(rec, cas_pkg::CAUSE_TRAP, {{20{trap_value[11]}}, trap_value}, fallthrough);
       return rec;
     end
     if (wfi_seen) begin

@@ -368,6 +368,24 @@ module tb_model_selftest;
     expect_value("double fault", {rec.double_fault, model.stopped}, 2'b11);
     expect_value("syndrome", model.fault_synd, {1'b1, 18'd0, 5'd1, 3'd0, 5'd1});
 
+    // TRAP hands its signed imm12 to TVAL
+    prog = new();
+    prog.one(cas_enc::trap(12'hC38));
+    bad_pc = prog.here();
+    prog.one(cas_enc::trap(12'h5A5));
+    prog.label("end");
+    prog.one(cas_enc::j("J", 0));
+    prog.finish();
+    model = new(1);
+    model.load_program(prog);
+    rec = model.step();
+    expect_value("TVAL of TRAP 0xC38", {rec.trap, 5'(rec.cause), model.tval},
+                 {1'b1, 5'd8, 32'hFFFF_FC38});
+    model.pc = bad_pc;
+    rec = model.step();
+    expect_value("TVAL of TRAP 0x5A5", {rec.trap, 5'(rec.cause), model.tval},
+                 {1'b1, 5'd8, 32'h0000_05A5});
+
     // Unaligned vector load crossing into a denied granule
     prog = new();
     prog.li(1, 32'h0000_0038);
