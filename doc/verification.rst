@@ -112,6 +112,22 @@ it. The entry is then applied to the model, and the traced pc and next pc
 must match. An armed event that an entry claims is latched in the model at
 that point. Otherwise it is latched when the bench sees the channel stop.
 
+Each entry is also judged in its own cycle, with the timing of ISA section
+9.5 and the cycle table of the Microarchitecture (section Taking an
+interrupt). The offer of cycle c is selected from the controller state left
+by the commits of cycle c-2 and from the lines as the bench drove them in
+cycle c-3. It is withheld when cycle c-1 held an entry or an IRQ page write
+by the core, and STATUS.IE is taken as left by cycle c-1. An entry must be
+of a source that can win that offer, under IE, and not withheld. A bundle
+that commits or faults while a source is surely offered under IE is an
+error, unless it makes a control-register access, because the ISA lets the
+interrupt wait for a hold in EX2 and for a synchronizing refetch. A cycle
+without a bundle is not judged, because the trace does not tell a hold or a
+stall from an empty EX2. A model in WFI that goes on waiting under such an
+offer is an error. An armed DMA or host doorbell event, and the two cycles
+after it is disarmed, leave its source possibly pending. While the host
+writes the IRQ page, and for 3 cycles after, only the window check applies.
+
 A source that stays eligible under IE must be entered within 8 counted
 cycles (``IRQ_TAKE_BOUND``). A cycle counts when it commits or traps a
 bundle. A hold in EX2, a DTCM refusal, a refetch or a halt shows as a cycle

@@ -79,11 +79,13 @@ class cas_env;
     if (sb.verbose) $display("%0d line %0d set to %0d", ctl.cycle, line, value);
     ctl.irq[line]         = value;
     model.irq_lines[line] = value;
+    sb.line_set(line, value, ctl.cycle);
   endfunction
 
   function void set_lines(logic [15:0] value);
     ctl.irq         = value;
     model.irq_lines = value;
+    foreach (value[line]) sb.line_set(line, value[line], ctl.cycle);
   endfunction
 
   // --------------------------------------------------------------------------

@@ -14,6 +14,21 @@
 // necessarily the same one, and no source that beats it may have been surely
 // eligible, with IE set, in all of them.
 //
+// The entry is also judged in its own cycle, as the ISA and the
+// Microarchitecture time it. The offer of cycle c is selected from the
+// controller state after the commits of cycle c-2 and from the lines as the
+// bench left them in cycle c-3, because the lines pass two synchronizer flops
+// and the offer is registered. It is withheld after an IRQ page write by the
+// core or an entry in cycle c-1, and STATUS.IE counts as left by the commits
+// of cycle c-1. An entry in cycle c must be of a source that can win that
+// offer, under IE, and not withheld. A bundle that commits or faults in
+// cycle c while a source is surely offered under IE fails, unless it makes
+// a control-register access, because such a bundle may be held in EX2 or
+// synchronize fetch, and the ISA lets the interrupt wait for both. An armed
+// event, and the two cycles after it is disarmed, leave its source possibly
+// pending. While the host writes the IRQ page and for IRQ_HOST_SETTLE cycles
+// after, the offer is unknown and only the window check applies.
+//
 // A source that stays surely eligible with STATUS.IE set must be taken
 // within IRQ_TAKE_BOUND cycles. Only cycles that commit or trap a bundle are
 // counted, because the pipeline holds (a control-register access in EX2, a
@@ -34,6 +49,19 @@ class cas_scoreboard;
   localparam int IRQ_TAKE_BOUND = IRQ_LATENCY;
   localparam int WFI_WAKE_BOUND = 2 * IRQ_LATENCY;
   localparam int IRQ_HISTORY = 2 * IRQ_WINDOW;
+  localparam logic [31:0] IRQ_PAGE = cas_pkg::CTRL_BASE + 32'h6000;
+  localparam int LINE_DELAY = 3;
+  localparam int IRQ_HOST_SETTLE = 3;
+
+  // The offer the controller shows in one cycle
+  typedef struct {
+    bit          known;
+    bit          valid;
+    int          winner;
+    logic [24:0] possible;
+    bit          withheld;
+    bit          ie;
+  } offer_t;
 
   typedef struct {
     longint      cycle;
@@ -93,12 +121,27 @@ class cas_scoreboard;
   irq_event_t           irq_log          [$];
   int                   irq_pops;
 
+  // Exact entry cycle
+  bit                   line_base        [16];
+  longint               line_cycle       [16]         [$];
+  bit                   line_value       [16]         [$];
+  logic         [ 24:0] armed_before     [ 2];
+  offer_t               offer_now;
+  offer_t               offer_next;
+  int                   host_irq_writes;
+  longint               host_irq_done;
+  int                   exact_entries;
+  int                   exact_commits;
+
   function new(cas_isa_model model, cas_coverage coverage);
     this.model    = model;
     this.coverage = coverage;
     max_errors    = 20;
     irq_armed     = '0;
     irq_claimed   = '0;
+    host_irq_writes = 0;
+    host_irq_done   = -1000;
+    foreach (line_base[line]) line_base[line] = 1'b0;
     clear();
   endfunction
 
@@ -119,6 +162,10 @@ class cas_scoreboard;
     history_head    = 0;
     eligible_cycles = 0;
     irq_pops        = 0;
+    exact_entries   = 0;
+    exact_commits   = 0;
+    offer_now.known  = 0;
+    offer_next.known = 0;
     return_watch    = 0;
     tvec_cycle      = -1000;
     tvec_seen       = (model != null) ? model.tvec : '0;
@@ -153,13 +200,20 @@ class cas_scoreboard;
       return;
     end
     record_history();
+    offer_now  = offer_next;
+    offer_next = select_next();
     was_waiting = model.waiting;
     if (trace.intr) irq_entry(trace);
     else if (trace.commit || trace.trap) begin
       if (was_waiting && !done) wfi_wake();
       bundle(trace);
     end
-    if (!done) take_bound(trace, was_waiting);
+    if (!done) begin
+      exact_miss(trace, was_waiting);
+      take_bound(trace, was_waiting);
+    end
+    offer_next.withheld = trace.intr || irq_page_write(trace);
+    offer_next.ie       = model.ie;
     foreach (trace.sw[index]) begin
       if (trace.sw[index].we) match_scalar(int'(trace.sw[index].addr), trace.sw[index].data);
     end
@@ -270,6 +324,100 @@ class cas_scoreboard;
     history_fill = 0;
   endfunction
 
+  // The lines as the bench drives them, with the cycle of each change. Two
+  // changes in one cycle leave only the last value.
+  function void line_set(int line, bit value, longint cycle);
+    while (line_cycle[line].size() > 0 && cycle - line_cycle[line][0] > IRQ_HISTORY) begin
+      line_base[line] = line_value[line].pop_front();
+      void'(line_cycle[line].pop_front());
+    end
+    if (line_cycle[line].size() > 0 && line_cycle[line][$] == cycle) begin
+      void'(line_cycle[line].pop_back());
+      void'(line_value[line].pop_back());
+    end
+    if (value == (line_value[line].size() > 0 ? line_value[line][$] : line_base[line])) return;
+    line_cycle[line].push_back(cycle);
+    line_value[line].push_back(value);
+  endfunction
+
+  function logic [15:0] lines_at(longint cycle);
+    logic [15:0] lines;
+    foreach (line_base[line]) begin
+      lines[line] = line_base[line];
+      foreach (line_cycle[line][index]) if (line_cycle[line][index] <= cycle)
+        lines[line] = line_value[line][index];
+    end
+    return lines;
+  endfunction
+
+  // Host accesses to the IRQ page, which reach the controller at a time the
+  // bench does not see
+  function void host_irq_begin();
+    host_irq_writes++;
+  endfunction
+
+  function void host_irq_end();
+    host_irq_writes--;
+    host_irq_done = now;
+  endfunction
+
+  // The offer of the next cycle, from the state after this cycle's
+  // predecessor. Its IE and withholding are added once this cycle is applied.
+  function offer_t select_next();
+    offer_t      offer;
+    logic [24:0] uncertain = irq_armed | armed_before[0] | armed_before[1];
+    logic [24:0] sure = {model.irq_latched[24:16], lines_at(now - longint'(LINE_DELAY) + 1)};
+    logic [24:0] maybe = model.irq_eligible(uncertain & ~sure);
+    armed_before[1] = armed_before[0];
+    armed_before[0] = irq_armed;
+    offer.known    = history_fill >= LINE_DELAY && host_irq_writes == 0 &&
+        now - host_irq_done > IRQ_HOST_SETTLE && !irq_check_off;
+    offer.winner   = model.irq_winner(model.irq_eligible(sure));
+    offer.valid    = offer.winner >= 0;
+    offer.possible = '0;
+    if (offer.valid) offer.possible[offer.winner] = 1'b1;
+    for (int source = 0; source < cas_pkg::IRQ_SOURCES; source++) begin
+      if (maybe[source] && (!offer.valid || beats(source, offer.winner)))
+        offer.possible[source] = 1'b1;
+    end
+    offer.withheld = 0;
+    offer.ie       = 0;
+    return offer;
+  endfunction
+
+  function bit irq_page_write(cas_pkg::trace_t trace);
+    if (trace.intr || !trace.commit || last == null) return 0;
+    foreach (last.access[slot]) begin
+      if (last.access[slot].valid && last.access[slot].store && last.access[slot].control &&
+          last.access[slot].addr[31:12] == IRQ_PAGE[31:12])
+        return 1;
+    end
+    return 0;
+  endfunction
+
+  function bit control_access(cas_commit rec);
+    foreach (rec.access[slot]) if (rec.access[slot].valid && rec.access[slot].control) return 1;
+    return 0;
+  endfunction
+
+  // A bundle resolved, or a wait kept, while a source was surely offered
+  function void exact_miss(cas_pkg::trace_t trace, bit was_waiting);
+    bit resolved = !trace.intr && (trace.commit || trace.trap);
+    if (!offer_now.known || !offer_now.valid || !offer_now.ie || offer_now.withheld ||
+        model.stopped || trace.intr)
+      return;
+    if (resolved && last != null && control_access(last)) return;
+    if (!resolved && !was_waiting) return;
+    exact_commits++;
+    error($sformatf(
+          "source %0d offered under IE in cycle %0d, but %s",
+          offer_now.winner,
+          now,
+          resolved ? $sformatf("the bundle at %08h was not replaced", trace.pc) :
+              "the core went on waiting"
+          ));
+  endfunction
+
   function void record_history();
     logic [24:0] sure = model.irq_pending();
     history_head                  = (history_head + 1) % IRQ_HISTORY;
@@ -356,6 +504,21 @@ class cas_scoreboard;
             rival,
             model.irq_priority(rival)
             ));
+    end
+
+    // Its own cycle
+    if (offer_now.known) begin
+      exact_entries++;
+      if (offer_now.withheld || !offer_now.ie || !offer_now.possible[source]) begin
+        error($sformatf(
+              "interrupt %0d in cycle %0d against the offer of that cycle: %s, IE %0d, may win %07h",
+              source,
+              now,
+              offer_now.withheld ? "withheld" : "not withheld",
+              offer_now.ie,
+              offer_now.possible
+              ));
+      end
     end
 
     // Apply it

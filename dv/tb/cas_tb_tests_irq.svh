@@ -1155,10 +1155,12 @@ class cas_irq_tests extends cas_dma_tests;
     logic [ 1:0] resp;
     logic [31:0] unused;
     bit          any;
+    env.sb.host_irq_begin();
     env.host.write32(IRQ + 32'(offset), value, resp);
     env.expect_equal($sformatf("%s: write response", what), resp, expected);
     if (expected == RESP_OKAY)
       void'(env.model.ctrl_access({cas_pkg::PAGE_IRQ, offset}, 1, value, unused, 1, any));
+    env.sb.host_irq_end();
   endtask
 
   task automatic host_irq_read(string what, logic [11:0] offset, logic [31:0] expected);
@@ -1338,6 +1340,7 @@ class cas_irq_tests extends cas_dma_tests;
       dma_done_start(channel);
       cycles(gen.range(0, 90));
       env.host.peek(chan_reg(channel, DMA_STATUS), status_first);
+      env.sb.host_irq_begin();
       env.host.write32(IRQ + 32'(cas_pkg::IRQ_PENDING), 32'(1) << source, resp);
       env.host.peek(chan_reg(channel, DMA_STATUS), status_last);
       env.expect_equal($sformatf("attempt %0d: W1C response", attempt), resp, RESP_OKAY);
@@ -1364,6 +1367,7 @@ class cas_irq_tests extends cas_dma_tests;
       // Leave the bit clear for the next attempt of the channel
       env.host.poke(IRQ + 32'(cas_pkg::IRQ_PENDING), 32'(1) << source);
       env.model.irq_latched[source] = 1'b0;
+      env.sb.host_irq_end();
     end
     $display("irq_clear_race: %0d attempts, event first %0d, W1C first %0d, unordered %0d (%0d set)",
              attempts, counts[0], counts[2], counts[1], set_in_window);
@@ -1714,6 +1718,8 @@ class cas_irq_tests extends cas_dma_tests;
         "random_irq: %0d bundles, %0d traps, %0d interrupts, %0d returns, depth %0d at the end, %0d stimulus events",
         env.sb.commits, env.sb.traps, env.sb.irq_log.size(), env.sb.irq_pops,
         env.model.irq_stack.size(), events);
+    $display("random_irq: %0d entries judged against the offer of their own cycle",
+             env.sb.exact_entries);
     env.checks++;
     if (env.sb.irq_log.size() == 0) env.error("random_irq: no interrupt was taken");
     if (reached) env.compare_state();
