@@ -114,6 +114,22 @@ it. The entry is then applied to the model, and the traced pc and next pc
 must match. An armed event that an entry claims is latched in the model at
 that point. Otherwise it is latched when the bench sees the channel stop.
 
+Each entry is also judged in its own cycle, with the timing of ISA section
+9.5 and the cycle table of the Microarchitecture (section Taking an
+interrupt). The offer of cycle c is selected from the controller state left
+by the commits of cycle c-2 and from the lines as the bench drove them in
+cycle c-3. It is withheld when cycle c-1 held an entry or an IRQ page write
+by the core, and STATUS.IE is taken as left by cycle c-1. An entry must be
+of a source that can win that offer, under IE, and not withheld. A bundle
+that commits or faults while a source is surely offered under IE is an
+error, unless it makes a control-register access, because the ISA lets the
+interrupt wait for a hold in EX2 and for a synchronizing refetch. A cycle
+without a bundle is not judged, because the trace does not tell a hold or a
+stall from an empty EX2. A model in WFI that goes on waiting under such an
+offer is an error. An armed DMA or host doorbell event, and the two cycles
+after it is disarmed, leave its source possibly pending. While the host
+writes the IRQ page, and for 3 cycles after, only the window check applies.
+
 A source that stays eligible under IE must be entered within 8 counted
 cycles (``IRQ_TAKE_BOUND``). A cycle counts when it commits or traps a
 bundle. A hold in EX2, a DTCM refusal, a refetch or a halt shows as a cycle
@@ -142,9 +158,11 @@ shared interrupt handler, writes a random action word for every source
 (clear its pending bit, mask it, set IE for nesting, delay loop), random
 priorities and a random enable set, and about 3 percent of the bundles
 enable that set again. The handler saves r28 to r31, EPC, STATUS and CAUSE on
-a stack at r0, which no generated syllable writes. While the program runs,
-the bench raises random lines for 1 to 300 cycles, writes the doorbell and
-starts DMA transfers that complete or are aborted, with their events armed
+a stack at r0, which no generated syllable writes. A push claims its word
+before writing it and a pop reads its word before releasing it, so an entry
+at any bundle of the handler stacks above every saved word. While the program
+runs, the bench raises random lines for 1 to 300 cycles, writes the doorbell
+and starts DMA transfers that complete or are aborted, with their events armed
 as described in section 1.2.
 
 With the MPU option (test ``random_mpu``) the prologue enables the MPU. Region 0
@@ -469,6 +487,10 @@ top_random_irq_1            tb            121   ``+test=random_irq +seed=121``
 top_random_irq_2            tb            122   ``+test=random_irq +seed=122``
 top_random_irq_3            tb            123   ``+test=random_irq +seed=123``
 top_n_random_irq            tb/n          221   ``+test=random_irq +seed=221``
+top_random_irq_4            tb            124   ``+test=random_irq +seed=124``
+top_random_irq_5            tb            125   ``+test=random_irq +seed=125``
+top_n_random_irq_2          tb/n          222   ``+test=random_irq +seed=222``
+top_n_random_irq_3          tb/n          223   ``+test=random_irq +seed=223``
 dma_drain                   dma           10    ``+test=drain``
 dma_n_drain                 dma/n         10    ``+test=drain``
 dma_bus_err_cancel          dma           11    ``+test=bus_err_cancel``
