@@ -197,12 +197,12 @@ The known issues are listed below, one line each with its reason.
   a count of 0 listed above, so `top_loop_sweep_strict` and
   `top_n_loop_sweep_strict` and five grid tests of the fetch bench are known
   failures. Two attempts were made at each.
-- `top_random_irq_2` is a known failure. Its generated interrupt handler is
-  interrupted inside its own epilogue and then pops from below its stack, so
-  it reads DTCM words that were never written. The design and the model
-  agree on every bundle, interrupt and register up to that load.
-- An interrupt entry is judged at the top level against conditions that each
-  held in some cycle of an 8-cycle window, not all in one cycle, and the
-  same-cycle meeting of an `IRQ_PENDING` clear with a new event is not pinned
-  to one cycle at the top level, because the event cycle is not visible at
-  the ports.
+- The top-level scoreboard checks an interrupt entry against the exact cycle
+  in which the controller offers it, but it falls back to an 8-cycle window
+  for bundles with a control-register access, for cycles with no bundle in
+  EX2, for armed DMA and doorbell events, and for the cycles around a host
+  write to the IRQ page. An entry one cycle early or late is caught by
+  `top_irq_latency` and `top_irq_lines`, not always by the random tests.
+- Two debug cases have no top-level test: a `DBG_REG_DATA` read in the cycle
+  after a `DBG_REG_SEL` write (the read's wait cycle), and a STEP from a
+  halt other than BREAK at a breakpoint address.
