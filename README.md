@@ -6,6 +6,13 @@ cycle to a scalar slot, two load-store slots and two 128-bit vector slots. The
 core has its own instruction and data TCMs, an MPU and a host port, and runs
 at a target clock of 307.2 MHz.
 
+This is release 1.0. The features below work in both builds unless a build is
+named, every figure under "Measured results" names the make target that
+measured it, and what is missed or untested is listed under "Known issues".
+Build M has a 128 KiB DTCM, the turbo instructions and an AXI4 system master.
+Build N has a 64 KiB DTCM and an AHB5 master, and takes the turbo instructions
+as illegal.
+
 ## Block diagram
 
 ```
