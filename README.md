@@ -44,7 +44,8 @@ as illegal.
 - Scalar ALU, two-stage 32x32 multiply, branches with static hints, loop
   setup, CSRs and predicate logic.
 - V0: eight real or four complex 16x16 MACs a cycle into 32-bit accumulator
-  pairs, rounding shifts with saturation, vector ALU, turbo extrinsic.
+  pairs, rounding shifts with saturation, vector ALU, turbo extrinsic (build
+  M only).
 - V1: vector ALU, shuffles, soft-bit pack to 8, 6 and 4 bits and unpack,
   turbo forward and backward ACS (build M only).
 - Two address generators with post-increment, circular and bit-reversed
