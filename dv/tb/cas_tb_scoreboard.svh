@@ -448,10 +448,10 @@ class cas_scoreboard;
     int rival = -1;
     irq_event_t entry;
     cas_commit rec;
-    if (done) begin
-      error($sformatf("interrupt %0d traced after the end of the program", source));
-      return;
-    end
+    // The model stops at the end bundle, but an entry can still be made
+    // before that bundle reaches EX2. The handler returns to it, and its
+    // breakpoint halts the core then, so the run goes on until that return.
+    done = 0;
     if (model.stopped) begin
       error($sformatf("interrupt %0d traced after the model stopped on a double fault", source));
       return;
