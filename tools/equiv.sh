@@ -2,8 +2,9 @@
 # ============================================================================
 # equiv.sh : eqcheck proof of a synthesized netlist against its RTL
 # ============================================================================
-# Usage: tools/equiv.sh BUILD TOP FILE_LIST SYNTH_DIR [NETLIST]
-# NETLIST is the routed netlist, and the synthesized one when it is left out.
+# Usage: tools/equiv.sh BUILD TOP FILE_LIST SYNTH_DIR [NETLIST] [PARAMETERS]
+# NETLIST is the routed netlist, and the synthesized one when it is left out
+# or empty. PARAMETERS are the top's, as given to synthesis.
 # The inner stages of synthesis serve as hints in both cases.
 set -euo pipefail
 
@@ -12,6 +13,7 @@ top=$2
 file_list=$3
 synth_dir=$4
 netlist=${5:-$synth_dir/$top.v}
+read -r -a parameters <<<"${6:-}"
 root=$PWD
 
 if [[ ! -s "$netlist" ]]; then
@@ -43,6 +45,9 @@ ref_args=(--top "$top" -D CAS_ASAP7_MACROS -f "$file_list" -o "$work/in/ref.v"
   --findings "$work/findings.txt")
 for lib in "${macro_libs[@]}"; do
   ref_args+=(--lib "$lib")
+done
+for parameter in "${parameters[@]}"; do
+  ref_args+=(-G "$parameter")
 done
 gatesyn ref "${ref_args[@]}"
 

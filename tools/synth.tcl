@@ -1,9 +1,9 @@
 # ============================================================================
 # synth.tcl : gatesyn synthesis run with its timing reports
 # ============================================================================
-# Arguments: TOP FILE_LIST OUT_DIR RESET THREADS SDC LIBS DONT_USE, where the
-# last two are Tcl lists.
-lassign $argv top file_list out_dir reset threads sdc libs dont_use
+# Arguments: TOP FILE_LIST OUT_DIR RESET THREADS SDC LIBS DONT_USE PARAMETERS,
+# where the last three are Tcl lists (PARAMETERS of NAME=VALUE for the top).
+lassign $argv top file_list out_dir reset threads sdc libs dont_use parameters
 
 # ----------------------------------------------------------------------------
 # File list
@@ -24,6 +24,11 @@ foreach line [split [read $list_file] "\n"] {
 }
 close $list_file
 
+set top_parameters {}
+foreach parameter $parameters {
+  lappend top_parameters -parameter $parameter
+}
+
 # ----------------------------------------------------------------------------
 # Libraries, design and constraints
 # ----------------------------------------------------------------------------
@@ -35,7 +40,7 @@ if {$reset ne "none"} {
   set_reset_inputs $reset
 }
 set_design_rules -same_polarity
-read_rtl -top $top -define CAS_ASAP7_MACROS {*}$includes {*}$sources
+read_rtl -top $top -define CAS_ASAP7_MACROS {*}$top_parameters {*}$includes {*}$sources
 read_sdc $sdc
 
 # ----------------------------------------------------------------------------

@@ -2,7 +2,8 @@
 # tools.mk : command lines of the synthesis and sign-off tools
 # ============================================================================
 # Each function takes the build (m or n), the top, its file list and an output
-# folder. Synthesis also takes the name of the reset input.
+# folder. Synthesis also takes the name of the reset input, and synthesis and
+# equivalence take the top's parameters as NAME=VALUE words.
 
 # ----------------------------------------------------------------------------
 # Elaboration check
@@ -13,13 +14,14 @@ elab_check = gatesyn lint --top $(2) --rules chip --no-latches -f $(3)
 # ----------------------------------------------------------------------------
 # Synthesis at the slow corner, with stages kept for equivalence
 # ----------------------------------------------------------------------------
-synthesize = JOBS=$(JOBS) tools/synth.sh $(1) $(2) $(3) $(4) $(5)
+synthesize = JOBS=$(JOBS) tools/synth.sh $(1) $(2) $(3) $(4) $(5) '$(strip $(6))'
 
 # ----------------------------------------------------------------------------
 # Equivalence of the synthesized netlist with the RTL
 # ----------------------------------------------------------------------------
-# An optional fifth argument names the routed netlist to prove in its place.
-equivalence = tools/equiv.sh $(1) $(2) $(3) $(4) $(5)
+# The fifth argument names the routed netlist to prove in place of the
+# synthesized one, and is empty for the latter.
+equivalence = tools/equiv.sh $(1) $(2) $(3) $(4) '$(strip $(5))' '$(strip $(6))'
 
 # ----------------------------------------------------------------------------
 # Place and route under OpenROAD-flow-scripts
