@@ -45,9 +45,11 @@ set_load 10 [all_outputs]
 # delays from time_ports.tcl once the clock tree is built. Its net is
 # unbuffered until then, so timing it here reports a fan-out that never exists.
 
-# The interrupt lines come from other clock domains and enter through
-# cas_sync, so their first flop is not timed.
+# The interrupt lines of a top come from other clock domains and enter
+# through cas_sync, so their first flop is not timed. Only a top has rst_n.
+# The irq inputs of cas_mpu laid out alone come from the synchronizer's flops
+# and stay timed.
 set irq_ports [get_ports -quiet {irq[*]}]
-if {[llength $irq_ports] > 0} {
+if {[llength $irq_ports] > 0 && [llength [get_ports -quiet rst_n]] > 0} {
   set_false_path -from $irq_ports
 }
