@@ -14,7 +14,19 @@ FLOW_LIST  ?= rtl/cas_$(FLOW_BUILD).f
 FLOW_RESET ?= $(if $(filter cas_top_%,$(FLOW_TOP)),rst_n,$(if $(FLOW_UNIT_RESET),rst,none))
 
 # A unit's reset is rst, and the datapath slots have none
-FLOW_UNIT_RESET = $(shell grep -lE '^ *input +logic +rst,' $(wildcard rtl/*/$(FLOW_TOP).sv))
+FLOW_UNIT_FILE  = $(wildcard rtl/*/$(FLOW_TOP).sv)
+FLOW_UNIT_RESET = $(shell grep -lE '^ *input +logic +rst,' $(FLOW_UNIT_FILE))
+
+# A unit is given the parameters of FLOW_BUILD that it declares, and a top
+# sets its own
+FLOW_BUILD_M_m = 1
+FLOW_BUILD_M_n = 0
+FLOW_ROW_W_m   = $(shell sed -n 's/^ *localparam int DTCM_ROW_W_M *= *\([0-9]*\);.*/\1/p' rtl/common/cas_pkg.sv)
+FLOW_ROW_W_n   = $(shell sed -n 's/^ *localparam int DTCM_ROW_W_N *= *\([0-9]*\);.*/\1/p' rtl/common/cas_pkg.sv)
+flow_declares  = $(if $(FLOW_UNIT_FILE),$(shell grep -lwE 'parameter +(bit|int) +$(1)' $(FLOW_UNIT_FILE)))
+FLOW_PARAMS   ?= $(if $(filter cas_top_%,$(FLOW_TOP)),,$(strip \
+  $(if $(call flow_declares,BUILD_M),BUILD_M=$(FLOW_BUILD_M_$(FLOW_BUILD))) \
+  $(if $(call flow_declares,ROW_W),ROW_W=$(FLOW_ROW_W_$(FLOW_BUILD)))))
 
 include tools/tools.mk
 include formal/formal.mk
@@ -73,39 +85,42 @@ mutants-ci:
 # ----------------------------------------------------------------------------
 # Reference flow, outside CI
 # ----------------------------------------------------------------------------
-SYNTH_DIR = $(BUILD)/synth/$(FLOW_TOP)
+SYNTH_DIR = $(BUILD)/synth/$(FLOW_BUILD)/$(FLOW_TOP)
 
 synth:
-	$(call synthesize,$(FLOW_BUILD),$(FLOW_TOP),$(FLOW_LIST),$(SYNTH_DIR),$(FLOW_RESET))
+	$(call synthesize,$(FLOW_BUILD),$(FLOW_TOP),$(FLOW_LIST),$(SYNTH_DIR),$(FLOW_RESET),$(FLOW_PARAMS))
 
 # equiv proves the routed netlist of FLOW_TOP and fails when there is none,
 # and equiv-synth proves the synthesized netlist.
 ROUTED_NETLIST = $(PNR_DIR)/results/asap7/cascais_$(FLOW_BUILD)/base/6_final.v
 
 equiv:
-	$(call equivalence,$(FLOW_BUILD),$(FLOW_TOP),$(FLOW_LIST),$(SYNTH_DIR),$(ROUTED_NETLIST))
+	$(call equivalence,$(FLOW_BUILD),$(FLOW_TOP),$(FLOW_LIST),$(SYNTH_DIR),$(ROUTED_NETLIST),$(FLOW_PARAMS))
 
 equiv-synth: synth
-	$(call equivalence,$(FLOW_BUILD),$(FLOW_TOP),$(FLOW_LIST),$(SYNTH_DIR))
+	$(call equivalence,$(FLOW_BUILD),$(FLOW_TOP),$(FLOW_LIST),$(SYNTH_DIR),,$(FLOW_PARAMS))
 
 # Each layout is judged by its reports: every net routed, no DRC violation
 # after routing, and no negative setup or hold slack at either corner.
-PNR_DIR = $(BUILD)/pnr/$(FLOW_TOP)
+PNR_DIR = $(BUILD)/pnr/$(FLOW_BUILD)/$(FLOW_TOP)
 
 pnr: synth
 	$(call place_and_route,$(FLOW_BUILD),$(FLOW_TOP),$(SYNTH_DIR)/$(FLOW_TOP).v,$(PNR_DIR))
 	$(call layout_check,$(PNR_DIR),cascais_$(FLOW_BUILD))
 
-# Unit-by-unit layout and equivalence of build M, one unit after another.
-# Every unit is run, and the target fails if any of them failed. Units are
-# synthesized with their default parameters, which are those of build M.
-FLOW_UNITS ?= cas_dtcm cas_v0 cas_v1 cas_scalar cas_fetch cas_decode cas_lsu cas_mpu cas_dma \
-  cas_sys
+# Unit-by-unit layout and equivalence of FLOW_BUILD, one unit after another.
+# Every unit is run, and the target fails if any of them failed. cas_scalar
+# and cas_mpu take no build parameter, so their build M layout serves build N.
+FLOW_UNITS_m = cas_dtcm cas_v0 cas_v1 cas_scalar cas_dma_axi cas_fetch cas_decode cas_lsu \
+  cas_mpu cas_dma cas_sys
+FLOW_UNITS_n = cas_dtcm cas_v0 cas_v1 cas_dma_ahb cas_fetch cas_decode cas_lsu cas_dma cas_sys
+FLOW_UNITS  ?= $(FLOW_UNITS_$(FLOW_BUILD))
 
 pnr-units:
 	@failed=""; \
 	for unit in $(FLOW_UNITS); do \
-	  $(MAKE) --no-print-directory pnr equiv FLOW_TOP=$$unit || failed="$$failed $$unit"; \
+	  $(MAKE) --no-print-directory pnr equiv FLOW_BUILD=$(FLOW_BUILD) FLOW_TOP=$$unit \
+	    || failed="$$failed $$unit"; \
 	done; \
 	if [ -n "$$failed" ]; then echo "pnr-units: failed:$$failed"; exit 1; fi
 
@@ -116,7 +131,7 @@ pnr-units:
 # FLOW_BUILD, and gate-reset checks that every control output is known after
 # a reset from X. Neither builds the netlist, so both fail when it is missing.
 GATE_TOP     = cas_top_$(FLOW_BUILD)
-GATE_NETLIST = $(BUILD)/synth/$(GATE_TOP)/$(GATE_TOP).v
+GATE_NETLIST = $(BUILD)/synth/$(FLOW_BUILD)/$(GATE_TOP)/$(GATE_TOP).v
 GATE_DIR     = $(BUILD)/gate/$(GATE_TOP)
 GATE_TEST   ?= smoke
 GATE_ARGS_m  =
