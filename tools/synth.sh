@@ -2,9 +2,10 @@
 # ============================================================================
 # synth.sh : gatesyn synthesis of one build at the slow corner
 # ============================================================================
-# Usage: tools/synth.sh BUILD TOP FILE_LIST OUT_DIR [RESET] [PARAMETERS]
+# Usage: tools/synth.sh BUILD TOP FILE_LIST OUT_DIR [RESET] [PARAMETERS] [BOXES]
 # RESET is none for a unit without a reset input. PARAMETERS is one word of
-# NAME=VALUE pairs for the top, separated by spaces.
+# NAME=VALUE pairs for the top, separated by spaces, and BOXES one word of
+# modules to leave as black boxes.
 # The run itself is tools/synth.tcl, which also writes the timing reports.
 set -euo pipefail
 
@@ -14,6 +15,7 @@ file_list=$3
 out_dir=$4
 reset=${5:-rst_n}
 parameters=${6:-}
+boxes=${7:-}
 threads=${JOBS:-$(nproc)}
 
 if [[ -z "${FLOW_HOME:-}" || ! -f "$FLOW_HOME/Makefile" ]]; then
@@ -45,7 +47,7 @@ mkdir -p "$out_dir"
 rm -rf "$out_dir/stages"
 rm -f "$out_dir/$top.v" "$out_dir"/{results,estimate,paths,endpoints,checks,stat}.txt
 gatesyn tools/synth.tcl "$top" "$file_list" "$out_dir" "$reset" "$threads" syn/cas_top.sdc \
-  "${std_libs[*]} ${macro_libs[*]}" "${dont_use[*]}" "$parameters" 2>&1 | tee "$out_dir/synth.log"
+  "${std_libs[*]} ${macro_libs[*]}" "${dont_use[*]}" "$parameters" "$boxes" 2>&1 | tee "$out_dir/synth.log"
 
 # ----------------------------------------------------------------------------
 # Checks on the run

@@ -1,9 +1,10 @@
 # ============================================================================
 # synth.tcl : gatesyn synthesis run with its timing reports
 # ============================================================================
-# Arguments: TOP FILE_LIST OUT_DIR RESET THREADS SDC LIBS DONT_USE PARAMETERS,
-# where the last three are Tcl lists (PARAMETERS of NAME=VALUE for the top).
-lassign $argv top file_list out_dir reset threads sdc libs dont_use parameters
+# Arguments: TOP FILE_LIST OUT_DIR RESET THREADS SDC LIBS DONT_USE PARAMETERS
+# BOXES, where the last four are Tcl lists (PARAMETERS of NAME=VALUE for the
+# top, BOXES of modules left as black boxes).
+lassign $argv top file_list out_dir reset threads sdc libs dont_use parameters boxes
 
 # ----------------------------------------------------------------------------
 # File list
@@ -24,9 +25,12 @@ foreach line [split [read $list_file] "\n"] {
 }
 close $list_file
 
-set top_parameters {}
+set read_options {}
 foreach parameter $parameters {
-  lappend top_parameters -parameter $parameter
+  lappend read_options -parameter $parameter
+}
+foreach box $boxes {
+  lappend read_options -blackbox $box
 }
 
 # ----------------------------------------------------------------------------
@@ -40,7 +44,7 @@ if {$reset ne "none"} {
   set_reset_inputs $reset
 }
 set_design_rules -same_polarity
-read_rtl -top $top -define CAS_ASAP7_MACROS {*}$top_parameters {*}$includes {*}$sources
+read_rtl -top $top -define CAS_ASAP7_MACROS {*}$read_options {*}$includes {*}$sources
 read_sdc $sdc
 
 # ----------------------------------------------------------------------------
