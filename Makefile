@@ -26,12 +26,16 @@ FLOW_ROW_W_n   = $(shell sed -n 's/^ *localparam int DTCM_ROW_W_N *= *\([0-9]*\)
 flow_declares  = $(if $(FLOW_UNIT_FILE),$(shell grep -lwE 'parameter +(bit|int) +$(1)' $(FLOW_UNIT_FILE)))
 FLOW_PARAMS   ?= $(if $(filter cas_top_%,$(FLOW_TOP)),,$(strip \
   $(if $(call flow_declares,BUILD_M),BUILD_M=$(FLOW_BUILD_M_$(FLOW_BUILD))) \
-  $(if $(call flow_declares,ROW_W),ROW_W=$(FLOW_ROW_W_$(FLOW_BUILD)))))
+  $(if $(call flow_declares,ROW_W),ROW_W=$(FLOW_ROW_W_$(FLOW_BUILD))) \
+  $(FLOW_PARAMS_$(FLOW_TOP))))
+
+# The interrupt synchronizer is laid out at the width that cas_dsp gives it
+FLOW_PARAMS_cas_sync = WIDTH=$(shell sed -n 's/^ *localparam int *IRQ_EXT *= *\([0-9]*\);.*/\1/p' rtl/common/cas_pkg.sv)
 
 include tools/tools.mk
 include formal/formal.mk
 
-.PHONY: all lint test elab coverage mutants mutants-ci synth equiv equiv-synth pnr pnr-units gate gate-test gate-reset clean
+.PHONY: all lint test elab coverage mutants mutants-ci synth synth-glue equiv equiv-synth pnr pnr-units gate gate-test gate-reset clean
 
 all: lint test elab
 
@@ -90,6 +94,14 @@ SYNTH_DIR = $(BUILD)/synth/$(FLOW_BUILD)/$(FLOW_TOP)
 synth:
 	$(call synthesize,$(FLOW_BUILD),$(FLOW_TOP),$(FLOW_LIST),$(SYNTH_DIR),$(FLOW_RESET),$(FLOW_PARAMS))
 
+# synth-glue synthesizes a whole build with every laid-out unit left as a
+# black box, so that its netlist holds only the logic outside the units.
+GLUE_DIR = $(BUILD)/synth/$(FLOW_BUILD)/$(FLOW_TOP)_glue
+
+synth-glue:
+	$(call synthesize,$(FLOW_BUILD),$(FLOW_TOP),$(FLOW_LIST),$(GLUE_DIR),$(FLOW_RESET),, \
+	  $(FLOW_UNITS_$(FLOW_BUILD)) $(FLOW_SHARED_UNITS))
+
 # equiv proves the routed netlist of FLOW_TOP and fails when there is none,
 # and equiv-synth proves the synthesized netlist.
 ROUTED_NETLIST = $(PNR_DIR)/results/asap7/cascais_$(FLOW_BUILD)/base/6_final.v
@@ -109,10 +121,12 @@ pnr: synth
 	$(call layout_check,$(PNR_DIR),cascais_$(FLOW_BUILD))
 
 # Unit-by-unit layout and equivalence of FLOW_BUILD, one unit after another.
-# Every unit is run, and the target fails if any of them failed. cas_scalar
-# and cas_mpu take no build parameter, so their build M layout serves build N.
-FLOW_UNITS_m = cas_dtcm cas_v0 cas_v1 cas_scalar cas_dma_axi cas_fetch cas_decode cas_lsu \
-  cas_mpu cas_dma cas_sys
+# Every unit is run, and the target fails if any of them failed. cas_scalar,
+# cas_mpu and the interrupt synchronizer take no build parameter, so their
+# build M layout serves build N.
+FLOW_SHARED_UNITS = cas_scalar cas_mpu cas_sync
+FLOW_UNITS_m = cas_dtcm cas_v0 cas_v1 cas_scalar cas_sync cas_dma_axi cas_fetch cas_decode \
+  cas_lsu cas_mpu cas_dma cas_sys
 FLOW_UNITS_n = cas_dtcm cas_v0 cas_v1 cas_dma_ahb cas_fetch cas_decode cas_lsu cas_dma cas_sys
 FLOW_UNITS  ?= $(FLOW_UNITS_$(FLOW_BUILD))
 
