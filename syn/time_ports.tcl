@@ -33,13 +33,18 @@ foreach pin [all_registers -edge_triggered -clock_pins] {
   }
   lappend reg_clocks [list [get_property $pin arrival_max_rise] $pin]
 }
+# A unit without registers (the AXI4 bridge) has only paths from port to
+# port, so its delays count from the clock port as in the SDC.
+set reference {}
 if {[llength $reg_clocks] == 0} {
-  error "time_ports.tcl: no register clock pin to count port delays from"
+  puts "time_ports.tcl: no register, so port delays count from the clock port"
+} else {
+  set reg_clocks [lsort -real -index 0 $reg_clocks]
+  lassign [lindex $reg_clocks [expr {[llength $reg_clocks] / 2}]] ref_latency ref_pin
+  set reference [list -reference_pin $ref_pin]
+  puts [format "time_ports.tcl: port delays count from %s (%.1f ps, registers %.1f to %.1f ps)" \
+    [get_full_name $ref_pin] $ref_latency [lindex $reg_clocks 0 0] [lindex $reg_clocks end 0]]
 }
-set reg_clocks [lsort -real -index 0 $reg_clocks]
-lassign [lindex $reg_clocks [expr {[llength $reg_clocks] / 2}]] ref_latency ref_pin
-puts [format "time_ports.tcl: port delays count from %s (%.1f ps, registers %.1f to %.1f ps)" \
-  [get_full_name $ref_pin] $ref_latency [lindex $reg_clocks 0 0] [lindex $reg_clocks end 0]]
 
 # ----------------------------------------------------------------------------
 # Port delays, reset included
@@ -52,10 +57,10 @@ foreach port [all_inputs] {
     lappend inputs $port
   }
 }
-set_input_delay  -max $input_max  -clock clk -reference_pin $ref_pin $inputs
-set_input_delay  -min $input_min  -clock clk -reference_pin $ref_pin $inputs
-set_output_delay -max $output_max -clock clk -reference_pin $ref_pin [all_outputs]
-set_output_delay -min $output_min -clock clk -reference_pin $ref_pin [all_outputs]
+set_input_delay  -max $input_max  -clock clk {*}$reference $inputs
+set_input_delay  -min $input_min  -clock clk {*}$reference $inputs
+set_output_delay -max $output_max -clock clk {*}$reference [all_outputs]
+set_output_delay -min $output_min -clock clk {*}$reference [all_outputs]
 
 # ----------------------------------------------------------------------------
 # Repair against the new delays
