@@ -53,6 +53,8 @@ File                                   Contents
 ``dv/tb/tb_cas_top.sv``                Top, clock, port monitors, cycle watchdog
 ``dv/tb/bench.vlt``                    Lint waivers of the bench, each with its reason
 ``dv/tb/n/bench.f``                    The same bench compiled for build N
+``rtl/chk/cas_chk_m.f``                Bound checkers compiled into the top-level benches of
+                                       build M, and ``cas_chk_n.f`` those of build N
 ``dv/tb/kernels/tb_turbo_kernel.sv``   Turbo half-iteration kernel on the top level, checked
                                        against case files of the fixed-point model
 ``dv/irq/tb_irq.sv``                   Interrupt controller in ``cas_mpu`` through its register
@@ -198,6 +200,48 @@ stage (``s2_chan_q`` in ``cas_dma_tcm``) is read because the DTCM interface
 does not carry it. A test may give each channel DTCM ranges of its own, and the
 monitor then assigns every DMA bank cycle to the channel that owns its address
 and counts the grants where the probed channel differs.
+
+1.6 Bound checkers
+------------------
+
+The checker modules of ``rtl/chk`` hold the concurrent assertions of each
+unit. They are compiled into every top-level bench and into the turbo kernel
+bench, as they are into the unit benches, and bound into the design. A failed
+assertion prints an ``%Error`` line and stops the simulation, which fails the
+test. They are left out of ``dv/gate/top.f``, because a synthesized netlist
+has none of the nets they read.
+
+Every test starts from random register values. The core reset is a register
+that follows the block reset and can start deasserted. Each checker
+therefore keeps its assertions off while its unit's reset is asserted
+and until it has seen that reset once. The checkers and the resets they wait
+for are listed below.
+
+===================  ================================  ==========================================
+Checker              Bound in                          Reset
+===================  ================================  ==========================================
+``cas_fetch_chk``    ``cas_fetch``                     Block reset for the ITCM host port, core
+                                                       reset for the rest
+``cas_decode_chk``   ``cas_pipe``                      Core reset
+``cas_vector_chk``   ``cas_core``                      Core reset, which clears the issue stage
+                                                       of the slots
+``cas_lsu_chk``      ``cas_lsu``                       Core reset
+``cas_mpu_chk``      ``cas_mpu``                       Block reset, and the core reset as well
+                                                       for the fault state
+``cas_irq_chk``      ``cas_mpu``                       Block or core reset
+``cas_dtcm_chk``     ``cas_dtcm``                      Block reset
+``cas_dma_chk``      ``cas_dma``                       Block reset
+``cas_dma_ahb_chk``  ``cas_dma_ahb``, build N          Block reset
+``cas_sys_chk``      ``cas_sys``                       Block reset
+``cas_common_chk``   ``cas_ram_sp``, ``cas_ram_1r1w``  None
+===================  ================================  ==========================================
+
+The checks of the reset values themselves (the host port's ready signals and
+the DTCM grants during reset) start at the second edge of the first reset.
+The vector slots have no reset, so their checkers are bound in ``cas_core``;
+the vector unit bench binds them to its own first cycle instead. The RAM
+wrappers have no reset either, and their address check cannot fail at the
+power-of-two depths the design uses.
 
 2 Running
 =========
@@ -846,9 +890,11 @@ The test is described below.
 ======================  =====================================================================
 Test                    Checks
 ======================  =====================================================================
-lsu_regbus_promise      Over 200,000 cycles every promised cycle must be ready without error
-                        and the host must be granted within 4 cycles. A promise left
-                        uncommitted and a host turn during a core write must both occur
+lsu_regbus_promise      Over 200,000 cycles the arbiter's ``promise`` must match the bench's
+                        own record of accepted writes, every promised cycle must be ready
+                        without error and the host must be granted within 4 cycles. A
+                        promise left uncommitted and a host turn during a core write must
+                        both occur
 ======================  =====================================================================
 
 4 Cover points
@@ -1024,10 +1070,10 @@ gave the same values.
 ==========  =====  ====  ====  ===  ====
 Test        Build  LS0   LS1   DMA  Host
 ==========  =====  ====  ====  ===  ====
-dma_load    M      4     5     5    6
-dma_load    N      3     4     5    6
-arb_skewed  M      3     4     5    5
-arb_skewed  N      4     5     6    6
+dma_load    M      3     5     5    6
+dma_load    N      3     4     4    6
+arb_skewed  M      3     5     4    5
+arb_skewed  N      3     5     5    5
 ==========  =====  ====  ====  ===  ====
 
 In ``dma_load`` every channel owns its descriptor and 2 KiB of DTCM rows, so
@@ -1048,15 +1094,15 @@ The shares are listed below (``make test``, tests ``top_dma_load`` and
 =======  ======  ======  ===============  ========  ===============  ========
 Channel  Weight  Target  Bank cycles (M)  Dev. (M)  Bank cycles (N)  Dev. (N)
 =======  ======  ======  ===============  ========  ===============  ========
-0        1       0.100   653              +1.9 %    324              +0.3 %
-1        2       0.200   1,338            +4.4 %    641              -0.8 %
-2        3       0.300   1,811            -5.8 %    970              +0.1 %
-3        4       0.400   2,608            +1.7 %    1,296            +0.3 %
+0        1       0.100   647              +2.4 %    324              +1.2 %
+1        2       0.200   1,322            +4.6 %    632              -1.3 %
+2        3       0.300   1,763            -7.0 %    961              +0.1 %
+3        4       0.400   2,588            +2.4 %    1,284            +0.3 %
 =======  ======  ======  ===============  ========  ===============  ========
 
-The DMA took 6,410 of the 10,000 bank cycles in build M and 3,231 in build N.
-In ``arb_skewed`` the largest deviation was 6.4 percent (channel 2) in build M
-and 1.4 percent (channel 1) in build N.
+The DMA took 6,320 of the 10,000 bank cycles in build M and 3,201 in build N.
+In ``arb_skewed`` the largest deviation was 7.0 percent (channel 2) in build M
+and 0.4 percent (channels 0 and 1) in build N.
 
 The ``dtcm_load`` figures are listed below.
 
@@ -1252,9 +1298,9 @@ tests with ``verilator_coverage``. ``dv/coverage_report.py`` then sums the
 points of each source location over all instances and benches, so a line
 reached in a unit bench and in the top-level bench counts once. The figures are
 taken over the files of ``rtl/cas_m.f`` and ``rtl/cas_n.f``, and the checkers
-in ``rtl/chk`` are left out. The report is printed and written to
-``coverage/report.txt`` in the build folder, beside ``uncovered.txt``, the
-merged database and an annotated copy of each source.
+in ``rtl/chk`` are left out, although the benches compile them. The report is
+printed and written to ``coverage/report.txt`` in the build folder, beside
+``uncovered.txt``, the merged database and an annotated copy of each source.
 
 8.1 Counted items
 -----------------

@@ -3,7 +3,7 @@
 // ============================================================================
 bind cas_sys cas_sys_chk u_sys_chk (
     .clk             (clk),
-    .rst             (rst),
+    .rst_in          (rst),
     .awvalid         (s_axi_awvalid),
     .awready         (s_axi_awready),
     .wvalid          (s_axi_wvalid),
@@ -29,7 +29,12 @@ bind cas_sys cas_sys_chk u_sys_chk (
     .host_rb_ready   (host_rb.ready),
     .host_rb_payload ({host_rb.we, host_rb.addr, host_rb.wdata}),
     .core_rb_req     (core_rb.req),
+    .core_rb_we      (core_rb.we),
     .core_rb_ready   (core_rb.ready),
+    .core_rb_err     (core_rb.err),
+    .core_rb_promise (core_rb.promise),
+    .core_rb_payload ({core_rb.we, core_rb.addr, core_rb.wdata}),
+    .core_rb_blocked (u_regbus_arb.core_withhold || u_regbus_arb.drain_wait || u_regbus_arb.hold),
     .host_grant      (u_regbus_arb.host_grant),
     .core_grant      (u_regbus_arb.core_grant),
     .slave_req       ({sys_rb.req, dbg_rb.req, loop_rb.req, mpu_rb.req, dma_rb.req}),

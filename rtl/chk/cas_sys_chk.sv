@@ -3,7 +3,7 @@
 // ============================================================================
 module cas_sys_chk (
     input logic clk,
-    input logic rst,
+    input logic rst_in,
 
     // Host AXI4 slave
     input logic        awvalid,
@@ -35,7 +35,12 @@ module cas_sys_chk (
     input logic        host_rb_ready,
     input logic [48:0] host_rb_payload,
     input logic        core_rb_req,
+    input logic        core_rb_we,
     input logic        core_rb_ready,
+    input logic        core_rb_err,
+    input logic        core_rb_promise,
+    input logic [48:0] core_rb_payload,
+    input logic        core_rb_blocked,
     input logic        host_grant,
     input logic        core_grant,
     input logic [ 4:0] slave_req,
@@ -58,6 +63,21 @@ module cas_sys_chk (
     input logic r_fifo_empty
 );
 
+  // --------------------------------------------------------------------------
+  // Reset gate
+  // --------------------------------------------------------------------------
+  // The checks wait for the first edge of the unit reset, because a reset
+  // taken from a register, such as the core reset, starts at a random value.
+  // The flag is testbench state, so it has an initial value.
+  logic reset_seen_q = 1'b0;
+  logic rst;
+
+  always_ff @(posedge clk) begin
+    if (rst_in) reset_seen_q <= 1'b1;
+  end
+
+  assign rst = rst_in || !reset_seen_q;
+
   localparam logic [3:0] PAGE_MPU = 4'h4;
   localparam int HOST_WAIT_MAX = 4;
 
@@ -65,7 +85,7 @@ module cas_sys_chk (
   // Port reset
   // --------------------------------------------------------------------------
   a_ready_low_in_reset :
-  assert property (@(posedge clk) rst |-> !awready && !wready && !arready);
+  assert property (@(posedge clk) disable iff (!reset_seen_q) rst_in |-> !awready && !wready && !arready);
 
   // --------------------------------------------------------------------------
   // AXI response channels hold until taken
@@ -122,6 +142,23 @@ module cas_sys_chk (
 
   a_core_served_when_alone :
   assert property (@(posedge clk) disable iff (rst) core_rb_req && !host_rb_req |-> core_grant);
+
+  // A core write accepted outside a promised cycle is promised the next one
+  a_core_promise_made :
+  assert property (@(posedge clk) disable iff (rst)
+      core_rb_req && core_rb_we && core_rb_ready && !core_rb_err && !core_rb_promise |=>
+      core_rb_promise);
+
+  a_core_promise_source :
+  assert property (@(posedge clk) disable iff (rst) core_rb_promise |-> $past(
+      core_rb_req && core_rb_we && core_rb_ready && !core_rb_err && !core_rb_promise
+  ));
+
+  // The core asks again with the same write, and the arbiter holds none of it back
+  a_core_promise_kept :
+  assert property (@(posedge clk) disable iff (rst) core_rb_promise && core_rb_req && $stable(
+      core_rb_payload
+  ) |-> core_grant && !core_rb_blocked);
 
   // No host access checked under old MPU settings is still waiting when they change
   a_mpu_write_ordered :
