@@ -2,10 +2,10 @@
 # ============================================================================
 # synth.sh : gatesyn synthesis of one build at the slow corner
 # ============================================================================
-# Usage: tools/synth.sh BUILD TOP FILE_LIST OUT_DIR [RESET] [PARAMETERS] [BOXES]
+# Usage: tools/synth.sh BUILD TOP FILE_LIST OUT_DIR [RESET] [PARAMETERS] [BOXES] [EFFORT]
 # RESET is none for a unit without a reset input. PARAMETERS is one word of
 # NAME=VALUE pairs for the top, separated by spaces, and BOXES one word of
-# modules to leave as black boxes.
+# modules to leave as black boxes. EFFORT is low, medium (the default) or high.
 # The run itself is tools/synth.tcl, which also writes the timing reports.
 set -euo pipefail
 
@@ -16,6 +16,7 @@ out_dir=$4
 reset=${5:-rst_n}
 parameters=${6:-}
 boxes=${7:-}
+effort=${8:-medium}
 threads=${JOBS:-$(nproc)}
 
 if [[ -z "${FLOW_HOME:-}" || ! -f "$FLOW_HOME/Makefile" ]]; then
@@ -47,7 +48,7 @@ mkdir -p "$out_dir"
 rm -rf "$out_dir/stages"
 rm -f "$out_dir/$top.v" "$out_dir"/{results,estimate,paths,endpoints,checks,stat}.txt
 gatesyn tools/synth.tcl "$top" "$file_list" "$out_dir" "$reset" "$threads" syn/cas_top.sdc \
-  "${std_libs[*]} ${macro_libs[*]}" "${dont_use[*]}" "$parameters" "$boxes" 2>&1 | tee "$out_dir/synth.log"
+  "${std_libs[*]} ${macro_libs[*]}" "${dont_use[*]}" "$parameters" "$boxes" "$effort" 2>&1 | tee "$out_dir/synth.log"
 
 # ----------------------------------------------------------------------------
 # Checks on the run

@@ -2,9 +2,9 @@
 # synth.tcl : gatesyn synthesis run with its timing reports
 # ============================================================================
 # Arguments: TOP FILE_LIST OUT_DIR RESET THREADS SDC LIBS DONT_USE PARAMETERS
-# BOXES, where the last four are Tcl lists (PARAMETERS of NAME=VALUE for the
-# top, BOXES of modules left as black boxes).
-lassign $argv top file_list out_dir reset threads sdc libs dont_use parameters boxes
+# BOXES EFFORT, where LIBS to BOXES are Tcl lists (PARAMETERS of NAME=VALUE
+# for the top, BOXES of modules left as black boxes).
+lassign $argv top file_list out_dir reset threads sdc libs dont_use parameters boxes effort
 
 # ----------------------------------------------------------------------------
 # File list
@@ -50,7 +50,7 @@ read_sdc $sdc
 # ----------------------------------------------------------------------------
 # Build and reports
 # ----------------------------------------------------------------------------
-synthesize -stages $out_dir/stages
+synthesize -effort $effort -stages $out_dir/stages
 
 report_results                                        > $out_dir/results.txt
 report_estimate -path_count 4                         > $out_dir/estimate.txt

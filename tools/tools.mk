@@ -3,8 +3,8 @@
 # ============================================================================
 # Each function takes the build (m or n), the top, its file list and an output
 # folder. Synthesis also takes the name of the reset input, and synthesis and
-# equivalence take the top's parameters as NAME=VALUE words. The last argument
-# of synthesis names modules to leave as black boxes.
+# equivalence take the top's parameters as NAME=VALUE words. Synthesis then
+# takes the modules to leave as black boxes and its effort.
 
 # ----------------------------------------------------------------------------
 # Elaboration check
@@ -15,7 +15,7 @@ elab_check = gatesyn lint --top $(2) --rules chip --no-latches -f $(3)
 # ----------------------------------------------------------------------------
 # Synthesis at the slow corner, with stages kept for equivalence
 # ----------------------------------------------------------------------------
-synthesize = JOBS=$(JOBS) tools/synth.sh $(1) $(2) $(3) $(4) $(5) '$(strip $(6))' '$(strip $(7))'
+synthesize = JOBS=$(JOBS) tools/synth.sh $(1) $(2) $(3) $(4) $(5) '$(strip $(6))' '$(strip $(7))' $(or $(strip $(8)),medium)
 
 # ----------------------------------------------------------------------------
 # Equivalence of the synthesized netlist with the RTL
