@@ -91,8 +91,15 @@ mutants-ci:
 # ----------------------------------------------------------------------------
 SYNTH_DIR = $(BUILD)/synth/$(FLOW_BUILD)/$(FLOW_TOP)
 
+# cas_mpu is built at high effort, because its lookup from a requester's
+# address to its answer is a path from port to port that the unit's budgets
+# leave a fifth of the period.
+FLOW_EFFORT_cas_mpu = high
+FLOW_EFFORT        ?= $(or $(FLOW_EFFORT_$(FLOW_TOP)),medium)
+
 synth:
-	$(call synthesize,$(FLOW_BUILD),$(FLOW_TOP),$(FLOW_LIST),$(SYNTH_DIR),$(FLOW_RESET),$(FLOW_PARAMS))
+	$(call synthesize,$(FLOW_BUILD),$(FLOW_TOP),$(FLOW_LIST),$(SYNTH_DIR),$(FLOW_RESET),$(FLOW_PARAMS),, \
+	  $(FLOW_EFFORT))
 
 # synth-glue synthesizes a whole build with every laid-out unit left as a
 # black box, so that its netlist holds only the logic outside the units.
