@@ -1,9 +1,10 @@
 # ============================================================================
 # synth.tcl : gatesyn synthesis run with its timing reports
 # ============================================================================
-# Arguments: TOP FILE_LIST OUT_DIR RESET THREADS SDC LIBS DONT_USE, where the
-# last two are Tcl lists.
-lassign $argv top file_list out_dir reset threads sdc libs dont_use
+# Arguments: TOP FILE_LIST OUT_DIR RESET THREADS SDC LIBS DONT_USE PARAMETERS
+# BOXES EFFORT, where LIBS to BOXES are Tcl lists (PARAMETERS of NAME=VALUE
+# for the top, BOXES of modules left as black boxes).
+lassign $argv top file_list out_dir reset threads sdc libs dont_use parameters boxes effort
 
 # ----------------------------------------------------------------------------
 # File list
@@ -24,6 +25,14 @@ foreach line [split [read $list_file] "\n"] {
 }
 close $list_file
 
+set read_options {}
+foreach parameter $parameters {
+  lappend read_options -parameter $parameter
+}
+foreach box $boxes {
+  lappend read_options -blackbox $box
+}
+
 # ----------------------------------------------------------------------------
 # Libraries, design and constraints
 # ----------------------------------------------------------------------------
@@ -35,13 +44,13 @@ if {$reset ne "none"} {
   set_reset_inputs $reset
 }
 set_design_rules -same_polarity
-read_rtl -top $top -define CAS_ASAP7_MACROS {*}$includes {*}$sources
+read_rtl -top $top -define CAS_ASAP7_MACROS {*}$read_options {*}$includes {*}$sources
 read_sdc $sdc
 
 # ----------------------------------------------------------------------------
 # Build and reports
 # ----------------------------------------------------------------------------
-synthesize -stages $out_dir/stages
+synthesize -effort $effort -stages $out_dir/stages
 
 report_results                                        > $out_dir/results.txt
 report_estimate -path_count 4                         > $out_dir/estimate.txt
