@@ -182,23 +182,23 @@ and depth, and a final count of passes and failures. A task fails on any
 status other than a pass, including a timeout after 300 seconds. The command
 lines of the simulator are in ``tools/``.
 
-The results of one run of ``make formal`` on two cores are listed below. The
-whole run took 169 seconds.
+The results of one run of ``make formal`` with eight jobs, on a machine
+shared with other work, are listed below. The whole run took 158 seconds.
 
 ====================================  ======  ===========
 Check                                 Result  Time (s)
 ====================================  ======  ===========
-``dtcm/cas_dtcm_arb:bmc``             pass    17
-``dtcm/cas_dtcm_arb:prove``           pass    4
-``loop/cas_loop:prove``               pass    26
-``loop/cas_loop:bmc``                 pass    153
-``mpu/cas_mpu:prove``                 pass    4
-``mpu/cas_mpu:bmc``                   pass    7
-``mpu/cas_mpu_lookup:granule``        pass    1
-``mpu/cas_mpu_lookup:lookup``         pass    1
-``sva/loop_loops``                    pass    1
-``sva/loop_random``                   pass    0.1
-``sva/mpu_random``                    pass    2
+``dtcm/cas_dtcm_arb:bmc``             pass    28
+``dtcm/cas_dtcm_arb:prove``           pass    10
+``loop/cas_loop:prove``               pass    64
+``loop/cas_loop:bmc``                 pass    158
+``mpu/cas_mpu:prove``                 pass    11
+``mpu/cas_mpu:bmc``                   pass    56
+``mpu/cas_mpu_lookup:granule``        pass    2
+``mpu/cas_mpu_lookup:lookup``         pass    2
+``sva/loop_loops``                    pass    4
+``sva/loop_random``                   pass    1
+``sva/mpu_random``                    pass    7
 Exercise counts of the 7 checkers     pass    none
 ====================================  ======  ===========
 
