@@ -491,6 +491,8 @@ top_random_irq_4            tb            124   ``+test=random_irq +seed=124``
 top_random_irq_5            tb            125   ``+test=random_irq +seed=125``
 top_n_random_irq_2          tb/n          222   ``+test=random_irq +seed=222``
 top_n_random_irq_3          tb/n          223   ``+test=random_irq +seed=223``
+top_debug_edges             tb            71    ``+test=debug_edges +seed=71``
+top_n_debug_edges           tb/n          271   ``+test=debug_edges +seed=271``
 dma_drain                   dma           10    ``+test=drain``
 dma_n_drain                 dma/n         10    ``+test=drain``
 dma_bus_err_cancel          dma           11    ``+test=bus_err_cancel``
@@ -597,6 +599,18 @@ debug_control           HALT in a running loop with DBG_STATUS and a register co
                         hit four times with DBG_PC and two bundles between hits, STICKY
                         written and read back through the debug port, CYCLE read while
                         halted and after six STEPs, then RESUME to the end
+debug_edges             With the core halted, vector words, scalars and predicates written
+                        by a ``DBG_REG_DATA`` write on the edge after the ``DBG_REG_SEL``
+                        response, alternating between two vector registers. Each register
+                        then read by a ``DBG_REG_DATA`` read issued on the edge after the
+                        select response, checked against the model, with a read latency
+                        one cycle above that of ``DBG_STATUS``, and again with the read
+                        issued before the select response, which may return either
+                        selection. STEP and RESUME from a HALT that landed on a
+                        breakpoint address and from ``DBG_PC`` written to it: STEP runs
+                        that bundle alone and halts with cause STEP, RESUME runs one loop
+                        trip back to the breakpoint, and the register that bundle writes
+                        is checked after each
 host_bursts             Write bursts of the FIXED, INCR and WRAP types at sizes 1, 2 and 4
                         with unaligned starts and random strobes into both TCMs, checked
                         against beat addresses and byte lanes computed in the bench,

@@ -1254,6 +1254,331 @@ class cas_tests;
   endtask
 
   // --------------------------------------------------------------------------
+  // Debug edges: select then read, and leaving a breakpoint address
+  // --------------------------------------------------------------------------
+  // Host port handshakes, as cycle numbers of the rising edge that takes them
+  longint host_b_cycle;
+  longint host_ar_cycle;
+  longint host_r_cycle;
+  bit     host_r_waiting;
+
+  task automatic watch_host();
+    forever begin
+      @(negedge env.ctl.clk);
+      #(cas_host::SETTLE);
+      if (env.host.vif.bvalid && env.host.vif.bready) host_b_cycle = env.ctl.cycle + 1;
+      if (host_r_waiting && env.host.vif.rvalid) begin
+        host_r_cycle   = env.ctl.cycle + 1;
+        host_r_waiting = 0;
+      end
+      if (env.host.vif.arvalid && env.host.vif.arready) begin
+        host_ar_cycle  = env.ctl.cycle + 1;
+        host_r_waiting = 1;
+      end
+    end
+  endtask
+
+  function automatic logic [31:0] reg_select(int class_code, int index, int word);
+    return {18'd0, 2'(word), 3'd0, 5'(index), 2'd0, 2'(class_code)};
+  endfunction
+
+  // One-beat read presented in the cycle after the caller's falling edge
+  task automatic read_now(logic [31:0] addr, output logic [31:0] value, output logic [1:0] resp);
+    logic [31:0] data [$];
+    logic [ 1:0] resps[$];
+    env.host.read_burst(addr, 1, data, resps, 3'd2, 2'd1, 1);
+    value = data[0];
+    resp  = resps[0];
+  endtask
+
+  // DBG_REG_SEL write, then the DBG_REG_DATA read on the first edge after the
+  // write response. Returns the cycles from that response to the read
+  // address handshake and from the handshake to read valid.
+  task automatic select_then_read(int class_code, int index, int word, output logic [31:0] value,
+                                  output int distance, output int latency);
+    logic [31:0] data   [$];
+    logic [ 3:0] strobes[$];
+    logic [ 1:0] resp;
+    data.push_back(reg_select(class_code, index, word));
+    strobes.push_back(4'hF);
+    env.host.write_burst(env.DBG + 32'(cas_pkg::DBG_REG_SEL), data, strobes, resp, 3'd2, 2'd1, 1);
+    env.expect_equal("DBG_REG_SEL write response", resp, 2'b00);
+    read_now(env.DBG + 32'(cas_pkg::DBG_REG_DATA), value, resp);
+    env.expect_equal("DBG_REG_DATA read response", resp, 2'b00);
+    distance = int'(host_ar_cycle - host_b_cycle);
+    latency  = int'(host_r_cycle - host_ar_cycle);
+  endtask
+
+  // DBG_REG_SEL write with the DBG_REG_DATA read presented in the cycle after
+  // the write data beat, before the write response. The two are in the block
+  // together, so the read may return either selection.
+  task automatic select_under_read(int class_code, int index, int word, output logic [31:0] value,
+                                   output int distance);
+    logic [31:0] data   [$];
+    logic [ 3:0] strobes[$];
+    logic [ 1:0] write_resp;
+    logic [ 1:0] read_resp;
+    longint      w_cycle;
+    data.push_back(reg_select(class_code, index, word));
+    strobes.push_back(4'hF);
+    fork
+      env.host.write_burst(env.DBG + 32'(cas_pkg::DBG_REG_SEL), data, strobes, write_resp, 3'd2,
+                           2'd1, 1);
+      begin
+        forever begin
+          #(cas_host::SETTLE);
+          if (env.host.vif.wvalid && env.host.vif.wready) break;
+          @(negedge env.ctl.clk);
+        end
+        w_cycle = env.ctl.cycle + 1;
+        @(negedge env.ctl.clk);
+        read_now(env.DBG + 32'(cas_pkg::DBG_REG_DATA), value, read_resp);
+      end
+    join
+    env.expect_equal("DBG_REG_SEL write response under a read", write_resp, 2'b00);
+    env.expect_equal("DBG_REG_DATA read response under a write", read_resp, 2'b00);
+    distance = int'(host_ar_cycle - w_cycle);
+  endtask
+
+  // Register write through the debug port, taken by the model first. The
+  // write shows in the trace like a bundle's, so the scoreboard expects it.
+  // Vector words alternate between two registers, so a word merged into a
+  // copy of the previously selected register shows.
+  task automatic debug_write(int class_code, int index, int word, logic [31:0] value);
+    reg_write_t expected;
+    expected.addr      = index;
+    expected.any_value = 0;
+    case (class_code)
+      0: begin
+        env.model.r[index] = value;
+        expected.data      = 128'(value);
+        env.sb.s_queue[index].push_back(expected);
+      end
+      1: begin
+        env.model.v[index][32*word+:32] = value;
+        expected.data = env.model.v[index];
+        env.sb.v_queue[index].push_back(expected);
+      end
+      default: begin
+        env.model.p[index] = value[7:0];
+        expected.data      = 128'(value[7:0]);
+        env.sb.p_queue[index].push_back(expected);
+      end
+    endcase
+    select_then_write(class_code, index, word, value);
+  endtask
+
+  // DBG_REG_SEL write, then the DBG_REG_DATA write on the first edge after
+  // the write response
+  task automatic select_then_write(int class_code, int index, int word, logic [31:0] value);
+    logic [31:0] data   [$];
+    logic [ 3:0] strobes[$];
+    logic [ 1:0] resp;
+    data.push_back(reg_select(class_code, index, word));
+    strobes.push_back(4'hF);
+    env.host.write_burst(env.DBG + 32'(cas_pkg::DBG_REG_SEL), data, strobes, resp, 3'd2, 2'd1, 1);
+    env.expect_equal("DBG_REG_SEL write response", resp, 2'b00);
+    data = '{value};
+    env.host.write_burst(env.DBG + 32'(cas_pkg::DBG_REG_DATA), data, strobes, resp, 3'd2, 2'd1, 1);
+    env.expect_equal("DBG_REG_DATA write response", resp, 2'b00);
+  endtask
+
+  function automatic logic [31:0] model_reg(int class_code, int index, int word);
+    case (class_code)
+      0: return env.model.r[index];
+      1: return env.model.v[index][32*word+:32];
+      default: return {24'd0, env.model.pred_value(index)};
+    endcase
+  endfunction
+
+  // Resumes and halts again until a HALT lands with DBG_PC on the target
+  task automatic halt_on(logic [31:0] target, string what);
+    logic [31:0] value;
+    bit landed = 0;
+    int tries = 0;
+    for (int attempt = 0; attempt < 80 && !landed; attempt++) begin
+      tries++;
+      env.host.poke(env.DBG + 32'(cas_pkg::DBG_CTRL), 32'd2);
+      repeat (gen.range(0, 9)) @(negedge env.ctl.clk);
+      env.host.poke(env.DBG + 32'(cas_pkg::DBG_CTRL), 32'd1);
+      repeat (30) @(negedge env.ctl.clk);
+      env.host.peek(env.DBG + 32'(cas_pkg::DBG_STATUS), value);
+      env.expect_equal($sformatf("%s: DBG_STATUS after HALT %0d", what, attempt), value, 32'h3);
+      env.host.peek(env.DBG + 32'(cas_pkg::DBG_PC), value);
+      env.expect_equal($sformatf("%s: DBG_PC after HALT %0d", what, attempt), value, env.model.pc);
+      landed = (value == target);
+    end
+    env.checks++;
+    if (!landed) env.error($sformatf("%s: no HALT landed on %08h in 80 tries", what, target));
+    $display("debug_edges: %s, HALT landed on %08h after %0d tries", what, target, tries);
+    if (!env.model.loop_active[0]) env.error($sformatf("%s: the spin loop ran out", what));
+  endtask
+
+  // One request from a halt at the target, with the breakpoint on it. STEP
+  // must stop at the next bundle, RESUME at the target one trip later.
+  task automatic leave_target(logic [31:0] target, bit resume, string what);
+    logic [31:0] value;
+    logic [31:0] count_before;
+    logic [31:0] total_before;
+    int          committed;
+    bit          left_halt;
+    env.host.poke(env.DBG + 32'(cas_pkg::DBG_BP_ADDR) + 32'h8, target);
+    env.host.poke(env.DBG + 32'(cas_pkg::DBG_BP_CTRL) + 32'h8, 32'd1);
+    env.reg_read(0, 21, 0, count_before);
+    env.reg_read(0, 22, 0, total_before);
+    env.expect_equal($sformatf("%s: r21 before", what), count_before, env.model.r[21]);
+    committed = env.sb.commits;
+    if (resume) begin
+      env.host.poke(env.DBG + 32'(cas_pkg::DBG_CTRL), 32'd2);
+      env.wait_stop(500, left_halt);
+      repeat (8) @(negedge env.ctl.clk);
+    end else begin
+      env.host.poke(env.DBG + 32'(cas_pkg::DBG_CTRL), 32'd4);
+      repeat (60) @(negedge env.ctl.clk);
+    end
+    env.expect_equal($sformatf("%s: halted", what), env.ctl.halted, 1'b1);
+    env.expect_equal($sformatf("%s: bundles run", what), env.sb.commits - committed,
+                     resume ? 3 : 1);
+    env.host.peek(env.DBG + 32'(cas_pkg::DBG_STATUS), value);
+    env.expect_equal($sformatf("%s: DBG_STATUS", what), value, resume ? 32'h7 : 32'h5);
+    env.host.peek(env.DBG + 32'(cas_pkg::DBG_PC), value);
+    env.expect_equal($sformatf("%s: DBG_PC", what), value, resume ? target : target + 32'd4);
+    env.expect_equal($sformatf("%s: model", what), env.model.pc, resume ? target : target + 32'd4);
+    env.reg_read(0, 21, 0, value);
+    env.expect_equal($sformatf("%s: r21 after the target bundle", what), value,
+                     count_before + 32'd3);
+    env.reg_read(0, 22, 0, value);
+    env.expect_equal($sformatf("%s: r22", what), value, total_before + (resume ? 32'd1 : 32'd0));
+    env.host.poke(env.DBG + 32'(cas_pkg::DBG_BP_CTRL) + 32'h8, 32'd0);
+  endtask
+
+  task automatic debug_edges();
+    cas_prog     prog = frame();
+    logic [31:0] target;
+    logic [31:0] value;
+    logic [31:0] expected;
+    logic [31:0] other;
+    int          class_code [$];
+    int          index      [$];
+    int          word       [$];
+    int          distance;
+    int          latency;
+    int          status_latency;
+    int          fewest = 1000;
+    int          most = 0;
+    int          new_seen = 0;
+    edge_values(prog);
+    prog.li(20, 32'h0000_00A5);
+    prog.one(cas_enc::pmov(3, 20));
+    prog.li(21, 32'h0);
+    prog.li(22, 32'h0);
+    prog.li(23, 32'h0);
+    prog.add_ref(cas_enc::loopi(0, 0, 1000, 0), "spin_end", FIX_END);
+    prog.stop();
+    prog.one(cas_enc::i("ADDI", 22, 22, 1));
+    target = prog.here();
+    prog.one(cas_enc::i("ADDI", 21, 21, 3));
+    prog.one(cas_enc::i("ADDI", 23, 23, 5));
+    prog.label("spin_end");
+    finish(prog);
+    edge_data();
+    env.load_program(prog);
+    fork
+      watch_host();
+    join_none
+    env.begin_run(prog);
+    repeat (200) @(negedge env.ctl.clk);
+    env.host.poke(env.DBG + 32'(cas_pkg::DBG_CTRL), 32'd1);
+    repeat (30) @(negedge env.ctl.clk);
+    env.host.peek(env.DBG + 32'(cas_pkg::DBG_STATUS), value);
+    env.expect_equal("DBG_STATUS after HALT", value, 32'h3);
+
+    // Known values written through the debug port
+    for (int reg_index = 2; reg_index <= 5; reg_index++) begin
+      debug_write(0, reg_index, 0, env.host.next());
+    end
+    for (int part = 0; part < 4; part++) begin
+      for (int reg_index = 7; reg_index <= 8; reg_index++) begin
+        debug_write(1, reg_index, part, env.host.next());
+      end
+    end
+    for (int reg_index = 5; reg_index <= 6; reg_index++) begin
+      debug_write(2, reg_index, 0, env.host.next());
+    end
+
+    // Reads of registers written by the program and by the port
+    class_code = '{0, 0, 0, 0, 0, 0, 0, 1, 1, 1, 1, 1, 1, 1, 2, 2, 2, 2, 2};
+    index      = '{2, 3, 4, 5, 10, 12, 14, 7, 7, 8, 8, 1, 3, 6, 5, 6, 3, 0, 1};
+    word       = '{0, 0, 0, 0, 0, 0, 0, 0, 3, 1, 2, 0, 2, 3, 0, 0, 0, 0, 0};
+    env.host.peek(env.DBG + 32'(cas_pkg::DBG_STATUS), value);
+    status_latency = int'(host_r_cycle - host_ar_cycle);
+    for (int round = 0; round < 2; round++) begin
+      foreach (class_code[item]) begin
+        int pick = (round == 0) ? item : class_code.size() - 1 - item;
+        select_then_read(class_code[pick], index[pick], word[pick], value, distance, latency);
+        env.expect_equal($sformatf("select then read, class %0d index %0d word %0d",
+                                   class_code[pick], index[pick], word[pick]), value,
+                         model_reg(class_code[pick], index[pick], word[pick]));
+        env.expect_equal($sformatf("DBG_REG_DATA read latency, class %0d index %0d",
+                                   class_code[pick], index[pick]), latency, status_latency + 1);
+        if (distance < fewest) fewest = distance;
+        if (distance > most) most = distance;
+      end
+    end
+    $display("debug_edges: read address %0d to %0d cycles after the select write response",
+             fewest, most);
+    $display("debug_edges: DBG_STATUS read valid %0d cycles after its address", status_latency);
+
+    // The read under the select write sees the old or the new selection
+    fewest = 1000;
+    most   = 0;
+    foreach (class_code[item]) begin
+      int previous = (item == 0) ? class_code.size() - 1 : item - 1;
+      other    = model_reg(class_code[previous], index[previous], word[previous]);
+      expected = model_reg(class_code[item], index[item], word[item]);
+      select_under_read(class_code[item], index[item], word[item], value, distance);
+      env.checks++;
+      if (value !== expected && value !== other) begin
+        env.error($sformatf("read under select %0d/%0d/%0d: %08h, expected %08h or %08h",
+                            class_code[item], index[item], word[item], value, expected, other));
+      end
+      if (value === expected && expected !== other) new_seen++;
+      if (distance < fewest) fewest = distance;
+      if (distance > most) most = distance;
+    end
+    $display("debug_edges: read address %0d to %0d cycles after the select data beat", fewest,
+             most);
+    $display("debug_edges: new selection seen in %0d of %0d reads", new_seen, class_code.size());
+    env.compare_state(32'h0, 32'h0, 0);
+
+    // STEP and RESUME from a HALT that lands on the breakpoint address
+    halt_on(target, "HALT then STEP");
+    leave_target(target, 0, "HALT then STEP");
+    halt_on(target, "HALT then RESUME");
+    leave_target(target, 1, "HALT then RESUME");
+
+    // The same from DBG_PC written while halted away from the target
+    halt_on(target + 32'd4, "DBG_PC then STEP");
+    env.host.poke(env.DBG + 32'(cas_pkg::DBG_PC), target);
+    env.model.pc = target;
+    leave_target(target, 0, "DBG_PC then STEP");
+    env.host.poke(env.DBG + 32'(cas_pkg::DBG_PC), target);
+    env.model.pc = target;
+    leave_target(target, 1, "DBG_PC then RESUME");
+
+    // On to the end
+    begin
+      bit left_halt;
+      env.host.poke(env.DBG + 32'(cas_pkg::DBG_CTRL), 32'd2);
+      env.wait_stop(100000, left_halt);
+      repeat (8) @(negedge env.ctl.clk);
+      env.sb.armed = 0;
+      env.expect_equal("model at the end", env.model.pc, prog.addr_of("end"));
+      env.compare_state();
+    end
+  endtask
+
+  // --------------------------------------------------------------------------
   // Host port bursts and responses
   // --------------------------------------------------------------------------
   // Beat addresses and byte lanes follow the AXI4 rules, computed here apart
@@ -1485,6 +1810,7 @@ class cas_tests;
       "reset_core_traffic": reset_core_traffic();
       "host_reread": host_reread();
       "debug_control": debug_control();
+      "debug_edges": debug_edges();
       "host_bursts": host_bursts();
       "host_traffic": host_traffic();
       "random": random_program(400);
