@@ -320,7 +320,9 @@ the core runs or is in reset gets SLVERR and changes nothing.
 
 The four breakpoints compare bundle addresses. The core halts with cause
 BREAK before executing a bundle whose address equals an enabled
-``DBG_BP_ADDR``.
+``DBG_BP_ADDR``. A halt request that stops the core at the same bundle as a
+breakpoint is reported as DEBUG. A write to ``DBG_PC`` leaves
+``DBG_STATUS.CAUSE`` as it was.
 
 ``DBG_REG_SEL`` picks the register that ``DBG_REG_DATA`` reads and writes. The
 classes are listed below.

@@ -211,6 +211,6 @@ The known issues are listed below, one line each with its reason.
   EX2, for armed DMA and doorbell events, and for the cycles around a host
   write to the IRQ page. An entry one cycle early or late is caught by
   `top_irq_latency` and `top_irq_lines`, not always by the random tests.
-- Two debug cases have no top-level test: a `DBG_REG_DATA` read in the cycle
-  after a `DBG_REG_SEL` write (the read's wait cycle), and a STEP from a
-  halt other than BREAK at a breakpoint address.
+- Two debug rules of the interface specification are not tested at the top
+  level: the cause DEBUG when a halt request and a breakpoint stop the core at
+  the same bundle, and the cause kept across a `DBG_PC` write.
