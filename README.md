@@ -112,11 +112,11 @@ the customer's targets.
 | Loop overhead, LOOPI with 0 to 300 trips and bodies of 1 to 64 bundles, single and nested, plain, element and tail, two runs each | 0 cycles | 0 in 1,438 of 1,440 runs, 1 in 2 (both builds) | `test` (`top_loop_sweep_strict`, `top_n_loop_sweep_strict`) |
 | Loop overhead, LOOPR whose count is written at or beyond the distance of ISA section 7.1 | 0 cycles | 0, except 1 cycle on the first run of a count of 0 whose END is a line away (9 of 1,152 runs) | `test` (`top_loop_sweep_strict`, `top_n_loop_sweep_strict`) |
 | Interrupt latency, line sampled high to the handler's first bundle in EX2 | none given (ISA section 9.5 states 8) | 8 cycles, and 7 from a doorbell write (both builds) | `test` (`top_irq_latency`, `top_irq_latency_internal`) |
-| Longest DTCM wait, both load-store slots, the host and all four DMA channels loading the TCM | at most 8 cycles | LS0 4, LS1 5, DMA 5, host 6 (build M) | `test` (`top_dma_load`) |
+| Longest DTCM wait, both load-store slots, the host and all four DMA channels loading the TCM | at most 8 cycles | LS0 3, LS1 5, DMA 5, host 6 (build M), LS0 3, LS1 4, DMA 4, host 6 (build N) | `test` (`top_dma_load`, `top_n_dma_load`) |
 | Longest DTCM wait, both load-store slots and the host saturating the TCM | at most 8 cycles | LS0 2, LS1 3, host 4 (build M) | `test` (`top_dtcm_load`) |
 | Longest DTCM wait, four random requesters at full load, unit bench | at most 8 cycles | 7 | `test` (`dtcm_stress`, `dtcm_bounds`) |
-| DMA channel share of DMA bank cycles over 10,000 cycles | within 10 percent | worst 0.7 percent (M), 2.4 percent (N) | `test` (`dma_share`, `dma_n_share`) |
-| DMA channel share of DMA bank cycles under full TCM load over 10,000 cycles | within 10 percent | worst 5.8 percent (M), 0.8 percent (N) | `test` (`top_dma_load`, `top_n_dma_load`) |
+| DMA channel share of DMA bank cycles over 10,000 cycles | within 10 percent | worst 0.5 percent (M), 1.1 percent (N) | `test` (`dma_share`, `dma_n_share`) |
+| DMA channel share of DMA bank cycles under full TCM load over 10,000 cycles | within 10 percent | worst 7.0 percent (M), 1.3 percent (N) | `test` (`top_dma_load`, `top_n_dma_load`) |
 | DMA AXI4 transactions outstanding | 8 reads and 8 writes | 8 and 8 | `test` (`dma_outstanding`) |
 | Fixed-point turbo loss at FER 0.01, rate 1/3, 8 half-iterations | within 0.3 dB | below 0.3 dB at 90 percent confidence (reduced run) | `test` (`dv/turbo/model/check_model.py`) |
 
