@@ -2,9 +2,11 @@
 # ============================================================================
 # equiv.sh : eqcheck proof of a synthesized netlist against its RTL
 # ============================================================================
-# Usage: tools/equiv.sh BUILD TOP FILE_LIST SYNTH_DIR [NETLIST] [PARAMETERS]
+# Usage: tools/equiv.sh BUILD TOP FILE_LIST SYNTH_DIR [NETLIST] [PARAMETERS] [RESET]
 # NETLIST is the routed netlist, and the synthesized one when it is left out
-# or empty. PARAMETERS are the top's, as given to synthesis.
+# or empty. PARAMETERS are the top's, as given to synthesis. RESET, as
+# NAME=VALUE, holds that input for the first cycles of both designs, so that
+# the proof starts from the reset state and not from any power-up state.
 # The inner stages of synthesis serve as hints in both cases.
 set -euo pipefail
 
@@ -14,6 +16,7 @@ file_list=$3
 synth_dir=$4
 netlist=${5:-$synth_dir/$top.v}
 read -r -a parameters <<<"${6:-}"
+reset=${7:-}
 root=$PWD
 
 if [[ ! -s "$netlist" ]]; then
@@ -71,6 +74,9 @@ report_json: 'report.json'
 log_file: 'equiv.log'
 budget_wall_s: 3600
 JOB
+if [[ -n "$reset" ]]; then
+  printf "reset: {'%s': %s}\nreset_cycles: 2\n" "${reset%%=*}" "${reset#*=}" >>"$work/job.yaml"
+fi
 
 cd "$work"
 eqcheck --config job.yaml

@@ -21,8 +21,9 @@ synthesize = JOBS=$(JOBS) tools/synth.sh $(1) $(2) $(3) $(4) $(5) '$(strip $(6))
 # Equivalence of the synthesized netlist with the RTL
 # ----------------------------------------------------------------------------
 # The fifth argument names the routed netlist to prove in place of the
-# synthesized one, and is empty for the latter.
-equivalence = tools/equiv.sh $(1) $(2) $(3) $(4) '$(strip $(5))' '$(strip $(6))'
+# synthesized one, and is empty for the latter. The seventh, when given, is
+# the reset as NAME=VALUE, from which both designs start.
+equivalence = tools/equiv.sh $(1) $(2) $(3) $(4) '$(strip $(5))' '$(strip $(6))' '$(strip $(7))'
 
 # ----------------------------------------------------------------------------
 # Place and route under OpenROAD-flow-scripts
