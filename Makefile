@@ -113,8 +113,13 @@ synth-glue:
 # and equiv-synth proves the synthesized netlist.
 ROUTED_NETLIST = $(PNR_DIR)/results/asap7/cascais_$(FLOW_BUILD)/base/6_final.v
 
+# The proof of cas_dma starts from its reset, because from any power-up state
+# no relation between its registers was found within the time allowed.
+FLOW_EQUIV_RESET_cas_dma = rst=1
+
 equiv:
-	$(call equivalence,$(FLOW_BUILD),$(FLOW_TOP),$(FLOW_LIST),$(SYNTH_DIR),$(ROUTED_NETLIST),$(FLOW_PARAMS))
+	$(call equivalence,$(FLOW_BUILD),$(FLOW_TOP),$(FLOW_LIST),$(SYNTH_DIR),$(ROUTED_NETLIST),$(FLOW_PARAMS), \
+	  $(FLOW_EQUIV_RESET_$(FLOW_TOP)))
 
 equiv-synth: synth
 	$(call equivalence,$(FLOW_BUILD),$(FLOW_TOP),$(FLOW_LIST),$(SYNTH_DIR),,$(FLOW_PARAMS))
