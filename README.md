@@ -131,41 +131,70 @@ failures listed in `dv/known_failures.txt`. `make coverage` measured 99.3
 percent of the RTL's lines and 98.3 percent of its branches against a 90
 percent target, and hit all 288 cover bins.
 
-`make synth` maps build M with the DMA to 218,075 cells (107,145 um2 with the
-SRAM macros) and build N to 215,081 cells (106,509 um2) at the slow corner.
+`make synth` maps build M with the DMA to 227,159 cells (107,843 um2 with the
+SRAM macros) and build N to 219,051 cells (106,887 um2) at the slow corner.
 Timed with ideal clocks and wires by fan-out, before any buffering, the worst
-setup slack is -548 ps in build M and -400 ps in build N, on paths from the
-fetch queue's count and head to the fetch line's loop registers. The
-synthesis estimate of the layout (wires, clock tree and port buffers) puts
-the same netlists at +113 ps and +96 ps. Only a routed layout is sign-off.
+setup slack is -444 ps in build M, from the ITCM's odd-macro select to the
+fetch line's loop registers, and -535 ps in build N, from the fetch line's
+`f2_pc` to the fetch queue's entries. The synthesis estimate of the layout
+(wires, clock tree and port buffers) puts the same netlists at +22 ps and
++6 ps, on a path from the decode unit's operand registers to the fetch
+line's loop registers. Only a routed layout is sign-off. `make synth-glue`
+synthesizes each build with every unit of `make pnr-units` as a black box
+and leaves one cell, the inverter of `rst_n` at the top. `make equiv-synth`
+proved the synthesized netlist of each build equal to its RTL, in 2,288 s
+(build M) and 2,901 s (build N).
 
 `make gate-test` runs the top-level test `smoke` on each build's synthesized
 netlist, and `make gate-reset` finds `host_irq`, `halted`, `fault`,
 `fault_addr`, `fault_synd` and every valid and ready of the host port and the
-system master known after a reset from X. Both pass in both builds.
+system master known after a reset from X. `make gate-reset` passes in both
+builds. `make gate-test` fails in build N, where the system master's
+`HTRANS` is unknown from the first cycles after reset and the test ends at
+its cycle watchdog (3,000,000 cycles). In build M the same test reports that
+the DMA master is not idle in a test that starts no channel, and it had not
+ended after an hour.
 
-Past 40,000 cells the design is laid out unit by unit (`make pnr-units`),
-from one flow configuration and one SDC, with the parameters of build M. The
-port delays of a unit are the SDC's budgets (40 percent of the period for
-the maximum, 5 percent for the minimum), counted from the clock at a register
-of median latency once the clock tree is built. The results of each unit are
-listed below. A passed layout routed every net with no DRC violation, gave
-every port but the clock a minimum and a maximum delay, and met setup and
-hold at both corners. Equivalence is that of the routed netlist with the RTL
-(`make equiv`).
+Past 40,000 cells the design is laid out unit by unit (`make pnr-units` with
+`FLOW_BUILD=m` or `FLOW_BUILD=n`), from one flow configuration and one SDC,
+each unit with the parameters of its build. The units hold every cell of
+both builds but the inverter of `rst_n` at each top, and all 27 SRAM macros
+(16 in `cas_dtcm`, the 8 ITCM macros and the loop buffer in `cas_fetch`, 2
+pool macros in `cas_dma`). `cas_scalar`, `cas_mpu` and the interrupt
+synchronizer `cas_sync` take no build parameter, so one layout serves both
+builds. `cas_fetch` declares the build parameter but does not use it, and
+its two layouts are the same. The port delays of a unit are the SDC's
+budgets (40 percent of the period for the maximum, 5 percent for the
+minimum), counted from the clock at a register of median latency once the
+clock tree is built, or from the clock port in a unit without registers
+(`cas_dma_axi`). The results of each unit are listed below. A passed layout
+routed every net with no DRC violation, gave every port but the clock a
+minimum and a maximum delay, and met setup and hold at both corners.
+Equivalence is that of the routed netlist with the RTL (`make equiv`).
 
-| Unit | Cells after routing | Area (um2) | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) | Layout | Equivalence |
-|---|---|---|---|---|---|---|---|---|
-| `cas_dtcm` (with its SRAM macros) | 15,763 | 55,742 | +68.0 | +85.5 | +335.4 | +25.6 | passed | proved |
-| `cas_v0` | 25,964 | 3,165 | +60.7 | +115.3 | +1002.9 | +28.6 | passed | proved |
-| `cas_v1` | 16,687 | 1,923 | +175.9 | +117.6 | +1061.8 | +28.5 | passed | proved |
-| `cas_scalar` | 5,029 | 613 | +101.8 | +117.0 | +1021.3 | +28.0 | passed | proved |
-| `cas_dma` | 40,317 | 5,177 | +135.5 | +86.8 | +373.1 | +25.7 | passed | proved |
-| `cas_lsu` | 38,813 | 4,508 | +68.3 | +109.9 | +341.4 | +24.7 | passed | proved |
-| `cas_sys` | 8,701 | 923 | +35.9 | +114.3 | +324.4 | +28.4 | passed | proved |
-| `cas_mpu` | 23,403 | 2,899 | -114.8 | +118.8 | +241.1 | +29.1 | failed (setup) | proved |
-| `cas_fetch` (with its SRAM macros) | 32,799 | 27,789 | -97.3 | +49.9 | +267.1 | +25.0 | failed (setup) | proved |
-| `cas_decode` | 104,786 | 13,241 | -761.5 | +112.0 | -84.2 | +26.3 | failed (setup) | proved |
+| Unit | Build | Cells after routing | Area (um2) | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) | Layout | Equivalence |
+|---|---|---|---|---|---|---|---|---|---|
+| `cas_dtcm` (with its SRAM macros) | M | 13,677 | 55,574 | +53.8 | +108.2 | +333.6 | +23.0 | passed | proved |
+| `cas_dtcm` (with its SRAM macros) | N | 17,471 | 55,903 | +63.0 | +113.9 | +336.2 | +28.4 | passed | proved |
+| `cas_v0` | M | 25,841 | 3,165 | +57.1 | +119.1 | +999.7 | +28.6 | passed | proved |
+| `cas_v0` | N | 23,171 | 2,823 | +46.0 | +111.3 | +999.7 | +27.7 | passed | proved |
+| `cas_v1` | M | 16,699 | 1,926 | +140.2 | +117.6 | +1047.0 | +28.0 | passed | proved |
+| `cas_v1` | N | 13,281 | 1,482 | +179.0 | +114.6 | +1064.4 | +29.7 | passed | proved |
+| `cas_scalar` | M and N | 5,008 | 612 | +99.7 | +118.9 | +1020.8 | +27.9 | passed | proved |
+| `cas_sync` | M and N | 163 | 20 | +1660.8 | +131.1 | +1792.3 | +32.1 | passed | proved |
+| `cas_dma_axi` | M | 57 | 3 | +435.5 | +303.6 | +524.4 | +289.1 | passed | proved |
+| `cas_dma_ahb` | N | 948 | 97 | +290.9 | +122.2 | +452.2 | +30.6 | passed | proved |
+| `cas_fetch` (with the ITCM and loop buffer macros) | M | 40,225 | 28,618 | +52.7 | +84.4 | +336.7 | +24.8 | passed | not finished |
+| `cas_fetch` (with the ITCM and loop buffer macros) | N | 40,225 | 28,618 | +52.7 | +84.4 | +336.7 | +24.8 | passed | not finished |
+| `cas_decode` | M | 104,450 | 12,942 | -650.9 | +107.1 | -18.5 | +27.6 | failed (setup) | proved |
+| `cas_decode` | N | 104,193 | 12,785 | -716.7 | +100.8 | -43.7 | +28.5 | failed (setup) | proved |
+| `cas_lsu` | M | 38,889 | 4,526 | +50.8 | +104.3 | +340.2 | +25.2 | passed | proved |
+| `cas_lsu` | N | 38,538 | 4,470 | +23.4 | +106.8 | +337.9 | +24.2 | passed | proved |
+| `cas_mpu` | M and N | 23,687 | 2,938 | -69.5 | +118.4 | +261.7 | +29.1 | failed (setup) | proved |
+| `cas_dma` (with its pool macros) | M | 40,650 | 5,216 | +118.8 | +88.7 | +371.5 | +26.2 | passed | not proved (no answer) |
+| `cas_dma` (with its pool macros) | N | 40,938 | 5,268 | +146.0 | +87.8 | +379.2 | +22.8 | passed | not proved (no answer) |
+| `cas_sys` | M | 8,596 | 937 | +42.7 | +115.4 | +327.2 | +27.4 | passed | proved |
+| `cas_sys` | N | 8,520 | 933 | +40.4 | +109.4 | +323.5 | +28.7 | passed | proved |
 
 ## Known issues
 
@@ -183,24 +212,27 @@ The known issues are listed below, one line each with its reason.
 - A system slave that never accepts a request keeps the DMA's `pending`
   high. An MPU write then waits, and only a block reset releases the channel,
   as the interface specification (section 4.7) states.
-- Layout at 307.2 MHz is not signed off for the whole design. `cas_mpu`
-  misses setup by 114.8 ps on its combinational lookup from
-  `dma.addr_first` to `dma.allow`, and `cas_fetch` by 97.3 ps from
-  `loop_commit` to `loop_eval`, because a path from an input port to an
-  output port gets only the 20 percent of the period that the port budgets
-  leave. `cas_decode` misses setup by 761.5 ps at the slow corner and
-  84.2 ps at the fast corner, on the input-to-output path from `fb` to
-  `dbg_rdata`. The glue in `cas_core`, `cas_dsp` and the tops, the system
-  bus bridges and the units with the parameters of build N have not been
-  laid out either. A unit-by-unit layout does not time the paths between
-  units.
-- At synthesis the paths from the fetch queue's count and head to the fetch
-  line's loop registers miss the clock by up to 548 ps with ideal clocks and
-  wires by fan-out, although the layout estimate meets it. The loop fetch
-  added a register-file read for a LOOPR count that runs from the align stage
-  through decode and back within one cycle, and it has not been timed at the
-  top level. The layout figures above were taken before the decode unit was
-  split and before the last loop fetch and load-store changes.
+- Layout at 307.2 MHz is not signed off for the whole design. `cas_decode`
+  misses setup by 650.9 ps (build M) and 716.7 ps (build N) at the slow
+  corner and by 18.5 ps and 43.7 ps at the fast corner, on the path from its
+  input `fb` to its output `fb_ready`, and `cas_mpu` missed setup by 69.5 ps
+  on its lookup from `host.addr_first` to `host.allow`. A path from an input
+  port to an output port gets only the 20 percent of the period that the
+  port budgets leave, and the registered paths of both units meet the clock.
+  A unit-by-unit layout does not time the paths between units, and the
+  synthesis estimate puts the latest path of both builds from the decode
+  unit's operand registers to the fetch line's loop registers.
+- The `cas_mpu` layout figures were taken before the register bus gained its
+  `promise` output, which `cas_mpu`, `cas_dma` and `cas_fetch` leave
+  undriven on their slave ports. The layout of `cas_mpu` on the present RTL,
+  synthesized at high effort, had not finished.
+- The routed `cas_dma` of neither build is proved equal to its RTL. From any
+  power-up state the proof gave no answer (1,711 s in build M, 2,034 s in
+  build N), and the proof from its reset had not finished. The proofs of the
+  routed `cas_fetch` had not finished either.
+- At synthesis the fetch unit's paths to its loop registers and its queue
+  entries miss the clock by up to 444 ps (build M) and 535 ps (build N) with
+  ideal clocks and wires by fan-out, although the layout estimate meets it.
 - The loop overhead target is missed by one cycle in the first-run cases of
   a count of 0 listed above, so `top_loop_sweep_strict` and
   `top_n_loop_sweep_strict` and five grid tests of the fetch bench are known
