@@ -228,8 +228,9 @@ The known issues are listed below, one line each with its reason.
   synthesized at high effort, had not finished.
 - The routed `cas_dma` of neither build is proved equal to its RTL. From any
   power-up state the proof gave no answer (1,711 s in build M, 2,034 s in
-  build N), and the proof from its reset had not finished. The proofs of the
-  routed `cas_fetch` had not finished either.
+  build N), and the proof from its reset had not finished after 2,700 s and
+  1,500 s. The proofs of the routed `cas_fetch` had not finished after
+  2,400 s (build M) and 2,100 s (build N) either.
 - At synthesis the fetch unit's paths to its loop registers and its queue
   entries miss the clock by up to 444 ps (build M) and 535 ps (build N) with
   ideal clocks and wires by fan-out, although the layout estimate meets it.
