@@ -2,6 +2,7 @@
 // top.f : top-level testbench around a synthesized netlist
 // ============================================================================
 +define+CAS_TB_GATE
++define+CAS_TB_RAM_FILL
 +incdir+dv/model
 +incdir+dv/tb
 rtl/common/cas_pkg.sv

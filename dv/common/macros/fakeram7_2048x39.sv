@@ -12,8 +12,19 @@ module fakeram7_2048x39 (
 
   logic [38:0] mem[2048];
 
+`ifdef CAS_TB_RAM_FILL
+  // Arbitrary contents at power-up
+  initial begin
+    logic [63:0] fill;
+    foreach (mem[row]) begin
+      for (int chunk = 0; chunk < 2; chunk++) fill[32*chunk+:32] = $urandom();
+      mem[row] = fill[38:0];
+    end
+  end
+`endif
+
   // A write also reads the old word, so rd_out changes on every access.
-  always_ff @(posedge clk) begin
+  always @(posedge clk) begin
     if (ce_in) begin
       rd_out <= mem[addr_in];
       if (we_in) begin

@@ -12,8 +12,19 @@ module fakeram7_256x256 (
 
   logic [255:0] mem[256];
 
+`ifdef CAS_TB_RAM_FILL
+  // Arbitrary contents at power-up
+  initial begin
+    logic [255:0] fill;
+    foreach (mem[row]) begin
+      for (int chunk = 0; chunk < 8; chunk++) fill[32*chunk+:32] = $urandom();
+      mem[row] = fill[255:0];
+    end
+  end
+`endif
+
   // A write also reads the old word, so rd_out changes on every access.
-  always_ff @(posedge clk) begin
+  always @(posedge clk) begin
     if (ce_in) begin
       rd_out <= mem[addr_in];
       if (we_in) begin

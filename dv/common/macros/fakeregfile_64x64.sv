@@ -15,7 +15,18 @@ module fakeregfile_64x64 (
 
   logic [63:0] mem[64];
 
-  always_ff @(posedge wclk) begin
+`ifdef CAS_TB_RAM_FILL
+  // Arbitrary contents at power-up
+  initial begin
+    logic [63:0] fill;
+    foreach (mem[row]) begin
+      for (int chunk = 0; chunk < 2; chunk++) fill[32*chunk+:32] = $urandom();
+      mem[row] = fill[63:0];
+    end
+  end
+`endif
+
+  always @(posedge wclk) begin
     if (wen_in) begin
       mem[waddr_in] <= (mem[waddr_in] & ~wmask_in) | (wdata_in & wmask_in);
     end
