@@ -148,12 +148,11 @@ proved the synthesized netlist of each build equal to its RTL, in 2,288 s
 `make gate-test` runs the top-level test `smoke` on each build's synthesized
 netlist, and `make gate-reset` finds `host_irq`, `halted`, `fault`,
 `fault_addr`, `fault_synd` and every valid and ready of the host port and the
-system master known after a reset from X. `make gate-reset` passes in both
-builds. `make gate-test` fails in build N, where the system master's
-`HTRANS` is unknown from the first cycles after reset and the test ends at
-its cycle watchdog (3,000,000 cycles). In build M the same test reports that
-the DMA master is not idle in a test that starts no channel, and it had not
-ended after an hour.
+system master known after a reset from X. Both pass in both builds. In
+`make gate-test` the SRAM models start with random words, as SRAM does at
+power-up, because the fetch unit scans a whole two-line ITCM window for a
+loop of no trips, and unwritten words past the program carried X into the
+fetch PC in the gate-level run. `make gate-reset` starts them at X.
 
 Past 40,000 cells the design is laid out unit by unit (`make pnr-units` with
 `FLOW_BUILD=m` or `FLOW_BUILD=n`), from one flow configuration and one SDC,
