@@ -233,6 +233,9 @@ The known issues are listed below, one line each with its reason.
 - At synthesis the fetch unit's paths to its loop registers and its queue
   entries miss the clock by up to 444 ps (build M) and 535 ps (build N) with
   ideal clocks and wires by fan-out, although the layout estimate meets it.
+- `make gate-test` passes with the SRAM models filled from seed 1 only. The
+  fetch unit acts speculatively on whatever words follow a program in the
+  ITCM window, and other fills have not been run at gate level.
 - The loop overhead target is missed by one cycle in the first-run cases of
   a count of 0 listed above, so `top_loop_sweep_strict` and
   `top_n_loop_sweep_strict` and five grid tests of the fetch bench are known
