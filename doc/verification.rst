@@ -1404,26 +1404,29 @@ File                    Item          Kind   Reason
 8.4 Results
 -----------
 
-The last run of ``make coverage`` (142 tests, every one with a coverage file)
+The last run of ``make coverage`` (229 tests, every one with a coverage file)
 gave the figures below, with the three exclusions above.
 
 =======  =====================  =====================
 Unit     Lines                  Branches
 =======  =====================  =====================
 common   19 of 19, 100.0%       10 of 10, 100.0%
-decode   892 of 892, 100.0%     239 of 239, 100.0%
-dma      668 of 686, 97.4%      261 of 280, 93.2%
+decode   975 of 975, 100.0%     265 of 265, 100.0%
+dma      702 of 720, 97.5%      270 of 289, 93.4%
 dtcm     131 of 131, 100.0%     44 of 46, 95.7%
-fetch    482 of 482, 100.0%     201 of 201, 100.0%
+fetch    842 of 847, 99.4%      309 of 310, 99.7%
 lsu      208 of 208, 100.0%     106 of 107, 99.1%
-mpu      145 of 145, 100.0%     50 of 50, 100.0%
+mpu      229 of 229, 100.0%     94 of 94, 100.0%
 scalar   102 of 102, 100.0%     70 of 70, 100.0%
-sys      415 of 418, 99.3%      201 of 204, 98.5%
+sys      428 of 431, 99.3%      206 of 209, 98.6%
 vector   364 of 364, 100.0%     188 of 189, 99.5%
-Total    3,426 of 3,447, 99.4%  1,370 of 1,396, 98.1%
+Total    4,000 of 4,026, 99.4%  1,562 of 1,589, 98.3%
 =======  =====================  =====================
 
-All 251 cover bins were hit. Most of the points left are ``return`` arms of
+All 288 cover bins were hit. Most of the points left are ``return`` arms of
 functions, which Verilator 5.052 does not count even when they run (the weight
 table of the DMA's build N pick and the AXI burst address function), and the
-saturating arms of the arbiter's wait and age counters.
+saturating arms of the arbiter's wait and age counters. The five fetch lines
+left are one arm of the two-loop evaluation function in ``cas_fetch_pkg.sv``
+(an event of the second loop while it is not active), which no test
+reaches.

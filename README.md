@@ -124,12 +124,15 @@ The full FER sweep (`dv/turbo/model/turbo_float.py --full`, outside CI, 10,000
 frames a point) put the fixed-point decoder 0.166 dB behind the floating-point
 one at FER 0.01.
 
-`make formal` proves the DTCM wait bound (k-induction), MPU containment and
-the loop-counter sequencing, 18 of 18 checks. `make mutants-ci` kills all 40
-rows of `mutants/table.tsv`. `make test` passed 217 tests, with the 8 known
-failures listed in `dv/known_failures.txt`. `make coverage` measured 99.3
-percent of the RTL's lines and 98.3 percent of its branches against a 90
-percent target, and hit all 288 cover bins.
+`make formal` proves the DTCM wait bound (k-induction), MPU containment, the
+MPU's registered answer to the DMA and the loop-counter sequencing, 18 of 18
+checks. `make mutants-ci` kills all 40 rows of `mutants/table.tsv`. In the
+last full run of `.ci/run`, `make test` passed 222 tests, with the 7 known
+failures listed in `dv/known_failures.txt`, and `make coverage` measured
+99.4 percent of the RTL's lines and 98.3 percent of its branches against a
+90 percent target, with all 288 cover bins hit. The bound checkers of
+`rtl/chk` run in every top-level test. The two tests added after that run,
+`top_debug_edges` and `top_n_debug_edges`, pass when run on their own.
 
 `make synth` maps build M with the DMA to 227,159 cells (107,843 um2 with the
 SRAM macros) and build N to 219,051 cells (106,887 um2) at the slow corner.
