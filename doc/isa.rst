@@ -76,8 +76,9 @@ illegal-instruction trap (cause ILLEGAL) and commits nothing.
 3. Every syllable uses a defined class and opcode, and its must-be-zero fields
    are zero.
 4. No two syllables of a bundle write the same register. Pair writes count
-   for both registers, and a post-increment counts as a write of the base
-   register. The same applies to predicate registers (``p0`` included).
+   for both registers, a post-increment counts as a write of the base
+   register, and VVACS counts as a write of its vector pair and of its scalar
+   destination. The same applies to predicate registers (``p0`` included).
 5. A syllable stays within its read-port limit (section 2.4).
 6. In build N, VACSF, VACSB and VEXT are illegal.
 
@@ -135,6 +136,9 @@ V1     1                1                3                1
 
 A load-store slot writes a load result (two registers for a pair) and a
 post-incremented base. S, V0 and V1 each write one predicate register at most.
+VVACS is the only syllable that writes vector and scalar registers together:
+it reads two vector registers and one scalar register and writes a vector pair
+and one scalar register.
 
 3 Predication and tail masks
 ============================
@@ -429,6 +433,7 @@ OP      Name      Operation per enabled lane (``A`` is the accumulator pair name
 0x28    VMULR     ``vd[i] = sat16(rnd(va[i] * vb[i], f4))``
 0x29    VCMULR    ``vd[2k] = sat16(rnd(ar*br - ai*bi, f4))``, ``vd[2k+1] = sat16(rnd(ar*bi + ai*br, f4))``
 0x30    VEXT      Turbo extrinsic (section 6.5)
+0x31    VVACS     Viterbi add-compare-select (section 6.6)
 ======  ========  =====================================================================================
 
 Here ``ar = va[2k]``, ``ai = va[2k+1]``, ``br = vb[2k]``, ``bi = vb[2k+1]``.
@@ -544,6 +549,119 @@ For VACSF and VACSB the lane mask applies per state lane. A saturation on an
 enabled lane sets STICKY.TURBO. ``pred`` selects the mask as usual, and a
 normalized metric of state 0 is always 0.
 
+6.6 Viterbi add-compare-select (V0, both builds)
+------------------------------------------------
+
+VVACS computes one quarter of a trellis step of the tail-biting convolutional
+code of rate 1/3 and constraint length 7 used for control information. Its
+generators are ``G0 = 133``, ``G1 = 171`` and ``G2 = 165`` (octal).
+
+**Code and state.** Let ``x[k]`` be the input bit of step *k*. The encoder
+state before step *k* holds the six previous input bits, newest in the least
+significant bit: bit *b* of the state ``s`` is ``x[k-1-b]``. The most
+significant bit of a 7-bit generator taps the current input and its least
+significant bit taps ``x[k-6]``, so code bit *n* of the transition from state
+``s`` with input ``u`` is
+
+``c_n(s, u) = u XOR parity(s AND T_n)``
+
+where the state masks are ``T_0 = 0x36``, ``T_1 = 0x27`` and ``T_2 = 0x2B``
+(bit *b* of ``T_n`` is bit ``5-b`` of ``G_n``). The transition leads to state
+``((s << 1) | u) mod 64``. Old states ``j`` and ``j + 32`` (j < 32) therefore
+both lead to the new states ``2j`` (u = 0) and ``2j + 1`` (u = 1).
+
+**Metric bank.** The 64 path metrics of a step are 16-bit values in a bank of
+eight vector registers: the metric of state ``8q + i`` is lane *i* of register
+*q* of the bank. A kernel alternates two banks, one holding the old metrics
+and one receiving the new.
+
+**Soft bits.** The scalar source holds the three soft bits of the step as
+signed 8-bit values in the byte order of the soft-bit pack: ``L_n`` is bits
+``8n+7:8n`` (n = 0, 1, 2), and bits 31:24 are ignored. A positive soft bit
+favours a code bit of 1, as for the turbo instructions. The branch metric of a
+transition is the sum of the soft bits signed by its code bits:
+
+``bm(s, u) = sum over n of (c_n(s, u) ? +L_n : -L_n)``
+
+so ``bm`` lies in -384..384.
+
+**Operation.** VVACS of group *r* (0 to 3) reads the old metrics of states
+``8r`` to ``8r + 7`` from ``va`` and of states ``8r + 32`` to ``8r + 39`` from
+``va + 4``, and writes the new metrics of states ``16r`` to ``16r + 15``. For
+new state ``t' = 16r + t`` (t = 0 to 15), with ``i = t >> 1``, ``u = t & 1``
+and ``j = 8r + i``:
+
+* ``lower = va[i] + bm(j, u)`` and ``upper = (va+4)[i] + bm(j + 32, u)``,
+  both modulo 2^16,
+* ``dec[t] = 1`` when the 16-bit wrapping difference ``upper - lower`` is
+  greater than zero as a signed value, and 0 otherwise (a tie keeps the lower
+  old state),
+* the new metric is ``upper`` when ``dec[t]`` is 1 and ``lower`` otherwise.
+
+New metrics ``t`` = 0 to 7 go to lanes 0 to 7 of ``vd`` and ``t`` = 8 to 15 to
+lanes 0 to 7 of ``vd + 1``, so with the new bank starting at register ``B``,
+``vd = B + 2r``. The scalar destination receives ``{16'b0, dec[15:0]}``.
+Metrics wrap and are never normalized or saturated, and VVACS sets no sticky
+flag.
+
+Because every generator taps both the current input and ``x[k-6]``,
+``bm(j, 1) = bm(j + 32, 0) = -bm(j, 0)`` and ``bm(j + 32, 1) = bm(j, 0)``.
+One VVACS therefore needs only the eight branch metrics ``bm(8r + i, 0)``.
+
+**Exactness of the wrapping compare.** Within one step every branch metric
+lies between ``bm_min`` and ``bm_max`` with ``bm_max - bm_min`` at most
+``2 * 3 * 128 = 768``. From equal starting metrics, the spread (largest minus
+smallest true metric) after *k* steps is at most ``768k`` for *k* below 6.
+From step 6 on, every state is reached in six steps from the state that held
+the largest metric six steps earlier, because six input bits define it, so no
+metric is below that largest one plus ``6 bm_min`` and none is above it plus
+``6 bm_max``. The spread therefore never exceeds ``6 * 768 = 4,608``, and the
+two candidates of a compare differ by at most ``4,608 + 768 = 5,376``, below
+2^15. The sign of the wrapping 16-bit difference is then the sign of the true
+difference, and every stored metric is the true metric modulo 2^16.
+
+**Encoding.** VVACS uses the V format with the fields below. It has no
+predicate: the ``pred`` field holds the group.
+
+=========  ======  ==============================================================
+Bits       Field   Use
+=========  ======  ==============================================================
+21:17      vd      Even register of the destination pair ``vd``, ``vd + 1``
+16:12      va      Lower old register; the upper one is ``va + 4``
+11:7       vb      Scalar source holding the soft bits (``r0`` to ``r31``)
+6:3        f4      Scalar destination ``r(16 + f4)`` (``r16`` to ``r31``)
+2          --      Must be zero
+1:0        r       Group of the step
+=========  ======  ==============================================================
+
+A VVACS with an odd ``vd``, with ``va`` of 28 or more (so that ``va + 4``
+would pass ``v31``) or with bit 2 set is illegal. The group is never taken
+from a register number, so a bank may start at any register ``B`` with
+``B + 7`` at most 31 and ``B`` even for the destination pairs. Both old
+registers and the scalar source are register reads for the interlocks and
+bypass, and the pair and the scalar destination are three writes. VVACS
+writes all 16 metrics and the scalar destination whatever the predicate
+registers and the tail mask of its bundle hold.
+
+**Worked step.** Take ``r = 1``, lane ``i = 2``, so ``j = 10`` (binary
+001010) and ``j + 32 = 42``, soft bits ``L = (50, -20, 7)`` (scalar
+``0x0007EC32``), and old metrics 1,000 (state 10) and 990 (state 42). The
+code bits of ``(10, 0)`` are ``parity(10 AND 0x36) = 1``,
+``parity(10 AND 0x27) = 1`` and ``parity(10 AND 0x2B) = 0``, so
+``bm(10, 0) = 50 - 20 - 7 = 23``. The results are listed below.
+
+==========  ===  ====================  ====================  ===  ======
+New state   t    lower                 upper                 dec  Metric
+==========  ===  ====================  ====================  ===  ======
+20          4    1,000 + 23 = 1,023    990 - 23 = 967        0    1,023
+21          5    1,000 - 23 = 977      990 + 23 = 1,013      1    1,013
+==========  ===  ====================  ====================  ===  ======
+
+Lane 4 of ``vd`` receives 1,023, lane 5 receives 1,013, and bits 4 and 5 of
+the scalar destination are 0 and 1. With old metrics 32,760 and 32,740 the
+lower candidate of state 20 wraps to -32,753 (0x800F), the wrapping difference
+``upper - lower`` is -66, and state 20 keeps -32,753 with a decision of 0.
+
 7 Hardware loops
 ================
 
@@ -610,6 +728,8 @@ Bit    Name      Set by
 3      PACK      VPACK8 to VUNPK4
 4      TURBO     VACSF, VACSB, VEXT
 =====  ========  ===========================================================
+
+VVACS sets no flag.
 
 9 Privilege and traps
 =====================
@@ -789,6 +909,7 @@ Result                                                     Cycles
 Scalar ALU, CSRR, PGET, predicate logic, post-increment    1
 MUL, MULH, MULHU                                           2
 Vector ALU, MAC, permute, pack, turbo, vector compares     2
+VVACS (metrics and decisions)                              2
 Loads (DTCM and control registers)                         4
 =========================================================  =======
 
@@ -877,3 +998,57 @@ scalar slot issues 8 ADDPK and 8 ADDM for the interleaver step, all within one
 operation a slot a bundle. The body therefore takes 19 cycles for eight bits
 of each recursion, 2.375 cycles a bit, leaving 0.125 cycles a bit for DTCM
 stalls and window start-up within the 2.5 cycle target.
+
+10.3 Viterbi decode kernel
+--------------------------
+
+The tail-biting decoder runs the trellis over the circular buffer of the
+block's soft bits several times (wrap-around decoding). Every metric starts at
+0 and the metrics carry over from one pass to the next. The kernel stores the
+decisions of every step in a circular buffer of *K* steps, so at the end the
+buffer holds those of the last pass, step *k* at offset ``8k`` (four
+decision halfwords, group *r* at ``8k + 2r``).
+
+Each soft-bit word holds the three soft bits of one step (section 6.6) and is
+read with a circular LW. One step takes four bundles with no stall. The four
+VVACS run in group order 0, 1, 2, 3, so each reads metrics written at least
+two bundles earlier: group 0 of a step reads registers 0 and 4 of the bank
+written by groups 0 and 2 of the step before. The schedule of one step, with
+old bank ``A``, new bank ``B`` and bundles counted from the step's first, is
+listed below.
+
+======  ===========================  =============================  ===========================
+Bundle  V0                           LS0                            LS1
+======  ===========================  =============================  ===========================
+0       VVACS ``B``, ``A``, r = 0    LW next step's soft bits       --
+1       VVACS ``B+2``, ``A+1``, 1    SH decision of group 2 *       SH decision of group 3 *
+2       VVACS ``B+4``, ``A+2``, 2    --                             --
+3       VVACS ``B+6``, ``A+3``, 3    SH decision of group 0         SH decision of group 1
+======  ===========================  =============================  ===========================
+
+The entries marked * store the decisions of the step before. The two SH of one
+bundle write the two halves of one aligned word, which the load-store unit
+merges into one 32-bit write, because a 16-bit store alone is a partial bank
+write that holds its bank for two cycles. The step uses five load-store
+operations of its eight slots. The soft-bit load of step *k* + 1 issues four
+bundles before its first use, which is the load latency. The scalar slot is
+free for address work or for the traceback of another block. A loop body holds
+two steps, one from each bank to the other.
+
+Once the last pass ends, the best state is found with modulo-2^16 compares
+only: the metric of state 0 is subtracted from all 64 metrics with wrapping
+subtraction, which puts every metric in -4,608..4,608 (section 6.6), and the
+signed reductions (VMAX, VRMAX, VRMAXI) then pick the largest. The best state
+is the lowest-numbered state holding the largest value. A plain signed
+compare of the raw metrics is wrong, because a clean block at full-scale soft
+bits carries the metric of the correct path past 2^15 within a few dozen
+steps.
+
+The traceback runs in the scalar slot from the best state ``s`` at the end of
+the last pass, for step *k* = *K* - 1 down to 0: the decoded bit ``x[k]`` is
+``s & 1``, the decision ``d`` is bit ``s & 15`` of the halfword of group
+``s >> 4`` of step *k*, and the state before step *k* is ``(s >> 1) | (d << 5)``.
+The number of passes is chosen by firmware; three passes for a block of 31
+bits and two for 45 bits decode a clean block at full-scale soft bits
+correctly.
+
