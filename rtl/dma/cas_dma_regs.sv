@@ -59,6 +59,9 @@ module cas_dma_regs
       (dma_rb.we && (read_only || locked)));
   assign write = dma_rb.req && dma_rb.we && dma_rb.ready && dma_rb.commit && !dma_rb.err;
 
+  // Only the arbiter promises a cycle to the core, never a page
+  assign dma_rb.promise = 1'b0;
+
   // --------------------------------------------------------------------------
   // Read data
   // --------------------------------------------------------------------------

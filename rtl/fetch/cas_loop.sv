@@ -74,6 +74,9 @@ module cas_loop
   assign loop_rb.err = loop_rb.req && (loop_rb.addr[11:5] != '0 || loop_rb.addr[1:0] != '0);
   assign rb_write = loop_rb.req && loop_rb.we && loop_rb.ready && loop_rb.commit && !loop_rb.err;
 
+  // Only the arbiter promises a cycle to the core, never a page
+  assign loop_rb.promise = 1'b0;
+
   always_comb begin
     case (rb_reg)
       REG_START: loop_rb.rdata = loops[rb_loop].start_pc;

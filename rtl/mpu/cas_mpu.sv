@@ -128,6 +128,9 @@ module cas_mpu
   assign mpu_rb.ready = !(on_mpu && mpu_rb.we && !mpu_rb.err &&
       (ls_pending || host_pending || dma_pending));
 
+  // Only the arbiter promises a cycle to the core, never a page
+  assign mpu_rb.promise = 1'b0;
+
   assign write = mpu_rb.req && mpu_rb.we && mpu_rb.ready && mpu_rb.commit && !mpu_rb.err;
   assign mpu_write = write && on_mpu;
   assign trap_write = write && on_trap;
