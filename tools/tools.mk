@@ -10,7 +10,10 @@
 # Elaboration check
 # ----------------------------------------------------------------------------
 # Refuses latches, combinational loops and undriven or multiply driven nets.
-elab_check = gatesyn lint --top $(2) --rules chip --no-latches -f $(3)
+# The fourth argument gives the top's parameters as NAME=VALUE words. With a
+# unit as the top, every bit of its output ports counts as read, so an output
+# bit that nothing drives is refused too.
+elab_check = gatesyn lint --top $(2) --rules chip --no-latches $(foreach param,$(4),-G $(param)) -f $(3)
 
 # ----------------------------------------------------------------------------
 # Synthesis at the slow corner, with stages kept for equivalence
