@@ -67,15 +67,32 @@ coverage:
 # ----------------------------------------------------------------------------
 # Elaboration check
 # ----------------------------------------------------------------------------
+# Each build is checked whole, and then each unit laid out alone is checked
+# as the top with the parameters of its build. Only the latter finds an output
+# port of a unit that nothing drives, because the whole build drops an output
+# that no other unit reads. Every check runs, and the target fails if any of
+# them failed.
 ELAB_TARGETS := $(BUILDS:%=elab-%)
-.PHONY: $(ELAB_TARGETS)
+.PHONY: $(ELAB_TARGETS) elab-unit
 
 elab: $(ELAB_TARGETS)
 
 $(ELAB_TARGETS): elab-%:
 	@mkdir -p $(BUILD)/elab
-	$(call elab_check,$*,cas_top_$*,rtl/cas_$*.f) > $(BUILD)/elab/$*.log 2>&1; \
-	  status=$$?; cat $(BUILD)/elab/$*.log; exit $$status
+	@failed=""; \
+	$(call elab_check,$*,cas_top_$*,rtl/cas_$*.f) > $(BUILD)/elab/$*.log 2>&1 || failed=" cas_top_$*"; \
+	cat $(BUILD)/elab/$*.log; \
+	for unit in $(sort $(FLOW_UNITS_$*) $(FLOW_SHARED_UNITS)); do \
+	  $(MAKE) --no-print-directory elab-unit FLOW_BUILD=$* FLOW_TOP=$$unit || failed="$$failed $$unit"; \
+	done; \
+	if [ -n "$$failed" ]; then echo "elab-$*: failed:$$failed"; exit 1; fi
+
+elab-unit:
+	@mkdir -p $(BUILD)/elab
+	@echo "elab-unit: $(FLOW_TOP) $(FLOW_PARAMS)"
+	@$(call elab_check,$(FLOW_BUILD),$(FLOW_TOP),$(FLOW_LIST),$(FLOW_PARAMS)) \
+	  > $(BUILD)/elab/$(FLOW_BUILD)_$(FLOW_TOP).log 2>&1; \
+	  status=$$?; cat $(BUILD)/elab/$(FLOW_BUILD)_$(FLOW_TOP).log; exit $$status
 
 # ----------------------------------------------------------------------------
 # Mutants
