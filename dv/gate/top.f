@@ -3,6 +3,7 @@
 // ============================================================================
 +define+CAS_TB_GATE
 +define+CAS_TB_RAM_FILL
++incdir+dv/common/macros
 +incdir+dv/model
 +incdir+dv/tb
 rtl/common/cas_pkg.sv

@@ -14,13 +14,7 @@ module fakeram7_64x256 (
 
 `ifdef CAS_TB_RAM_FILL
   // Arbitrary contents at power-up
-  initial begin
-    logic [255:0] fill;
-    foreach (mem[row]) begin
-      for (int chunk = 0; chunk < 8; chunk++) fill[32*chunk+:32] = $urandom();
-      mem[row] = fill[255:0];
-    end
-  end
+  `include "cas_ram_fill.svh"
 `endif
 
   // A write also reads the old word, so rd_out changes on every access.

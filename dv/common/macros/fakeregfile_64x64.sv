@@ -17,13 +17,7 @@ module fakeregfile_64x64 (
 
 `ifdef CAS_TB_RAM_FILL
   // Arbitrary contents at power-up
-  initial begin
-    logic [63:0] fill;
-    foreach (mem[row]) begin
-      for (int chunk = 0; chunk < 2; chunk++) fill[32*chunk+:32] = $urandom();
-      mem[row] = fill[63:0];
-    end
-  end
+  `include "cas_ram_fill.svh"
 `endif
 
   always @(posedge wclk) begin
