@@ -171,19 +171,28 @@ pnr-units:
 # Gate-level runs of a whole build's netlist, outside CI
 # ----------------------------------------------------------------------------
 # gate-test runs one top-level test on the netlist that make synth wrote for
-# FLOW_BUILD, and gate-reset checks that every control output is known after
-# a reset from X. Neither builds the netlist, so both fail when it is missing.
+# FLOW_BUILD, once for each SRAM fill seed of GATE_SEEDS, and gate-reset
+# checks that every control output is known after a reset from X. Neither
+# builds the netlist, so both fail when it is missing. Every seed is run, and
+# gate-test fails if any of them failed.
 GATE_TOP     = cas_top_$(FLOW_BUILD)
 GATE_NETLIST = $(BUILD)/synth/$(FLOW_BUILD)/$(GATE_TOP)/$(GATE_TOP).v
 GATE_DIR     = $(BUILD)/gate/$(GATE_TOP)
 GATE_TEST   ?= smoke
+GATE_SEEDS  ?= 1 2 3
 GATE_ARGS_m  =
 GATE_ARGS_n  = +define+CAS_TB_BUILD_N
 
 gate: gate-test gate-reset
 
 gate-test:
-	$(call gate_simulation,$(GATE_NETLIST),tb_cas_top,dv/gate/top.f,$(GATE_DIR)/$(GATE_TEST).log,$(GATE_ARGS_$(FLOW_BUILD)) +test=$(GATE_TEST) +seed=1)
+	@failed=""; \
+	for fill in $(GATE_SEEDS); do \
+	  echo "gate-test: $(GATE_TEST), SRAM fill seed $$fill"; \
+	  $(call gate_simulation,$(GATE_NETLIST),tb_cas_top,dv/gate/top.f,$(GATE_DIR)/$(GATE_TEST)_fill$$fill.log, \
+	    $(GATE_ARGS_$(FLOW_BUILD)) +test=$(GATE_TEST) +seed=1 +ram_fill_seed=$$fill) || failed="$$failed $$fill"; \
+	done; \
+	if [ -n "$$failed" ]; then echo "gate-test: failed with SRAM fill seeds:$$failed"; exit 1; fi
 
 gate-reset:
 	$(call gate_simulation,$(GATE_NETLIST),tb_cas_reset_x,dv/gate/reset_x.f,$(GATE_DIR)/reset_x.log,$(GATE_ARGS_$(FLOW_BUILD)))
