@@ -11,6 +11,7 @@ package cas_tb_pkg;
   `include "cas_tb_coverage.svh"
   `include "cas_tb_scoreboard.svh"
   `include "cas_tb_env.svh"
+  `include "cas_tb_fill.svh"
   `include "cas_tb_tests.svh"
   `include "cas_tb_tests_mem.svh"
   `include "cas_tb_tests_dma.svh"

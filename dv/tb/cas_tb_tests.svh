@@ -1765,10 +1765,19 @@ class cas_tests;
   // --------------------------------------------------------------------------
   // Random programs
   // --------------------------------------------------------------------------
+  // The memory that the program leaves unused holds random words, and the
+  // whole DTCM is compared.
   task automatic random_program(int bundles);
     cas_prog prog = gen.program_random(bundles);
+    cas_fill fill = new(env, seed);
+    bit reached;
     env.load_random_data(gen);
-    env.run_and_compare(prog, 50 * bundles + 100000);
+    fill.dtcm(32'(4 * cas_gen::DATA_WORDS));
+    env.load_program(prog);
+    fill.itcm(prog);
+    fill.report("random");
+    env.run(prog, 50 * bundles + 100000, reached);
+    if (reached) env.compare_state(32'h0, env.model.dtcm_size);
     $display("random: %0d bundles committed, %0d traps", env.sb.commits, env.sb.traps);
   endtask
 

@@ -1655,9 +1655,15 @@ class cas_irq_tests extends cas_dma_tests;
     int channel_state[CHANNELS];
     longint line_drop[16];
     int events = 0;
+    cas_fill fill = new(env, seed);
     env.load_random_data(gen);
+    fill.dtcm(32'(4 * cas_gen::DATA_WORDS));
+    fill.forget(DMA_AREA, DMA_AREA + 32'(32'h400 * CHANNELS));
+    fill.forget(DESC_AREA, DESC_AREA + 32'(32'h100 * CHANNELS));
     env.irq_used = 1;
     env.load_program(prog);
+    fill.itcm(prog);
+    fill.report("random_irq");
     env.sysmem.latency_min = 4;
     env.sysmem.latency_max = 40;
     foreach (channel_state[channel]) channel_state[channel] = 0;
@@ -1722,7 +1728,7 @@ class cas_irq_tests extends cas_dma_tests;
              env.sb.exact_entries);
     env.checks++;
     if (env.sb.irq_log.size() == 0) env.error("random_irq: no interrupt was taken");
-    if (reached) env.compare_state();
+    if (reached) env.compare_state(32'h0, env.model.dtcm_size);
   endtask
 
   // --------------------------------------------------------------------------
