@@ -1430,3 +1430,110 @@ saturating arms of the arbiter's wait and age counters. The five fetch lines
 left are one arm of the two-loop evaluation function in ``cas_fetch_pkg.sv``
 (an event of the second loop while it is not active), which no test
 reaches.
+
+9 Unused memory and debug halt causes
+=====================================
+
+9.1 Random words in unused memory
+---------------------------------
+
+The fetch unit reads a two-line ITCM window and predecodes it for loops of no
+trips, so it acts on the words that follow a program before any of them is
+committed. In the top-level random tests (``random``, ``random_long``,
+``random_mpu`` and ``random_irq``) every ITCM word outside the program and
+every DTCM word above the 32 KiB data area is therefore written with a random
+word before the run, through the host port as the program and the data area
+are. The words come from a stream of their own, seeded by the test's seed, so
+that the program and the stimulus of a seed are the same as without the fill.
+The model is given the same ITCM and DTCM words.
+
+After the run the whole DTCM is read back and compared with the model, not only
+the data area and the words the program wrote. A store or any other
+architectural effect of a word that is never committed then shows as a
+mismatch. In ``random_irq`` the DMA buffers (``0xA000`` to ``0xAFFF``) and
+descriptors (``0xF000`` to ``0xF3FF``) are written by the bench without the
+model and are left out of the compare.
+
+The random tests of the list run 14 fills in build M and 7 in build N. The
+tests below were added for further fills of the plain random program.
+
+======================  ========  =====  ==============================================
+Test                    Bench     Seed   Program
+======================  ========  =====  ==============================================
+top_random_4            tb        105    400 random bundles, build M
+top_random_5            tb        106    400 random bundles, build M
+top_n_random_2          tb/n      211    400 random bundles, build N
+top_n_random_3          tb/n      212    400 random bundles, build N
+======================  ========  =====  ==============================================
+
+9.2 Halt cause tests
+--------------------
+
+The two tests below check the debug rules of the Interface Specification
+(section DBG page) on the halt cause. The expected causes are those of the
+specification, and the next bundle and the state read back are compared with
+the model.
+
+======================  =====================================================================
+Test                    Checks
+======================  =====================================================================
+debug_break_halt        HALT during a WFI wait with a breakpoint on the next bundle reads
+                        DEBUG with DBG_PC on that bundle. Then 75 HALT requests at 0 to 24
+                        cycles after RESUME in a counted loop with a breakpoint on its first
+                        body bundle. A stop that the halted pin shows only after the HALT
+                        write was answered must read DEBUG, also at the breakpoint, and at
+                        least one such stop must land on the breakpoint. A stop shown before
+                        the write began must read BREAK at the breakpoint.
+debug_pc_cause          A DBG_PC write under each cause (RESET before the first resume,
+                        DEBUG, STEP and BREAK) leaves DBG_STATUS as it was and DBG_PC reads
+                        the written address. The core goes on from that address, which
+                        overrides SYS_START_PC after the reset, and the model follows it
+                        to the end.
+======================  =====================================================================
+
+Stops whose halted pin rose during the HALT write are judged only as DEBUG or
+as BREAK at the breakpoint, because the cycle in which the request reached the
+core is not visible at the ports.
+
+9.3 Gate-level fill seeds
+-------------------------
+
+The SRAM models of ``dv/common/macros`` take their power-up words from one
+include, ``cas_ram_fill.svh``, seeded by ``+ram_fill_seed`` and the instance
+name. ``make gate-test`` runs its test once for each seed of ``GATE_SEEDS``
+(1, 2 and 3 by default).
+
+9.4 Results
+-----------
+
+The results below were measured with ``dv/run_tests.py`` on the tests named and
+with ``make gate-test`` on each build's netlist from ``make synth``.
+
+==========================================================  ======  ======
+Run                                                         M       N
+==========================================================  ======  ======
+Random tests of the list with the fill, passed              14/14   7/7
+``debug_break_halt``, passed                                yes     yes
+``debug_break_halt``, HALT stops on the breakpoint judged   2       2
+``debug_break_halt``, stops during the HALT write           28      31
+``debug_pc_cause``, passed                                  yes     yes
+``make gate-test``, SRAM fill seeds 1 to 3, passed          3/3     3/3
+==========================================================  ======  ======
+
+The two faults below were planted in a copy of the commit stage outside the
+repository, each alone, and run with build M. These are deliberate test bugs.
+
+==============================================  ====================  =========================
+Fault                                           Test                  Result
+==============================================  ====================  =========================
+BREAK reported whenever a breakpoint matches,   ``debug_break_halt``  failed, 2 errors (both
+also at a halt request                                                judged stops on the
+                                                                      breakpoint read BREAK)
+Cause set to DEBUG by every DBG_PC write        ``debug_pc_cause``    failed, 4 errors (RESET,
+                                                                      STEP, BREAK and BREAK
+                                                                      at the same address)
+==============================================  ====================  =========================
+
+The first fault leaves the WFI case of ``debug_break_halt`` passing, because a
+halt in the wait takes the cause of the request by another path. Only the two
+judged stops of the sweep catch it.
