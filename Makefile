@@ -68,10 +68,9 @@ coverage:
 # Elaboration check
 # ----------------------------------------------------------------------------
 # Each build is checked whole, and then each unit laid out alone is checked
-# as the top with the parameters of its build. Only the latter finds an output
-# port of a unit that nothing drives, because the whole build drops an output
-# that no other unit reads. Every check runs, and the target fails if any of
-# them failed.
+# as the top with the parameters of its build. The whole build passes an
+# undriven output of a unit that no other unit reads, so only the unit check
+# finds it. Every check runs, and the target fails if any of them failed.
 ELAB_TARGETS := $(BUILDS:%=elab-%)
 .PHONY: $(ELAB_TARGETS) elab-unit
 
