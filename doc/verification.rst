@@ -1478,7 +1478,7 @@ the model.
 Test                    Checks
 ======================  =====================================================================
 debug_break_halt        HALT during a WFI wait with a breakpoint on the next bundle reads
-                        DEBUG with DBG_PC on that bundle. Then 75 HALT requests at 0 to 24
+                        DEBUG with DBG_PC on that bundle. Then 150 HALT requests at 0 to 24
                         cycles after RESUME in a counted loop with a breakpoint on its first
                         body bundle. A stop that the halted pin shows only after the HALT
                         write was answered must read DEBUG, also at the breakpoint, and at
@@ -1514,8 +1514,8 @@ Run                                                         M       N
 ==========================================================  ======  ======
 Random tests of the list with the fill, passed              14/14   7/7
 ``debug_break_halt``, passed                                yes     yes
-``debug_break_halt``, HALT stops on the breakpoint judged   2       2
-``debug_break_halt``, stops during the HALT write           28      31
+``debug_break_halt``, HALT stops on the breakpoint judged   4       3
+``debug_break_halt``, stops during the HALT write           55      65
 ``debug_pc_cause``, passed                                  yes     yes
 ``make gate-test``, SRAM fill seeds 1 to 3, passed          3/3     3/3
 ==========================================================  ======  ======
@@ -1526,8 +1526,8 @@ repository, each alone, and run with build M. These are deliberate test bugs.
 ==============================================  ====================  =========================
 Fault                                           Test                  Result
 ==============================================  ====================  =========================
-BREAK reported whenever a breakpoint matches,   ``debug_break_halt``  failed, 2 errors (both
-also at a halt request                                                judged stops on the
+BREAK reported whenever a breakpoint matches,   ``debug_break_halt``  failed, 4 errors (every
+also at a halt request                                                judged stop on the
                                                                       breakpoint read BREAK)
 Cause set to DEBUG by every DBG_PC write        ``debug_pc_cause``    failed, 4 errors (RESET,
                                                                       STEP, BREAK and BREAK
@@ -1535,5 +1535,5 @@ Cause set to DEBUG by every DBG_PC write        ``debug_pc_cause``    failed, 4 
 ==============================================  ====================  =========================
 
 The first fault leaves the WFI case of ``debug_break_halt`` passing, because a
-halt in the wait takes the cause of the request by another path. Only the two
+halt in the wait takes the cause of the request by another path. Only the four
 judged stops of the sweep catch it.

@@ -9,6 +9,7 @@ class cas_debug_tests extends cas_arb_tests;
   localparam int BODY = 8;
   localparam int TRIPS = 1000;
   localparam int LONGEST_DELAY = 24;
+  localparam int ROUNDS = 6;
 
   function new(cas_env env, int seed);
     super.new(env, seed);
@@ -115,7 +116,7 @@ class cas_debug_tests extends cas_arb_tests;
     wait_halted(2000);
     expect_stop("breakpoint in the loop", STATUS_BREAK, target);
 
-    for (int trial = 0; trial < 3 * (LONGEST_DELAY + 1); trial++) begin
+    for (int trial = 0; trial < ROUNDS * (LONGEST_DELAY + 1); trial++) begin
       int     delay = trial % (LONGEST_DELAY + 1);
       longint write_start;
       longint write_end;
