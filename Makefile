@@ -67,15 +67,31 @@ coverage:
 # ----------------------------------------------------------------------------
 # Elaboration check
 # ----------------------------------------------------------------------------
+# Each build is checked whole, and then each unit laid out alone is checked
+# as the top with the parameters of its build. The whole build passes an
+# undriven output of a unit that no other unit reads, so only the unit check
+# finds it. Every check runs, and the target fails if any of them failed.
 ELAB_TARGETS := $(BUILDS:%=elab-%)
-.PHONY: $(ELAB_TARGETS)
+.PHONY: $(ELAB_TARGETS) elab-unit
 
 elab: $(ELAB_TARGETS)
 
 $(ELAB_TARGETS): elab-%:
 	@mkdir -p $(BUILD)/elab
-	$(call elab_check,$*,cas_top_$*,rtl/cas_$*.f) > $(BUILD)/elab/$*.log 2>&1; \
-	  status=$$?; cat $(BUILD)/elab/$*.log; exit $$status
+	@failed=""; \
+	$(call elab_check,$*,cas_top_$*,rtl/cas_$*.f) > $(BUILD)/elab/$*.log 2>&1 || failed=" cas_top_$*"; \
+	cat $(BUILD)/elab/$*.log; \
+	for unit in $(sort $(FLOW_UNITS_$*) $(FLOW_SHARED_UNITS)); do \
+	  $(MAKE) --no-print-directory elab-unit FLOW_BUILD=$* FLOW_TOP=$$unit || failed="$$failed $$unit"; \
+	done; \
+	if [ -n "$$failed" ]; then echo "elab-$*: failed:$$failed"; exit 1; fi
+
+elab-unit:
+	@mkdir -p $(BUILD)/elab
+	@echo "elab-unit: $(FLOW_TOP) $(FLOW_PARAMS)"
+	@$(call elab_check,$(FLOW_BUILD),$(FLOW_TOP),$(FLOW_LIST),$(FLOW_PARAMS)) \
+	  > $(BUILD)/elab/$(FLOW_BUILD)_$(FLOW_TOP).log 2>&1; \
+	  status=$$?; cat $(BUILD)/elab/$(FLOW_BUILD)_$(FLOW_TOP).log; exit $$status
 
 # ----------------------------------------------------------------------------
 # Mutants
@@ -154,19 +170,28 @@ pnr-units:
 # Gate-level runs of a whole build's netlist, outside CI
 # ----------------------------------------------------------------------------
 # gate-test runs one top-level test on the netlist that make synth wrote for
-# FLOW_BUILD, and gate-reset checks that every control output is known after
-# a reset from X. Neither builds the netlist, so both fail when it is missing.
+# FLOW_BUILD, once for each SRAM fill seed of GATE_SEEDS, and gate-reset
+# checks that every control output is known after a reset from X. Neither
+# builds the netlist, so both fail when it is missing. Every seed is run, and
+# gate-test fails if any of them failed.
 GATE_TOP     = cas_top_$(FLOW_BUILD)
 GATE_NETLIST = $(BUILD)/synth/$(FLOW_BUILD)/$(GATE_TOP)/$(GATE_TOP).v
 GATE_DIR     = $(BUILD)/gate/$(GATE_TOP)
 GATE_TEST   ?= smoke
+GATE_SEEDS  ?= 1 2 3
 GATE_ARGS_m  =
 GATE_ARGS_n  = +define+CAS_TB_BUILD_N
 
 gate: gate-test gate-reset
 
 gate-test:
-	$(call gate_simulation,$(GATE_NETLIST),tb_cas_top,dv/gate/top.f,$(GATE_DIR)/$(GATE_TEST).log,$(GATE_ARGS_$(FLOW_BUILD)) +test=$(GATE_TEST) +seed=1)
+	@failed=""; \
+	for fill in $(GATE_SEEDS); do \
+	  echo "gate-test: $(GATE_TEST), SRAM fill seed $$fill"; \
+	  $(call gate_simulation,$(GATE_NETLIST),tb_cas_top,dv/gate/top.f,$(GATE_DIR)/$(GATE_TEST)_fill$$fill.log, \
+	    $(GATE_ARGS_$(FLOW_BUILD)) +test=$(GATE_TEST) +seed=1 +ram_fill_seed=$$fill) || failed="$$failed $$fill"; \
+	done; \
+	if [ -n "$$failed" ]; then echo "gate-test: failed with SRAM fill seeds:$$failed"; exit 1; fi
 
 gate-reset:
 	$(call gate_simulation,$(GATE_NETLIST),tb_cas_reset_x,dv/gate/reset_x.f,$(GATE_DIR)/reset_x.log,$(GATE_ARGS_$(FLOW_BUILD)))

@@ -11,11 +11,13 @@ package cas_tb_pkg;
   `include "cas_tb_coverage.svh"
   `include "cas_tb_scoreboard.svh"
   `include "cas_tb_env.svh"
+  `include "cas_tb_fill.svh"
   `include "cas_tb_tests.svh"
   `include "cas_tb_tests_mem.svh"
   `include "cas_tb_tests_dma.svh"
   `include "cas_tb_tests_irq.svh"
   `include "cas_tb_tests_loop.svh"
   `include "cas_tb_tests_arb.svh"
+  `include "cas_tb_tests_debug.svh"
 
 endpackage
