@@ -69,8 +69,12 @@ module cas_dbg_regs
   assign read_wait = data_read && !read_done_q;
 
   assign rb.ready = !reg_write_pending && !read_wait;
+
   assign rb.err = refused;
   assign write = rb.req && rb.we && rb.ready && rb.commit && !rb.err;
+
+  // Only the arbiter promises a cycle to the core, never a page
+  assign rb.promise = 1'b0;
 
   // A read that waits behind a register write starts its own wait after it
   always_ff @(posedge clk) begin

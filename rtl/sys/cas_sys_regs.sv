@@ -68,6 +68,9 @@ module cas_sys_regs
 
   assign locked   = mpu_lock && rb.host && offset == SYS_HOST_DOMAIN;
   assign rb.ready = 1'b1;
+
+  // Only the arbiter promises a cycle to the core, never a page
+  assign rb.promise = 1'b0;
   assign rb.err   = !known || (rb.we && (read_only || locked)) || (!rb.priv && !rb.host);
   assign write    = rb.req && rb.we && rb.ready && rb.commit && !rb.err;
 
