@@ -316,7 +316,7 @@ package cas_pkg;
   localparam logic [5:0] V_RMAX   = 6'h17;
   localparam logic [5:0] V_RMAXI  = 6'h18;
 
-  // V0 multiply-accumulate and extrinsic
+  // V0 multiply-accumulate, extrinsic and Viterbi ACS
   localparam logic [5:0] V0_MUL   = 6'h20;
   localparam logic [5:0] V0_MAC   = 6'h21;
   localparam logic [5:0] V0_MSU   = 6'h22;
@@ -328,6 +328,7 @@ package cas_pkg;
   localparam logic [5:0] V0_MULR  = 6'h28;
   localparam logic [5:0] V0_CMULR = 6'h29;
   localparam logic [5:0] V0_EXT   = 6'h30;
+  localparam logic [5:0] V0_VACS  = 6'h31;
 
   // V1 permutes, soft bits and ACS
   localparam logic [5:0] V1_ILV   = 6'h20;

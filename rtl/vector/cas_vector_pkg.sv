@@ -39,9 +39,10 @@ package cas_vector_pkg;
   // Units behind the slot result mux
   // --------------------------------------------------------------------------
   typedef enum logic [1:0] {
-    V0_UNIT_ALU = 2'd0,
-    V0_UNIT_MAC = 2'd1,
-    V0_UNIT_EXT = 2'd2
+    V0_UNIT_ALU  = 2'd0,
+    V0_UNIT_MAC  = 2'd1,
+    V0_UNIT_EXT  = 2'd2,
+    V0_UNIT_VACS = 2'd3
   } v0_unit_e;
 
   typedef enum logic [1:0] {
@@ -103,5 +104,15 @@ package cas_vector_pkg;
   /* verilator lint_off UNUSEDPARAM */
   localparam pred_table_t TRELLIS_PRED = trellis_pred();
   /* verilator lint_on UNUSEDPARAM */
+
+  // --------------------------------------------------------------------------
+  // Viterbi code of rate 1/3, constraint length 7
+  // --------------------------------------------------------------------------
+  localparam int VACS_STATE_W = 6;
+  localparam int VACS_GROUP_W = 2;
+  localparam int VACS_CODE_BITS = 3;
+
+  // State taps of generators 133, 171 and 165 (octal), newest input bit in bit 0
+  localparam logic [VACS_CODE_BITS-1:0][VACS_STATE_W-1:0] VACS_TAP_MASK = {6'h2B, 6'h27, 6'h36};
 
 endpackage
