@@ -1,5 +1,5 @@
 // ============================================================================
-// cas_v0.sv : V0 slot with ALU, MAC and turbo extrinsic
+// cas_v0.sv : V0 slot with ALU, MAC, turbo extrinsic and Viterbi ACS
 // ============================================================================
 module cas_v0
   import cas_pkg::*;
@@ -24,6 +24,7 @@ module cas_v0
     opc = opcode(issue.op);
     if (opc inside {[V0_MUL : V0_CMULR]}) unit = V0_UNIT_MAC;
     else if (BUILD_M && opc == V0_EXT) unit = V0_UNIT_EXT;
+    else if (opc == V0_VACS) unit = V0_UNIT_VACS;
     else unit = V0_UNIT_ALU;
   end
 
@@ -37,6 +38,7 @@ module cas_v0
   v_result_t alu_result;
   v_result_t mac_result;
   v_result_t ext_result;
+  v_result_t vacs_result;
 
   cas_valu u_valu (
       .clk   (clk),
@@ -66,14 +68,23 @@ module cas_v0
     assign ext_result = '0;
   end
 
+  cas_vacs u_vacs (
+      .clk   (clk),
+      .en    (en),
+      .sel   (unit == V0_UNIT_VACS),
+      .issue (issue),
+      .result(vacs_result)
+  );
+
   // --------------------------------------------------------------------------
   // Result mux
   // --------------------------------------------------------------------------
   always_comb begin
     unique case (unit_q)
-      V0_UNIT_MAC: result = mac_result;
-      V0_UNIT_EXT: result = ext_result;
-      default:     result = alu_result;
+      V0_UNIT_MAC:  result = mac_result;
+      V0_UNIT_EXT:  result = ext_result;
+      V0_UNIT_VACS: result = vacs_result;
+      default:      result = alu_result;
     endcase
   end
 
