@@ -37,6 +37,7 @@ module cas_dec_v
   logic merge_d;
   logic acc_pair;
   logic write_v;
+  logic write_pair;
   logic write_r;
   logic write_p;
   logic read_rs;
@@ -45,23 +46,26 @@ module cas_dec_v
   logic sat;
   logic [4:0] rs_addr;
   logic [4:0] vb_addr;
+  logic [4:0] rd_addr;
 
   always_comb begin
-    known     = 1'b1;
-    read_a    = 1'b1;
-    read_b    = 1'b0;
-    read_d    = 1'b1;
-    merge_d   = 1'b0;
-    acc_pair  = 1'b0;
-    write_v   = 1'b1;
-    write_r   = 1'b0;
-    write_p   = 1'b0;
-    read_rs   = 1'b0;
-    read_pred = 1'b1;
-    mbz_ok    = 1'b1;
-    sat       = 1'b0;
-    rs_addr   = f_va;
-    vb_addr   = f_vb;
+    known      = 1'b1;
+    read_a     = 1'b1;
+    read_b     = 1'b0;
+    read_d     = 1'b1;
+    merge_d    = 1'b0;
+    acc_pair   = 1'b0;
+    write_v    = 1'b1;
+    write_pair = 1'b0;
+    write_r    = 1'b0;
+    write_p    = 1'b0;
+    read_rs    = 1'b0;
+    read_pred  = 1'b1;
+    mbz_ok     = 1'b1;
+    sat        = 1'b0;
+    rs_addr    = f_va;
+    vb_addr    = f_vb;
+    rd_addr    = f_vd;
 
     case (opcode)
       // Vector ALU, both slots
@@ -110,10 +114,11 @@ module cas_dec_v
         if (!IS_V1) begin
           case (opcode)
             V0_MUL, V0_MAC, V0_MSU, V0_CMUL, V0_CMAC, V0_CMULJ, V0_CMACJ: begin
-              read_b   = 1'b1;
-              acc_pair = 1'b1;
-              mbz_ok   = !f_vd[0];
-              sat      = (opcode != V0_MUL);
+              read_b     = 1'b1;
+              acc_pair   = 1'b1;
+              write_pair = 1'b1;
+              mbz_ok     = !f_vd[0];
+              sat        = (opcode != V0_MUL);
             end
             // VRND reads the accumulator pair named by va
             V0_RND: begin
@@ -134,6 +139,20 @@ module cas_dec_v
               rs_addr   = {1'b1, f_f4};
               read_pred = 1'b0;
               sat       = 1'b1;
+            end
+            // VVACS reads va and va + 4 and writes a pair and r16 to r31. Its pred field is the
+            // trellis group, so it reads no predicate.
+            V0_VACS: begin
+              read_b     = 1'b1;
+              vb_addr    = f_va + 5'(VACS_UPPER_OFFSET);
+              read_d     = 1'b0;
+              write_pair = 1'b1;
+              write_r    = 1'b1;
+              rd_addr    = {1'b1, f_f4};
+              read_rs    = 1'b1;
+              rs_addr    = f_vb;
+              read_pred  = 1'b0;
+              mbz_ok     = !f_vd[0] && (f_va < 5'(VACS_VA_LIMIT)) && !f_pred[VACS_PRED_MBZ];
             end
             default: known = 1'b0;
           endcase
@@ -204,11 +223,11 @@ module cas_dec_v
     dec.pr_addr[0] = f_pred;
 
     dec.vw_en      = write_v;
-    dec.vw_pair    = acc_pair;
+    dec.vw_pair    = write_pair;
     dec.vw_addr    = f_vd;
     dec.sw_en      = write_r;
     dec.sw_slow    = 1'b1;
-    dec.sw_addr    = f_vd;
+    dec.sw_addr    = rd_addr;
     dec.pw_en      = write_p;
     dec.pw_slow    = 1'b1;
     dec.pw_addr    = f_vd[2:0];

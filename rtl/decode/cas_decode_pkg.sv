@@ -48,6 +48,13 @@ package cas_decode_pkg;
   /* verilator lint_on UNUSEDPARAM */
 
   // --------------------------------------------------------------------------
+  // VVACS operands
+  // --------------------------------------------------------------------------
+  localparam int VACS_UPPER_OFFSET = 4;
+  localparam int VACS_VA_LIMIT = NUM_VREGS - VACS_UPPER_OFFSET;
+  localparam int VACS_PRED_MBZ = 2;
+
+  // --------------------------------------------------------------------------
   // One decoded syllable
   // --------------------------------------------------------------------------
   typedef struct packed {
