@@ -161,79 +161,104 @@ module cas_operands
   // ==========================================================================
   // Read ports by slot
   // ==========================================================================
+  // One table per register file gives the slot port behind each read. The address and data
+  // steering and the masks of wired ports are all derived from it.
+  typedef struct packed {
+    int slot;
+    int port;
+  } read_map_t;
+
+  localparam int SRF_SLOT_READS = 10;
+  localparam int VRF_SLOT_READS = 9;
+  localparam int PRF_SLOT_READS = 6;
+
+  localparam read_map_t SRF_MAP[SRF_SLOT_READS] = '{
+      '{SLOT_S, 0},
+      '{SLOT_S, 1},
+      '{SLOT_LS0, 0},
+      '{SLOT_LS0, 1},
+      '{SLOT_LS0, 2},
+      '{SLOT_LS1, 0},
+      '{SLOT_LS1, 1},
+      '{SLOT_LS1, 2},
+      '{SLOT_V0, 0},
+      '{SLOT_V1, 0}
+  };
+
+  // Read VRF_DBG is the LS0 port while the core runs
+  localparam read_map_t VRF_MAP[VRF_SLOT_READS] = '{
+      '{SLOT_V0, 0},
+      '{SLOT_V0, 1},
+      '{SLOT_V0, 2},
+      '{SLOT_V0, 3},
+      '{SLOT_V1, 0},
+      '{SLOT_V1, 1},
+      '{SLOT_V1, 2},
+      '{SLOT_LS0, 0},
+      '{SLOT_LS1, 0}
+  };
+
+  localparam read_map_t PRF_MAP[PRF_SLOT_READS] = '{
+      '{SLOT_S, 0},
+      '{SLOT_S, 1},
+      '{SLOT_LS0, 0},
+      '{SLOT_LS1, 0},
+      '{SLOT_V0, 0},
+      '{SLOT_V1, 0}
+  };
+
+  function automatic logic [SLOTS-1:0][SR_PORTS-1:0] s_wired_map();
+    s_wired_map = '0;
+    for (int r = 0; r < SRF_SLOT_READS; r++) begin
+      s_wired_map[SRF_MAP[r].slot][SRF_MAP[r].port] = 1'b1;
+    end
+  endfunction
+
+  function automatic logic [SLOTS-1:0][VR_PORTS-1:0] v_wired_map();
+    v_wired_map = '0;
+    for (int r = 0; r < VRF_SLOT_READS; r++) begin
+      v_wired_map[VRF_MAP[r].slot][VRF_MAP[r].port] = 1'b1;
+    end
+  endfunction
+
+  function automatic logic [SLOTS-1:0][PR_PORTS-1:0] p_wired_map();
+    p_wired_map = '0;
+    for (int r = 0; r < PRF_SLOT_READS; r++) begin
+      p_wired_map[PRF_MAP[r].slot][PRF_MAP[r].port] = 1'b1;
+    end
+  endfunction
+
+  localparam logic [SLOTS-1:0][SR_PORTS-1:0] S_WIRED = s_wired_map();
+  localparam logic [SLOTS-1:0][VR_PORTS-1:0] V_WIRED = v_wired_map();
+  localparam logic [SLOTS-1:0][PR_PORTS-1:0] P_WIRED = p_wired_map();
+
   logic [SLOTS-1:0][SR_PORTS-1:0][ XLEN-1:0] de_s_data;
   logic [SLOTS-1:0][VR_PORTS-1:0][ VLEN-1:0] de_v_data;
   logic [SLOTS-1:0][PR_PORTS-1:0][LANES-1:0] de_p_data;
-  logic [SLOTS-1:0][SR_PORTS-1:0]            s_wired;
-  logic [SLOTS-1:0][VR_PORTS-1:0]            v_wired;
-  logic [SLOTS-1:0][PR_PORTS-1:0]            p_wired;
 
   always_comb begin
-    srf_raddr[0]            = de.slot[SLOT_S].sr_addr[0];
-    srf_raddr[1]            = de.slot[SLOT_S].sr_addr[1];
-    srf_raddr[4:2]          = de.slot[SLOT_LS0].sr_addr;
-    srf_raddr[7:5]          = de.slot[SLOT_LS1].sr_addr;
-    srf_raddr[8]            = de.slot[SLOT_V0].sr_addr[0];
-    srf_raddr[9]            = de.slot[SLOT_V1].sr_addr[0];
-    srf_raddr[SRF_DBG]      = dbg_idx;
-    srf_raddr[SRF_COUNT]    = count_reg;
+    de_s_data = '0;
+    for (int r = 0; r < SRF_SLOT_READS; r++) begin
+      srf_raddr[r] = de.slot[SRF_MAP[r].slot].sr_addr[SRF_MAP[r].port];
+      de_s_data[SRF_MAP[r].slot][SRF_MAP[r].port] = srf_rdata[r];
+    end
+    srf_raddr[SRF_DBG] = dbg_idx;
+    srf_raddr[SRF_COUNT] = count_reg;
 
-    vrf_raddr[3:0]          = de.slot[SLOT_V0].vr_addr;
-    vrf_raddr[6:4]          = de.slot[SLOT_V1].vr_addr[2:0];
-    vrf_raddr[8]            = de.slot[SLOT_LS1].vr_addr[0];
+    de_v_data = '0;
+    for (int r = 0; r < VRF_SLOT_READS; r++) begin
+      vrf_raddr[r] = de.slot[VRF_MAP[r].slot].vr_addr[VRF_MAP[r].port];
+      de_v_data[VRF_MAP[r].slot][VRF_MAP[r].port] = vrf_rdata[r];
+    end
     // The debug port borrows the LS0 read while the core is halted
-    vrf_raddr[VRF_DBG]      = dbg_access ? dbg_idx : de.slot[SLOT_LS0].vr_addr[0];
+    if (dbg_access) vrf_raddr[VRF_DBG] = dbg_idx;
 
-    prf_raddr[0]            = de.slot[SLOT_S].pr_addr[0];
-    prf_raddr[1]            = de.slot[SLOT_S].pr_addr[1];
-    prf_raddr[2]            = de.slot[SLOT_LS0].pr_addr[0];
-    prf_raddr[3]            = de.slot[SLOT_LS1].pr_addr[0];
-    prf_raddr[4]            = de.slot[SLOT_V0].pr_addr[0];
-    prf_raddr[5]            = de.slot[SLOT_V1].pr_addr[0];
-    prf_raddr[PRF_DBG]      = dbg_idx[2:0];
-
-    de_s_data               = '0;
-    de_s_data[SLOT_S][1:0]  = srf_rdata[1:0];
-    de_s_data[SLOT_LS0]     = srf_rdata[4:2];
-    de_s_data[SLOT_LS1]     = srf_rdata[7:5];
-    de_s_data[SLOT_V0][0]   = srf_rdata[8];
-    de_s_data[SLOT_V1][0]   = srf_rdata[9];
-
-    de_v_data               = '0;
-    de_v_data[SLOT_V0]      = vrf_rdata[3:0];
-    de_v_data[SLOT_V1][2:0] = vrf_rdata[6:4];
-    de_v_data[SLOT_LS0][0]  = vrf_rdata[VRF_DBG];
-    de_v_data[SLOT_LS1][0]  = vrf_rdata[8];
-
-    de_p_data               = '0;
-    de_p_data[SLOT_S][1:0]  = prf_rdata[1:0];
-    de_p_data[SLOT_LS0][0]  = prf_rdata[2];
-    de_p_data[SLOT_LS1][0]  = prf_rdata[3];
-    de_p_data[SLOT_V0][0]   = prf_rdata[4];
-    de_p_data[SLOT_V1][0]   = prf_rdata[5];
-  end
-
-  // Slot ports that have a register file read, the same list as above
-  always_comb begin
-    s_wired               = '0;
-    s_wired[SLOT_S][1:0]  = '1;
-    s_wired[SLOT_LS0]     = '1;
-    s_wired[SLOT_LS1]     = '1;
-    s_wired[SLOT_V0][0]   = 1'b1;
-    s_wired[SLOT_V1][0]   = 1'b1;
-
-    v_wired               = '0;
-    v_wired[SLOT_V0]      = '1;
-    v_wired[SLOT_V1][2:0] = '1;
-    v_wired[SLOT_LS0][0]  = 1'b1;
-    v_wired[SLOT_LS1][0]  = 1'b1;
-
-    p_wired               = '0;
-    p_wired[SLOT_S][1:0]  = '1;
-    p_wired[SLOT_LS0][0]  = 1'b1;
-    p_wired[SLOT_LS1][0]  = 1'b1;
-    p_wired[SLOT_V0][0]   = 1'b1;
-    p_wired[SLOT_V1][0]   = 1'b1;
+    de_p_data = '0;
+    for (int r = 0; r < PRF_SLOT_READS; r++) begin
+      prf_raddr[r] = de.slot[PRF_MAP[r].slot].pr_addr[PRF_MAP[r].port];
+      de_p_data[PRF_MAP[r].slot][PRF_MAP[r].port] = prf_rdata[r];
+    end
+    prf_raddr[PRF_DBG] = dbg_idx[2:0];
   end
 
   // ==========================================================================
@@ -258,13 +283,13 @@ module cas_operands
     p_refresh = '0;
     for (int s = 0; s < SLOTS; s++) begin
       for (int p = 0; p < SR_PORTS; p++) begin
-        if (s_wired[s][p]) s_refresh[s][p] = s_opnd[s][p];
+        if (S_WIRED[s][p]) s_refresh[s][p] = s_opnd[s][p];
       end
       for (int p = 0; p < VR_PORTS; p++) begin
-        if (v_wired[s][p]) v_refresh[s][p] = v_opnd[s][p];
+        if (V_WIRED[s][p]) v_refresh[s][p] = v_opnd[s][p];
       end
       for (int p = 0; p < PR_PORTS; p++) begin
-        if (p_wired[s][p]) p_refresh[s][p] = p_opnd[s][p];
+        if (P_WIRED[s][p]) p_refresh[s][p] = p_opnd[s][p];
       end
     end
   end
