@@ -26,5 +26,7 @@ bind cas_pipe cas_decode_chk u_cas_decode_chk (
     .dbg_we    (dbg_reg.we),
     .dbg_class (dbg_reg.cls),
     .dbg_index (dbg_reg.idx),
-    .dbg_access(dbg_access)
+    .dbg_access(dbg_access),
+    .s_write   (s_write),
+    .v_write   (v_write)
 );

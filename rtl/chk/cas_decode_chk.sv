@@ -35,7 +35,11 @@ module cas_decode_chk
     input logic                                dbg_we,
     input logic      [       1:0]              dbg_class,
     input logic      [       4:0]              dbg_index,
-    input logic                                dbg_access
+    input logic                                dbg_access,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input sw_port_t  [SW_PORTS-1:0]            s_write,
+    input vw_port_t  [VW_PORTS-1:0]            v_write
+    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   // --------------------------------------------------------------------------
@@ -199,5 +203,81 @@ module cas_decode_chk
       dbg_access
   ))
   else $error("debug vector write without a select held from the cycle before");
+
+  // --------------------------------------------------------------------------
+  // VVACS
+  // --------------------------------------------------------------------------
+  // VVACS reads va, va + 4 and the scalar vb and writes the pair vd, vd + 1 and
+  // r16 + f4, all named by its record, and it is the only V0 syllable that
+  // writes a scalar and a vector register together.
+  localparam int VACS_OPC_LSB = 22;
+  localparam int VACS_DECISIONS = 2 * LANES;
+
+  logic       ex1_vacs;
+  logic       ex2_vacs;
+  logic [4:0] ex1_vd;
+  logic [4:0] ex1_va;
+  logic [4:0] ex1_vb;
+  logic [3:0] ex1_f4;
+  logic [2:0] ex1_group;
+  logic       v0_pair_and_scalar;
+
+  always_comb begin
+    ex1_vacs = ex1.valid && ex1.slot[SLOT_V0].present &&
+        ex1.slot[SLOT_V0].op[VACS_OPC_LSB+:6] == V0_VACS;
+    ex2_vacs = ex2.valid && ex2.slot[SLOT_V0].present &&
+        ex2.slot[SLOT_V0].op[VACS_OPC_LSB+:6] == V0_VACS;
+    ex1_vd = ex1.slot[SLOT_V0].op[21:17];
+    ex1_va = ex1.slot[SLOT_V0].op[16:12];
+    ex1_vb = ex1.slot[SLOT_V0].op[11:7];
+    ex1_f4 = ex1.slot[SLOT_V0].op[6:3];
+    ex1_group = ex1.slot[SLOT_V0].op[2:0];
+    v0_pair_and_scalar = s_write[SW_V0].we && (v_write[VW_V0].we || v_write[VW_V0_HI].we);
+  end
+
+  a_vacs_legal_form :
+  assert property (@(posedge clk) disable iff (rst)
+      ex1_vacs |-> !ex1_vd[0] && ex1_va < 5'(VACS_VA_LIMIT) && !ex1_group[VACS_PRED_MBZ])
+  else $error("illegal VVACS form at %h reached EX1", ex1.pc);
+
+  a_vacs_sources :
+  assert property (@(posedge clk) disable iff (rst)
+      ex1_vacs |-> ex1.slot[SLOT_V0].vr_en == 4'b0011 &&
+      ex1.slot[SLOT_V0].vr_addr[0] == ex1_va &&
+      ex1.slot[SLOT_V0].vr_addr[1] == ex1_va + 5'(VACS_UPPER_OFFSET) &&
+      ex1.slot[SLOT_V0].sr_en[0] && ex1.slot[SLOT_V0].sr_addr[0] == ex1_vb &&
+      ex1.slot[SLOT_V0].pr_en == '0)
+  else $error("VVACS at %h without its three register sources", ex1.pc);
+
+  a_vacs_destinations :
+  assert property (@(posedge clk) disable iff (rst)
+      ex1_vacs |-> ex1.slot[SLOT_V0].vw_en && ex1.slot[SLOT_V0].vw_pair &&
+      ex1.slot[SLOT_V0].vw_addr == ex1_vd && ex1.slot[SLOT_V0].sw_en &&
+      ex1.slot[SLOT_V0].sw_slow && ex1.slot[SLOT_V0].sw_addr == {1'b1, ex1_f4} &&
+      !ex1.slot[SLOT_V0].pw_en)
+  else $error("VVACS at %h without its three destinations", ex1.pc);
+
+  a_vacs_write_at_commit :
+  assert property (@(posedge clk) disable iff (rst)
+      ex2_vacs && !ex2_commit && !dbg_access |->
+      !s_write[SW_V0].we && !v_write[VW_V0].we && !v_write[VW_V0_HI].we)
+  else $error("VVACS at %h wrote a register without committing", ex2.pc);
+
+  a_vacs_commit_writes :
+  assert property (@(posedge clk) disable iff (rst)
+      ex2_vacs && ex2_commit |->
+      s_write[SW_V0].we && s_write[SW_V0].addr == ex2.slot[SLOT_V0].sw_addr &&
+      v_write[VW_V0].we && v_write[VW_V0].addr == ex2.slot[SLOT_V0].vw_addr &&
+      v_write[VW_V0_HI].we && v_write[VW_V0_HI].addr == (ex2.slot[SLOT_V0].vw_addr | 5'd1))
+  else $error("VVACS at %h committed without all three writes", ex2.pc);
+
+  a_vacs_decision_upper_zero :
+  assert property (@(posedge clk) disable iff (rst)
+      ex2_vacs && ex2_commit |-> s_write[SW_V0].data[XLEN-1:VACS_DECISIONS] == '0)
+  else $error("VVACS at %h wrote a decision word with a nonzero upper half", ex2.pc);
+
+  a_vacs_only_pair_and_scalar :
+  assert property (@(posedge clk) disable iff (rst) v0_pair_and_scalar |-> ex2_vacs && ex2_commit)
+  else $error("V0 wrote a scalar and a vector register outside a committed VVACS");
 
 endmodule

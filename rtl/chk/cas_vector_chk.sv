@@ -88,4 +88,30 @@ module cas_vector_chk
   assert property (@(posedge clk) disable iff (rst) !en |=> $stable(result))
   else $error("result changed while EX1 was held");
 
+  // --------------------------------------------------------------------------
+  // VVACS
+  // --------------------------------------------------------------------------
+  localparam int VACS_DECISIONS = 2 * LANES;
+
+  logic vacs_issue;
+
+  assign vacs_issue = SLOT == 0 && en && issue.valid && opcode(issue.op) == V0_VACS;
+
+  a_vacs_even_pair :
+  assert property (@(posedge clk) disable iff (rst) vacs_issue |-> !issue.op[VD_LSB])
+  else $error("VVACS issued with an odd destination pair");
+
+  a_vacs_group_field :
+  assert property (@(posedge clk) disable iff (rst) vacs_issue |-> !issue.op[PRED_LSB+VACS_GROUP_W])
+  else $error("VVACS issued with bit 2 of its group field set");
+
+  a_vacs_decision_upper_zero :
+  assert property (@(posedge clk) disable iff (rst)
+      vacs_issue |=> result.rd[XLEN-1:VACS_DECISIONS] == '0)
+  else $error("VVACS decision word with a nonzero upper half");
+
+  a_vacs_no_flag :
+  assert property (@(posedge clk) disable iff (rst) vacs_issue |=> result.sat == '0)
+  else $error("VVACS set a sticky flag");
+
 endmodule
