@@ -478,9 +478,109 @@ package cas_decode_tb_gen_pkg;
     endfunction
 
     // ------------------------------------------------------------------------
+    // VVACS program with issue distances
+    // ------------------------------------------------------------------------
+    // Each entry names a producer bundle, a consumer bundle and the issue distance in cycles
+    // that the result latencies of the ISA give, with fetch never empty.
+    int unsigned        gap_from   [$];
+    int unsigned        gap_to     [$];
+    int                 gap_cycles [$];
+    string              gap_name   [$];
+
+    function automatic logic [31:0] enc_vacs(int vd, int va, int vb, int f4, int group);
+      return enc_v(CLS_V0, V0_VACS, vd, va, vb, f4, group);
+    endfunction
+
+    function automatic void pair_case(string name, logic [31:0] producer[$],
+                                      logic [31:0] consumer[$], int cycles);
+      gap_name.push_back(name);
+      gap_from.push_back(addr);
+      emit(producer);
+      gap_to.push_back(addr);
+      emit(consumer);
+      gap_cycles.push_back(cycles);
+    endfunction
+
+    function automatic void illegal_case(logic [31:0] syls[$]);
+      emit('{enc_u(S_MOVI, R_CONT, int'(addr + 4 + 4 * syls.size()))});
+      emit(syls);
+    endfunction
+
+    function automatic void vvacs_program();
+      int unsigned step_start;
+
+      // Soft bits in r1 to r8, metrics in v0 to v23
+      for (int i = 1; i <= 8; i++) begin
+        emit('{enc_u(S_MOVI, i, rnd(0, 65535))});
+        emit('{enc_u(S_MOVHI, i, rnd(0, 65535))});
+      end
+      emit('{enc_u(S_MOVI, R_PTR0, 16'h0400)});
+      for (int i = 0; i < 24; i++) begin
+        emit('{enc_u(S_MOVI, 9, rnd(0, 131071))});
+        emit('{enc_v(CLS_V0, V_BCAST, 24, 9, 0, 0, 0), enc_m(LS_VLD, i, R_PTR0, 0, 1, 0)});
+        emit('{enc_v(CLS_V1, V_ADD, i, i, 24, 0, 0)});
+      end
+      emit('{enc_u(S_MOVI, R_PTR0, 16'h0400)});
+      repeat (3) emit('{enc_r(S_NOP, 0, 0, 0)});
+
+      // Sources of a VVACS, the implied va + 4 included
+      pair_case("upper from V1 ALU", '{enc_v(CLS_V1, V_ADD, 6, 20, 21, 0, 0)},
+                '{enc_vacs(10, 2, 1, 0, 0)}, 2);
+      pair_case("lower from V0 ALU", '{enc_v(CLS_V0, V_SUB, 3, 22, 23, 0, 0)},
+                '{enc_vacs(12, 3, 1, 1, 1)}, 2);
+      pair_case("upper from VLD", '{enc_m(LS_VLD, 8, R_PTR0, 0, 0, 0)},
+                '{enc_vacs(14, 4, 2, 2, 2)}, 4);
+      pair_case("soft bits from ALU", '{enc_r(S_ADD, 3, 4, 5)}, '{enc_vacs(16, 5, 3, 3, 3)}, 1);
+      pair_case("soft bits from MUL", '{enc_r(S_MUL, 4, 5, 6)}, '{enc_vacs(10, 2, 4, 4, 0)}, 2);
+      pair_case("soft bits from VRADD", '{enc_v(CLS_V1, V_RADD, 5, 7, 0, 0, 0)},
+                '{enc_vacs(12, 3, 5, 5, 1)}, 2);
+
+      // Fields that are not register reads
+      pair_case("vb field names no vector", '{enc_v(CLS_V1, V_ADD, 6, 20, 21, 0, 0)},
+                '{enc_vacs(14, 4, 6, 6, 2)}, 1);
+      pair_case("group field reads no predicate", '{enc_v(CLS_V1, V_CMPEQ, 1, 20, 21, 0, 0)},
+                '{enc_vacs(16, 5, 7, 0, 1)}, 1);
+      pair_case("vd field is not read", '{enc_v(CLS_V1, V_ADD, 18, 20, 21, 0, 0)},
+                '{enc_vacs(18, 11, 7, 1, 3)}, 1);
+      repeat (3) emit('{enc_r(S_NOP, 0, 0, 0)});
+
+      // Two kernel steps from bank v2 to v9 into bank v10 to v17 and back, one VVACS a cycle
+      step_start = addr;
+      emit('{enc_vacs(10, 2, 1, 0, 0)});
+      gap_name.push_back("kernel step");
+      gap_from.push_back(step_start);
+      for (int k = 1; k < 4; k++) emit('{enc_vacs(10 + 2 * k, 2 + k, 1, k, k)});
+      for (int k = 0; k < 4; k++) emit('{enc_vacs(2 + 2 * k, 10 + k, 2, 4 + k, k)});
+      gap_to.push_back(addr - 4);
+      gap_cycles.push_back(7);
+      repeat (3) emit('{enc_r(S_NOP, 0, 0, 0)});
+
+      // Readers of the three destinations
+      pair_case("reader of vd + 1", '{enc_vacs(18, 12, 2, 1, 2)},
+                '{enc_v(CLS_V1, V_ADD, 20, 19, 19, 0, 0)}, 2);
+      pair_case("reader of vd", '{enc_vacs(18, 13, 3, 2, 3)},
+                '{enc_v(CLS_V0, V_SUB, 21, 18, 2, 0, 0)}, 2);
+      pair_case("reader of r16 + f4", '{enc_vacs(20, 2, 4, 3, 0)}, '{enc_r(S_ADD, 9, 19, 0)}, 2);
+      pair_case("store of r16 + f4", '{enc_vacs(22, 3, 5, 4, 1)},
+                '{enc_m(LS_SW, 20, R_PTR0, 0, 2, 0)}, 2);
+      pair_case("VVACS after VVACS on va + 4", '{enc_vacs(6, 12, 6, 5, 2)},
+                '{enc_vacs(20, 3, 6, 6, 3)}, 2);
+      repeat (3) emit('{enc_r(S_NOP, 0, 0, 0)});
+
+      // Bundle rule 4 and the illegal forms
+      illegal_case('{enc_vacs(10, 2, 1, 1, 0), enc_i(S_ADDI, 17, 1, 1)});
+      illegal_case('{enc_vacs(10, 2, 1, 1, 0), enc_m(LS_VLD, 11, R_PTR0, 0, 0, 0)});
+      illegal_case('{enc_vacs(10, 2, 1, 1, 0), enc_v(CLS_V1, V_ADD, 10, 3, 4, 0, 0)});
+      illegal_case('{enc_vacs(11, 2, 1, 1, 0)});
+      illegal_case('{enc_vacs(10, 28, 1, 1, 0)});
+      illegal_case('{enc_vacs(10, 2, 1, 1, 4)});
+      emit('{enc_vacs(10, 27, 1, 2, 3), enc_i(S_ADDI, 17, 1, 1)});
+    endfunction
+
+    // ------------------------------------------------------------------------
     // Whole program
     // ------------------------------------------------------------------------
-    function automatic void build();
+    function automatic void build(bit vvacs = 0);
       foreach (imem[i]) imem[i] = 32'h8000_0000;
       addr = START_PC;
       emit('{enc_u(S_MOVI, R_EPCA, 16'h5000)});
@@ -493,7 +593,8 @@ package cas_decode_tb_gen_pkg;
       end
       for (int i = 1; i < 8; i++) emit('{enc_p(S_PMOV, i, 0, 0) | (32'(rnd(1, 16)) << 12)});
 
-      for (int u = 0; u < unit_count && addr < TVEC - 32'h400; u++) begin
+      if (vvacs) vvacs_program();
+      for (int u = 0; u < unit_count && addr < TVEC - 32'h400 && !vvacs; u++) begin
         int pick;
         pick = rnd(0, 99);
         if (u % 8 == 7) begin

@@ -71,6 +71,49 @@ package cas_decode_tb_pkg;
   endfunction
 
   // --------------------------------------------------------------------------
+  // VVACS arithmetic, from the generators
+  // --------------------------------------------------------------------------
+  localparam int VACS_GENERATOR[3] = '{'o133, 'o171, 'o165};
+
+  // Code bit n of the transition from state s with input u. Generator bit 6 taps
+  // u and bit 6 - d taps the input d steps back, which is bit d - 1 of s.
+  function automatic bit vacs_code_bit(int s, int u, int n);
+    bit parity;
+    parity = VACS_GENERATOR[n][6] & u[0];
+    for (int d = 1; d <= 6; d++) parity ^= VACS_GENERATOR[n][6-d] & s[d-1];
+    return parity;
+  endfunction
+
+  function automatic void vacs_ref(input logic [127:0] lower_reg, input logic [127:0] upper_reg,
+                                   input logic [31:0] soft_bits, input int group,
+                                   output logic [127:0] out_lo, output logic [127:0] out_hi,
+                                   output logic [31:0] decisions);
+    decisions = '0;
+    for (int t = 0; t < 16; t++) begin
+      int i, u, j, bm_lower, bm_upper;
+      logic [15:0] lower, upper, difference, metric;
+      i = t / 2;
+      u = t % 2;
+      j = 8 * group + i;
+      bm_lower = 0;
+      bm_upper = 0;
+      for (int n = 0; n < 3; n++) begin
+        int value;
+        value = int'($signed(soft_bits[8*n+:8]));
+        bm_lower += vacs_code_bit(j, u, n) ? value : -value;
+        bm_upper += vacs_code_bit(j + 32, u, n) ? value : -value;
+      end
+      lower = lower_reg[16*i+:16] + 16'(bm_lower);
+      upper = upper_reg[16*i+:16] + 16'(bm_upper);
+      difference = upper - lower;
+      decisions[t] = $signed(difference) > 0;
+      metric = decisions[t] ? upper : lower;
+      if (t < 8) out_lo[16*t+:16] = metric;
+      else out_hi[16*(t-8)+:16] = metric;
+    end
+  endfunction
+
+  // --------------------------------------------------------------------------
   // Reference model
   // --------------------------------------------------------------------------
   typedef struct {
@@ -261,6 +304,7 @@ package cas_decode_tb_pkg;
             6'h20: return s[30:28] == 3'd2 && !s[17];
             6'h26: return s[30:28] == 3'd3 && !s[6];
             6'h30: return s[30:28] == 3'd2 && build_m;
+            V0_VACS: return s[30:28] == 3'd2 && !s[17] && s[16:12] < 28 && !s[2];
             default: return 0;
           endcase
         end
@@ -304,6 +348,10 @@ package cas_decode_tb_pkg;
           else if (op == 6'h20 && s[30:28] == 3'd2) begin
             bits_v[s[21:17]] = 1;
             bits_v[s[21:17]|5'd1] = 1;
+          end else if (op == V0_VACS && s[30:28] == 3'd2) begin
+            bits_v[s[21:17]] = 1;
+            bits_v[s[21:17]|5'd1] = 1;
+            bits_s[16+s[6:3]] = 1;
           end else bits_v[s[21:17]] = 1;
         end
       endcase
@@ -778,6 +826,15 @@ package cas_decode_tb_pkg;
             end
             nv[vdn]   = out;
             nv[vdn|1] = out1;
+          end
+          V0_VACS: begin
+            // Every lane is written, whatever the predicates and the tail
+            logic [31:0] decisions;
+            vacs_ref(va, v[vs[16:12]+4], r[vs[11:7]], vs[1:0], out, out1, decisions);
+            nv[vdn]   = out;
+            nv[vdn|1] = out1;
+            nr[16+vs[6:3]] = decisions;
+            add_sw(16 + vs[6:3], decisions);
           end
           default: begin
             // VEXTR

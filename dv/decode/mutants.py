@@ -49,6 +49,13 @@ MUTANTS = [
      "alu = addm_sum;"),
     ("step_no_halt", "rtl/decode/cas_commit.sv",
      "pend_cause_q <= HALT_STEP;", "pend_cause_q <= HALT_DEBUG;"),
+    ("vacs_upper_not_read", "rtl/decode/cas_dec_v.sv",
+     "              read_b     = 1'b1;\n              vb_addr    = f_va + 5'(VACS_UPPER_OFFSET);",
+     "              read_b     = 1'b0;\n              vb_addr    = f_va + 5'(VACS_UPPER_OFFSET);"),
+    ("vacs_reads_pred", "rtl/decode/cas_dec_v.sv",
+     "read_pred  = 1'b0;", "read_pred  = 1'b1;"),
+    ("vacs_no_pair_rule", "rtl/decode/cas_dec_v.sv",
+     "write_pair = 1'b1;\n              write_r", "write_pair = 1'b0;\n              write_r"),
 ]
 
 TESTS = [
@@ -57,6 +64,7 @@ TESTS = [
     ("fault", []),
     ("debug", []),
     ("scalar", []),
+    ("vvacs", []),
 ]
 
 FLAGS = ["--binary", "--timing", "--assert", "--x-assign", "unique", "--x-initial", "unique",

@@ -701,6 +701,38 @@ module tb_decode #(
   end
 
   // --------------------------------------------------------------------------
+  // Issue cycle of every bundle, by address
+  // --------------------------------------------------------------------------
+  int unsigned issue_cycle [int unsigned];
+  int unsigned issue_clock;
+
+  always @(negedge clk) begin
+    if (rst) begin
+      issue_clock = 0;
+    end else begin
+      issue_clock++;
+      if (u_dut.de_issue) issue_cycle[u_dut.de.pc] = issue_clock;
+    end
+  end
+
+  task automatic check_gaps();
+    for (int k = 0; k < gen.gap_name.size(); k++) begin
+      int seen;
+      if (!issue_cycle.exists(gen.gap_from[k]) || !issue_cycle.exists(gen.gap_to[k])) begin
+        fail($sformatf("%s: bundle %h or %h never issued", gen.gap_name[k], gen.gap_from[k],
+                       gen.gap_to[k]));
+        continue;
+      end
+      seen = int'(issue_cycle[gen.gap_to[k]]) - int'(issue_cycle[gen.gap_from[k]]);
+      $display("%-32s %h to %h: %0d cycles, expected %0d", gen.gap_name[k], gen.gap_from[k],
+               gen.gap_to[k], seen, gen.gap_cycles[k]);
+      if (seen != gen.gap_cycles[k])
+        fail($sformatf("%s: issued %0d cycles apart, expected %0d", gen.gap_name[k], seen,
+                       gen.gap_cycles[k]));
+    end
+  endtask
+
+  // --------------------------------------------------------------------------
   // Debug access
   // --------------------------------------------------------------------------
   // The select is held as the DBG page holds it: read data arrives one cycle after the select,
@@ -857,11 +889,19 @@ module tb_decode #(
         gen.p_fault    = 10;
         nest_mode      = 1;
       end
+      // Issue distances are exact only with fetch never empty and no hold
+      "vvacs": begin
+        p_bubble  = 0;
+        p_mispred = 0;
+        p_hold    = 0;
+        p_stall   = 0;
+        p_sync    = 0;
+      end
       default: ;
     endcase
     gen.user_mode = !priv_reset;
     gen.build_n   = !BUILD_M;
-    gen.build();
+    gen.build(test == "vvacs");
     if ($test$plusargs("dump")) begin
       for (int a = START_PC / 4; a < gen.end_pc / 4 + 2; a++) $display("%h: %h", a * 4, imem[a]);
     end
@@ -944,6 +984,7 @@ module tb_decode #(
         fail($sformatf("halt cause %0d, expected BREAK", halt_cause));
       if (halt_pc != gen.end_pc) fail($sformatf("halted at %h, expected %h", halt_pc, gen.end_pc));
       compare_state();
+      if (test == "vvacs") check_gaps();
     end
 
     $display("test %s: %0d commits, %0d traps, %0d cycles, %0d redirects, %0d mask refetches",

@@ -62,6 +62,10 @@ module tb_decode_vslot
         default: ;
       endcase
     end
+    if (!IS_V1 && opcode == V0_VACS) begin
+      cas_decode_tb_pkg::vacs_ref(held.va, held.vb, held.rs, int'(held.op[1:0]), result.vd,
+                                  result.vd1, result.rd);
+    end
     if (IS_V1 && opcode == 6'h26) begin
       result.rd = {{16{held.va[16*held.op[5:3]+15]}}, held.va[16*held.op[5:3]+:16]};
     end
