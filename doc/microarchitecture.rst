@@ -29,8 +29,8 @@ MPU and the system unit. ``cas_core`` groups the pipeline.
      - Scalar ALU, two-stage 32x32 multiply, branch resolution, predicate
        logic
    * - ``cas_v0``
-     - V0 slot: ``cas_valu``, ``cas_vmac`` and the extrinsic half of the turbo
-       butterfly
+     - V0 slot: ``cas_valu``, ``cas_vmac``, the extrinsic half of the turbo
+       butterfly and the Viterbi add-compare-select ``cas_vacs``
    * - ``cas_v1``
      - V1 slot: ``cas_valu``, ``cas_vperm``, ``cas_vpack`` and the ACS half of
        the turbo butterfly
@@ -134,6 +134,51 @@ merged in, so the write does not use the shared read port in its own cycle.
 The select must therefore be stable for one cycle before a write, which the
 DBG page guarantees because it changes the select only by a ``DBG_REG_SEL``
 write.
+
+2.6 Viterbi add-compare-select
+------------------------------
+
+``cas_vacs`` computes VVACS in V0 of both builds, beside the MAC and with its
+two-stage latency, and accepts one VVACS every cycle. The result mux of
+``cas_v0`` selects it by the unit code registered with the operation.
+
+In EX1 the unit forms the eight branch metrics ``bm(8r + i, 0)`` of the group
+``r`` taken from the pred field. The code bits are the parities of the old
+state with the three state masks, and each branch metric is the sum of the
+three soft bits, each negated where its code bit is 0, in 10 bits. Because
+both end taps of every generator are set, the other three branch metrics of a
+butterfly are the same value or its negation, so the 32 candidate sums are 16-bit
+additions of ``va`` and ``va + 4`` lanes with ``+bm`` or ``-bm``. The 32 sums are
+registered. In EX2 the unit subtracts the lower candidate from the upper one
+for each of the 16 new states, takes the decision from the sign and the
+zero test of the 16-bit difference, and selects the survivor. The unit has no
+normalization and no saturation, and it reads neither the lane mask nor
+``vd``.
+
+The slot ports carry VVACS as listed below.
+
+==================  ============================================================
+Port                Use
+==================  ============================================================
+``issue.va``        Read port 0, register ``va`` (old states ``8r`` to ``8r + 7``)
+``issue.vb``        Read port 1, register ``va + 4`` (old states ``8r + 32`` up)
+``issue.rs``        Scalar read port, register ``vb`` (soft bits)
+``issue.op[1:0]``   Group ``r``
+``result.vd``       New states ``16r`` to ``16r + 7``, written to ``vd``
+``result.vd1``      New states ``16r + 8`` to ``16r + 15``, written to ``vd + 1``
+``result.rd``       Decisions in bits 15:0, zero above, written to ``r(16 + f4)``
+==================  ============================================================
+
+Decode gives VVACS a record with two vector reads (``va`` on port 0 and
+``va + 4`` on port 1), one scalar read (``vb``), no predicate read, a vector
+pair write at ``vd`` and a scalar write at ``r(16 + f4)``. The scoreboard,
+the bypass, the bundle write rule and the write ports read only these record
+fields, so the implied register is a source like any other, and a VVACS
+result can be used by a bundle issued two cycles later. The pair goes out on
+the two V0 vector write ports and the decisions on the V0 scalar write port,
+all at the commit edge, so a fault or an interrupt in EX2 drops the three
+writes together. A VVACS with an odd ``vd``, a ``va`` of 28 or more, or bit 2
+of the pred field set makes its bundle illegal.
 
 3 Fetch
 =======
