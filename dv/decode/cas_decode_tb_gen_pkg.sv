@@ -16,6 +16,7 @@ package cas_decode_tb_gen_pkg;
     int                 p_fault         = 6;
     int                 p_mul           = 15;
     int                 p_wfi           = 0;
+    int                 p_vacs          = 0;
     bit                 use_mem         = 1;
     bit                 use_vec         = 1;
     int                 unit_count      = 60;
@@ -146,7 +147,18 @@ package cas_decode_tb_gen_pkg;
       syl_class_e cls;
       int         pick;
       int         vd;
-      cls  = v1 ? CLS_V1 : CLS_V0;
+      cls = v1 ? CLS_V1 : CLS_V0;
+      // VVACS writes a pair and one of r16 to r22
+      if (!v1 && p_vacs > 0 && chance(p_vacs)) begin
+        int f4;
+        f4 = rnd(0, 6);
+        do vd = 2 * rnd(0, 7); while (v_used[vd] || v_used[vd+1]);
+        if (s_used[16+f4]) return '0;
+        v_used[vd]   = 1;
+        v_used[vd+1] = 1;
+        s_used[16+f4] = 1;
+        return enc_v(cls, V0_VACS, vd, rnd(0, 11), any_src(), f4, rnd(0, 3));
+      end
       pick = rnd(0, 9);
       case (pick)
         0, 1, 2, 3: begin

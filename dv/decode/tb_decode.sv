@@ -494,6 +494,7 @@ module tb_decode #(
   int                 cycles;
   int                 interrupts;
   int                 waits;
+  int                 vacs_commits;
   bit                 was_waiting;
   bit                 was_offered;
   cause_e             last_cause;
@@ -605,6 +606,8 @@ module tb_decode #(
               imem[trace.pc[31:2]]
           );
         if (trace.commit) commits++;
+        // Only VVACS writes a V0 scalar and the second register of a V0 pair together
+        if (trace.commit && trace.sw[1].we && trace.vw[1].we) vacs_commits++;
         if (trace.trap) traps++;
         if (rec.pc != trace.pc) fail($sformatf("pc %h, model %h", trace.pc, rec.pc));
         if (rec.trap != trace.trap || rec.cause != trace.cause)
@@ -849,6 +852,7 @@ module tb_decode #(
     gen = new();
     void'($value$plusargs("units=%d", gen.unit_count));
     void'($value$plusargs("fault_kind=%d", gen.fault_kind));
+    void'($value$plusargs("vacs=%d", gen.p_vacs));
     case (test)
       "scalar": begin
         gen.use_mem  = 0;
@@ -989,8 +993,9 @@ module tb_decode #(
 
     $display("test %s: %0d commits, %0d traps, %0d cycles, %0d redirects, %0d mask refetches",
              test, commits, traps, cycles, redirects, mask_misses);
-    $display("loop count forwards %0d, %0d interrupts, %0d waits", count_forwards, interrupts,
-             waits);
+    $display("loop count forwards %0d, %0d interrupts, %0d waits, %0d VVACS", count_forwards,
+             interrupts, waits, vacs_commits);
+    if ((test == "vvacs" || gen.p_vacs > 0) && vacs_commits == 0) fail("no VVACS committed");
     if (test == "loop" && count_forwards == 0) fail("no LOOPR count was forwarded");
     if ((test == "irq" || test == "debug_irq") && interrupts == 0) fail("no interrupt was taken");
     if (test == "wfi" && waits == 0) fail("no wait for interrupt was entered");
