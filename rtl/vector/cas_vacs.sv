@@ -31,12 +31,18 @@ module cas_vacs
   // --------------------------------------------------------------------------
   // Old states j = 8r + i and j + 32 lead to new states 2j (u = 0) and 2j + 1.
   // Both generators' end taps are set, so bm(j, 1) = bm(j + 32, 0) = -bm(j, 0)
-  // and bm(j + 32, 1) = bm(j, 0).
+  // and bm(j + 32, 1) = bm(j, 0). The eight signed sums of the soft bits are
+  // formed first, and each lane picks bm(j, 0) and its negation by the group, so
+  // that only one carry chain precedes the candidate adds.
+  localparam int SIGN_SETS = 2 ** VACS_CODE_BITS;
+  localparam int GROUPS = 2 ** VACS_GROUP_W;
+
   logic    [VACS_GROUP_W-1:0] group;
   soft_t                      soft_bit    [VACS_CODE_BITS];
+  branch_t                    sign_sum    [     SIGN_SETS];
   logic    [VACS_STATE_W-1:0] old_state;
-  logic                       code_bit;
-  branch_t                    branch      [         LANES];
+  branch_t                    branch_pos  [         LANES];
+  branch_t                    branch_neg  [         LANES];
   lane_t                      lower_metric[         LANES];
   lane_t                      upper_metric[         LANES];
   lane_t                      lower       [     DECISIONS];
@@ -48,26 +54,36 @@ module cas_vacs
       soft_bit[n] = issue.rs[n*SOFT_W+:SOFT_W];
     end
 
-    for (int i = 0; i < LANES; i++) begin
-      old_state = {1'b0, group, LANE_IDX_W'(i)};
-      branch[i] = '0;
+    // Sum of every sign pattern, bit n of the pattern set for +L_n
+    for (int c = 0; c < SIGN_SETS; c++) begin
+      sign_sum[c] = '0;
       for (int n = 0; n < VACS_CODE_BITS; n++) begin
-        code_bit = ^(old_state & VACS_TAP_MASK[n]);
-        if (code_bit) branch[i] = branch[i] + BRANCH_W'(soft_bit[n]);
-        else branch[i] = branch[i] - BRANCH_W'(soft_bit[n]);
+        if (c[n]) sign_sum[c] = sign_sum[c] + BRANCH_W'(soft_bit[n]);
+        else sign_sum[c] = sign_sum[c] - BRANCH_W'(soft_bit[n]);
+      end
+    end
+
+    // Branch metric of each lane by group
+    for (int i = 0; i < LANES; i++) begin
+      branch_pos[i] = '0;
+      branch_neg[i] = '0;
+      for (int g = 0; g < GROUPS; g++) begin
+        old_state = {1'b0, VACS_GROUP_W'(g), LANE_IDX_W'(i)};
+        if (group == VACS_GROUP_W'(g)) begin
+          branch_pos[i] = sign_sum[vacs_code_word(old_state)];
+          branch_neg[i] = sign_sum[~vacs_code_word(old_state)];
+        end
       end
       lower_metric[i] = issue.va[i*LANE_W+:LANE_W];
       upper_metric[i] = issue.vb[i*LANE_W+:LANE_W];
     end
 
-    for (int t = 0; t < DECISIONS; t++) begin
-      if (t % 2 == 0) begin
-        lower[t] = lower_metric[t/2] + LANE_W'(branch[t/2]);
-        upper[t] = upper_metric[t/2] - LANE_W'(branch[t/2]);
-      end else begin
-        lower[t] = lower_metric[t/2] - LANE_W'(branch[t/2]);
-        upper[t] = upper_metric[t/2] + LANE_W'(branch[t/2]);
-      end
+    // Candidates of new states 2j and 2j + 1
+    for (int i = 0; i < LANES; i++) begin
+      lower[2*i]   = lower_metric[i] + LANE_W'(branch_pos[i]);
+      lower[2*i+1] = lower_metric[i] + LANE_W'(branch_neg[i]);
+      upper[2*i]   = upper_metric[i] + LANE_W'(branch_neg[i]);
+      upper[2*i+1] = upper_metric[i] + LANE_W'(branch_pos[i]);
     end
   end
 

@@ -115,4 +115,10 @@ package cas_vector_pkg;
   // State taps of generators 133, 171 and 165 (octal), newest input bit in bit 0
   localparam logic [VACS_CODE_BITS-1:0][VACS_STATE_W-1:0] VACS_TAP_MASK = {6'h2B, 6'h27, 6'h36};
 
+  // Code bits of the transition from a state with input 0
+  function automatic logic [VACS_CODE_BITS-1:0] vacs_code_word(
+      input logic [VACS_STATE_W-1:0] state);
+    for (int n = 0; n < VACS_CODE_BITS; n++) vacs_code_word[n] = ^(state & VACS_TAP_MASK[n]);
+  endfunction
+
 endpackage
