@@ -142,18 +142,23 @@ write.
 two-stage latency, and accepts one VVACS every cycle. The result mux of
 ``cas_v0`` selects it by the unit code registered with the operation.
 
-In EX1 the unit forms the eight branch metrics ``bm(8r + i, 0)`` of the group
-``r`` taken from the pred field. The code bits are the parities of the old
-state with the three state masks, and each branch metric is the sum of the
-three soft bits, each negated where its code bit is 0, in 10 bits. Because
-both end taps of every generator are set, the other three branch metrics of a
-butterfly are the same value or its negation, so the 32 candidate sums are 16-bit
-additions of ``va`` and ``va + 4`` lanes with ``+bm`` or ``-bm``. The 32 sums are
+In EX1 the unit adds the three soft bits under each of the eight sign
+patterns, in 10 bits. Each lane then selects its branch metric ``bm(8r + i, 0)``
+and the negation of it from these sums by the group ``r`` taken from the pred
+field, because the code bits of a lane are fixed for each group. Both end taps
+of every generator are set, so the other three branch metrics of a butterfly
+are the same two values, and the 32 candidate sums are 16-bit additions of
+``va`` and ``va + 4`` lanes with ``+bm`` or ``-bm``. The 32 sums are
 registered. In EX2 the unit subtracts the lower candidate from the upper one
-for each of the 16 new states, takes the decision from the sign and the
-zero test of the 16-bit difference, and selects the survivor. The unit has no
+for each of the 16 new states, takes the decision from the sign and the zero
+test of the 16-bit difference, and selects the survivor. The unit has no
 normalization and no saturation, and it reads neither the lane mask nor
 ``vd``.
+
+Synthesized alone at the slow corner with 40 percent of the period taken by
+the port budgets (``make synth FLOW_TOP=cas_vacs FLOW_BUILD=m``), the first
+stage meets the 3.255 ns clock with 244 ps to spare and the second with
+756 ps, by the estimate of the layout.
 
 The slot ports carry VVACS as listed below.
 
