@@ -143,9 +143,10 @@ and one scalar register.
 3 Predication and tail masks
 ============================
 
-Every vector syllable (all V0 and V1 syllables, VLD and VST) carries a
-``pred`` field naming ``p0`` to ``p7``. Its effective lane mask is the
-predicate register ANDed with the tail mask of the bundle (section 7.3). Unless
+Every vector syllable (all V0 and V1 syllables but VEXT and VVACS, VLD and
+VST) carries a ``pred`` field naming ``p0`` to ``p7``. Its effective lane mask
+is the predicate register ANDed with the tail mask of the bundle (section
+7.3). Unless
 an instruction says otherwise, a lane whose mask bit is 0 keeps its old
 destination value, sets no sticky flag and, for VLD and VST, is not accessed in
 memory. Scalar syllables have no predication, and the ``pred`` field of a
@@ -641,7 +642,8 @@ from a register number, so a bank may start at any register ``B`` with
 registers and the scalar source are register reads for the interlocks and
 bypass, and the pair and the scalar destination are three writes. VVACS
 writes all 16 metrics and the scalar destination whatever the predicate
-registers and the tail mask of its bundle hold.
+registers and the tail mask of its bundle hold. The destination pair may
+overlap the old registers, because every read precedes the writes.
 
 **Worked step.** Take ``r = 1``, lane ``i = 2``, so ``j = 10`` (binary
 001010) and ``j + 32 = 42``, soft bits ``L = (50, -20, 7)`` (scalar
