@@ -156,3 +156,66 @@ The findings and their dispositions are listed below.
        fetch queue and lines in flight, and capture starts only from lines
        read after the write.
      - ``fetch_lbuf_host``
+
+3 Viterbi add-compare-select
+============================
+
+The VVACS instruction and its decode kernel (ISA sections 6.6 and 10.3) were
+reviewed in the same way before their design, by a reviewer who had only the
+requirements and the plan of the change. The findings are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - V1
+     - A clean block of 31 bits decoded over three passes at soft bits of 127
+       carries the correct path's metric to 35,433, held as -30,103. A signed
+       search for the best state then picks state 0 and the traceback gives 5
+       wrong bits, so the CRC fails (3 wrong bits for 45 bits over two
+       passes). A model written from the same text agrees bit-exactly.
+     - High
+     - Every metric comparison outside VVACS is modulo 2^16. The kernel
+       subtracts the metric of state 0 from all 64 with wrapping subtraction
+       before the signed reductions, and the model follows the same rule.
+     - ``viterbi_kernel_clean``, ``viterbi_kernel_n_clean`` (clean blocks at
+       full-scale soft bits, 31 bits over three passes and 45 over two, must
+       pass their CRC), and the model check run by ``make test``
+   * - V2
+     - The code bits of a transition depend on old-state bits 4:3, the group.
+       With banks v2 to v9 and v10 to v17, a group taken from the register
+       number is wrong, every decision comes from the wrong branch metrics,
+       and nothing faults.
+     - Medium
+     - The group is an explicit operand in the ``pred`` field and is never
+       derived from a register number.
+     - ``top_vvacs_steps``, ``top_n_vvacs_steps`` (banks not aligned to 4),
+       ``top_vvacs_random``, ``top_n_vvacs_random``
+   * - V3
+     - With the step order 0, 2, 1, 3 the next step's group 2 reads the new
+       bank's register 6 through the implied ``va + 4`` two bundles after it
+       was written. A scoreboard or bypass keyed on the named fields gives
+       the stale value, and a decode that treats ``vb`` as a vector source
+       stalls on the wrong register.
+     - Medium
+     - Every register read of VVACS, the implied one included, is a
+       scoreboard and bypass source, and forms that run past ``v31`` are
+       illegal.
+     - ``top_vvacs_hazards``, ``top_n_vvacs_hazards`` (distances 1 to 3 on
+       both old registers and the soft bits), ``decode_vvacs``,
+       ``decode_n_vvacs``, ``top_vvacs_illegal``, ``top_n_vvacs_illegal``
+   * - V4
+     - Decision words stored as 16-bit halfwords are partial bank writes that
+       hold a bank for two cycles and stall the step.
+     - Low
+     - The kernel stores each pair of decision words as the two halves of one
+       word, written by LS0 and LS1 in one bundle and merged by the
+       load-store unit. The ISA schedule shows it.
+     - The cycles per trellis step measured by ``viterbi_kernel_mpdcch`` and
+       ``viterbi_kernel_n_mpdcch`` in ``make test``
+
