@@ -2,11 +2,13 @@
 # ============================================================================
 # equiv.sh : eqcheck proof of a synthesized netlist against its RTL
 # ============================================================================
-# Usage: tools/equiv.sh BUILD TOP FILE_LIST SYNTH_DIR [NETLIST] [PARAMETERS] [RESET]
+# Usage: tools/equiv.sh BUILD TOP FILE_LIST SYNTH_DIR [NETLIST] [PARAMETERS] [RESET] [GOLDEN_X]
 # NETLIST is the routed netlist, and the synthesized one when it is left out
 # or empty. PARAMETERS are the top's, as given to synthesis. RESET, as
 # NAME=VALUE, holds that input for the first cycles of both designs, so that
 # the proof starts from the reset state and not from any power-up state.
+# GOLDEN_X is free (the default), where the netlist must agree whatever an x
+# of the RTL holds, or dont_care, where an x of the RTL may be any value.
 # The inner stages of synthesis serve as hints in both cases.
 set -euo pipefail
 
@@ -17,6 +19,7 @@ synth_dir=$4
 netlist=${5:-$synth_dir/$top.v}
 read -r -a parameters <<<"${6:-}"
 reset=${7:-}
+golden_x=${8:-free}
 root=$PWD
 
 if [[ ! -s "$netlist" ]]; then
@@ -25,6 +28,10 @@ if [[ ! -s "$netlist" ]]; then
 fi
 if [[ ! -d "$synth_dir/stages" ]]; then
   echo "equiv.sh: no synthesis stages in $synth_dir" >&2
+  exit 1
+fi
+if [[ "$golden_x" != free && "$golden_x" != dont_care ]]; then
+  echo "equiv.sh: GOLDEN_X is free or dont_care, not $golden_x" >&2
   exit 1
 fi
 
@@ -54,6 +61,14 @@ for parameter in "${parameters[@]}"; do
 done
 gatesyn ref "${ref_args[@]}"
 
+# An undriven output or an x of the RTL can leave a proof with x free without
+# an answer, so such findings are shown before the search starts.
+x_findings=$(grep -E '^(x|undriven|full_case|parallel_case) ' "$work/findings.txt" || true)
+if [[ -n "$x_findings" ]]; then
+  echo "equiv.sh: the reference holds x (golden_x: $golden_x):"
+  echo "$x_findings" | sed 's/^/  /'
+fi
+
 # ----------------------------------------------------------------------------
 # Job
 # ----------------------------------------------------------------------------
@@ -66,17 +81,31 @@ verilog_design1_top: '$top'
 verilog_design2_top: '$top'
 liberty_files: [${lib_list%, }]
 mode: replace
-golden_x: free
+golden_x: $golden_x
 coarse_cells: true
 clock: ['clk']
 hints: ['in/stages']
 report_json: 'report.json'
 log_file: 'equiv.log'
 budget_wall_s: 3600
+threads: ${JOBS:-3}
 JOB
 if [[ -n "$reset" ]]; then
   printf "reset: {'%s': %s}\nreset_cycles: 2\n" "${reset%%=*}" "${reset#*=}" >>"$work/job.yaml"
 fi
 
+# ----------------------------------------------------------------------------
+# Proof
+# ----------------------------------------------------------------------------
 cd "$work"
-eqcheck --config job.yaml
+start=$SECONDS
+status=0
+eqcheck --config job.yaml || status=$?
+elapsed=$((SECONDS - start))
+if [[ $status -eq 0 ]]; then
+  verdict="proved"
+else
+  verdict="not proved (eqcheck exit $status)"
+fi
+echo "$top $build $verdict in $elapsed s, golden_x $golden_x, reset ${reset:-none}" | tee time.txt
+exit $status
