@@ -2,13 +2,14 @@
 # ============================================================================
 # equiv.sh : eqcheck proof of a synthesized netlist against its RTL
 # ============================================================================
-# Usage: tools/equiv.sh BUILD TOP FILE_LIST SYNTH_DIR [NETLIST] [PARAMETERS] [RESET] [GOLDEN_X]
+# Usage: tools/equiv.sh BUILD TOP FILE_LIST SYNTH_DIR [NETLIST] [PARAMETERS] [RESET] [UNDRIVEN]
 # NETLIST is the routed netlist, and the synthesized one when it is left out
 # or empty. PARAMETERS are the top's, as given to synthesis. RESET, as
 # NAME=VALUE, holds that input for the first cycles of both designs, so that
 # the proof starts from the reset state and not from any power-up state.
-# GOLDEN_X is free (the default), where the netlist must agree whatever an x
-# of the RTL holds, or dont_care, where an x of the RTL may be any value.
+# UNDRIVEN names outputs that the RTL leaves undriven. They are taken off the
+# reference and off a copy of the netlist, and the run fails if the RTL
+# drives one of them.
 # The inner stages of synthesis serve as hints in both cases.
 set -euo pipefail
 
@@ -19,7 +20,7 @@ synth_dir=$4
 netlist=${5:-$synth_dir/$top.v}
 read -r -a parameters <<<"${6:-}"
 reset=${7:-}
-golden_x=${8:-free}
+read -r -a undriven <<<"${8:-}"
 root=$PWD
 
 if [[ ! -s "$netlist" ]]; then
@@ -28,10 +29,6 @@ if [[ ! -s "$netlist" ]]; then
 fi
 if [[ ! -d "$synth_dir/stages" ]]; then
   echo "equiv.sh: no synthesis stages in $synth_dir" >&2
-  exit 1
-fi
-if [[ "$golden_x" != free && "$golden_x" != dont_care ]]; then
-  echo "equiv.sh: GOLDEN_X is free or dont_care, not $golden_x" >&2
   exit 1
 fi
 
@@ -48,25 +45,40 @@ read -r -a macro_libs <<<"$(flow_value ADDITIONAL_LIBS)"
 work=$(realpath -m "$(dirname "$netlist")/equiv")
 rm -rf "$work"
 mkdir -p "$work/in"
-cp "$netlist" "$work/in/net.v"
 cp -r "$synth_dir/stages" "$work/in/stages"
 
-ref_args=(--top "$top" -D CAS_ASAP7_MACROS -f "$file_list" -o "$work/in/ref.v"
-  --findings "$work/findings.txt")
+ref_args=(--top "$top" -D CAS_ASAP7_MACROS -f "$file_list" -o "$work/in/ref.v")
 for lib in "${macro_libs[@]}"; do
   ref_args+=(--lib "$lib")
 done
 for parameter in "${parameters[@]}"; do
   ref_args+=(-G "$parameter")
 done
-gatesyn ref "${ref_args[@]}"
+gatesyn ref "${ref_args[@]}" --findings "$work/findings.txt"
 
-# An undriven output or an x of the RTL can leave a proof with x free without
-# an answer, so such findings are shown before the search starts.
+# An undriven output is x in the reference, which no netlist matches while x
+# is free, so the findings that hold x are shown.
 x_findings=$(grep -E '^(x|undriven|full_case|parallel_case) ' "$work/findings.txt" || true)
 if [[ -n "$x_findings" ]]; then
-  echo "equiv.sh: the reference holds x (golden_x: $golden_x):"
+  echo "equiv.sh: the reference holds x:"
   echo "$x_findings" | sed 's/^/  /'
+fi
+
+# ----------------------------------------------------------------------------
+# Undriven outputs off both designs
+# ----------------------------------------------------------------------------
+if [[ ${#undriven[@]} -gt 0 ]]; then
+  for port in "${undriven[@]}"; do
+    if ! grep -qxF "undriven $port" "$work/findings.txt"; then
+      echo "equiv.sh: $port is driven in the RTL, so it must be compared" >&2
+      exit 1
+    fi
+    ref_args+=(--remove-port "$port")
+  done
+  gatesyn ref "${ref_args[@]}" --findings "$work/findings_undriven.txt"
+  python3 "$root/tools/drop_ports.py" "$netlist" "$top" "$work/in/net.v" "${undriven[@]}"
+else
+  cp "$netlist" "$work/in/net.v"
 fi
 
 # ----------------------------------------------------------------------------
@@ -81,7 +93,7 @@ verilog_design1_top: '$top'
 verilog_design2_top: '$top'
 liberty_files: [${lib_list%, }]
 mode: replace
-golden_x: $golden_x
+golden_x: free
 coarse_cells: true
 clock: ['clk']
 hints: ['in/stages']
@@ -107,5 +119,5 @@ if [[ $status -eq 0 ]]; then
 else
   verdict="not proved (eqcheck exit $status)"
 fi
-echo "$top $build $verdict in $elapsed s, golden_x $golden_x, reset ${reset:-none}" | tee time.txt
+echo "$top $build $verdict in $elapsed s, reset ${reset:-none}, undriven outputs ${undriven[*]:-none}" | tee time.txt
 exit $status
