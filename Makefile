@@ -114,20 +114,20 @@ synth-glue:
 ROUTED_NETLIST = $(PNR_DIR)/results/asap7/cascais_$(FLOW_BUILD)/base/6_final.v
 
 # A unit may name a reset (FLOW_EQUIV_RESET_unit = NAME=VALUE) from which
-# both designs start, and how an x of its RTL is taken (FLOW_EQUIV_X_unit).
-# cas_dma and cas_fetch leave the promise output of their register bus port
-# undriven, and with every x free such a proof ends with no answer. Their
-# x is taken as any value that serves, so that output is not compared.
-FLOW_EQUIV_X_cas_dma   = dont_care
-FLOW_EQUIV_X_cas_fetch = dont_care
+# both designs start, and outputs that its RTL leaves undriven
+# (FLOW_EQUIV_UNDRIVEN_unit). Such an output is x in the RTL, which no
+# netlist matches, so the proof gave no answer until it was left out. The
+# proof fails once the RTL drives a port of that list.
+FLOW_EQUIV_UNDRIVEN_cas_dma   = dma_rb.promise
+FLOW_EQUIV_UNDRIVEN_cas_fetch = loop_rb.promise
 
 equiv:
 	$(call equivalence,$(FLOW_BUILD),$(FLOW_TOP),$(FLOW_LIST),$(SYNTH_DIR),$(ROUTED_NETLIST),$(FLOW_PARAMS), \
-	  $(FLOW_EQUIV_RESET_$(FLOW_TOP)),$(FLOW_EQUIV_X_$(FLOW_TOP)))
+	  $(FLOW_EQUIV_RESET_$(FLOW_TOP)),$(FLOW_EQUIV_UNDRIVEN_$(FLOW_TOP)))
 
 equiv-synth: synth
 	$(call equivalence,$(FLOW_BUILD),$(FLOW_TOP),$(FLOW_LIST),$(SYNTH_DIR),,$(FLOW_PARAMS), \
-	  $(FLOW_EQUIV_RESET_$(FLOW_TOP)),$(FLOW_EQUIV_X_$(FLOW_TOP)))
+	  $(FLOW_EQUIV_RESET_$(FLOW_TOP)),$(FLOW_EQUIV_UNDRIVEN_$(FLOW_TOP)))
 
 # Each layout is judged by its reports: every net routed, no DRC violation
 # after routing, and no negative setup or hold slack at either corner.
