@@ -115,11 +115,12 @@ ROUTED_NETLIST = $(PNR_DIR)/results/asap7/cascais_$(FLOW_BUILD)/base/6_final.v
 
 # A unit may name a reset (FLOW_EQUIV_RESET_unit = NAME=VALUE) from which
 # both designs start, and outputs that its RTL leaves undriven
-# (FLOW_EQUIV_UNDRIVEN_unit). Such an output is x in the RTL, which no
-# netlist matches, so the proof gave no answer until it was left out. The
-# proof fails once the RTL drives a port of that list.
+# (FLOW_EQUIV_UNDRIVEN_unit), which are not compared. Such an output is x in
+# the RTL, which no netlist matches, so the proof would end with no answer.
+# The proof fails once the RTL drives a port of that list.
 FLOW_EQUIV_UNDRIVEN_cas_dma   = dma_rb.promise
 FLOW_EQUIV_UNDRIVEN_cas_fetch = loop_rb.promise
+FLOW_EQUIV_UNDRIVEN_cas_mpu   = mpu_rb.promise
 
 equiv:
 	$(call equivalence,$(FLOW_BUILD),$(FLOW_TOP),$(FLOW_LIST),$(SYNTH_DIR),$(ROUTED_NETLIST),$(FLOW_PARAMS), \
