@@ -4,13 +4,13 @@
 # ============================================================================
 # Usage: tools/equiv.sh BUILD TOP FILE_LIST SYNTH_DIR [NETLIST] [PARAMETERS] [RESET] [UNDRIVEN]
 # NETLIST is the routed netlist, and the synthesized one when it is left out
-# or empty. PARAMETERS are the top's, as given to synthesis. RESET, as
-# NAME=VALUE, holds that input for the first cycles of both designs, so that
-# the proof starts from the reset state and not from any power-up state.
-# UNDRIVEN names outputs that the RTL leaves undriven. They are taken off the
+# or empty. The inner stages of synthesis serve as hints in both cases.
+# PARAMETERS are the top's, as given to synthesis. RESET, as NAME=VALUE,
+# holds that input for the first cycles of both designs, so that the proof
+# starts from the reset state and not from any power-up state. UNDRIVEN
+# names outputs that the RTL leaves undriven. They are taken off the
 # reference and off a copy of the netlist, and the run fails if the RTL
 # drives one of them.
-# The inner stages of synthesis serve as hints in both cases.
 set -euo pipefail
 
 build=$1
