@@ -2,12 +2,15 @@
 # ============================================================================
 # equiv.sh : eqcheck proof of a synthesized netlist against its RTL
 # ============================================================================
-# Usage: tools/equiv.sh BUILD TOP FILE_LIST SYNTH_DIR [NETLIST] [PARAMETERS] [RESET]
+# Usage: tools/equiv.sh BUILD TOP FILE_LIST SYNTH_DIR [NETLIST] [PARAMETERS] [RESET] [UNDRIVEN]
 # NETLIST is the routed netlist, and the synthesized one when it is left out
-# or empty. PARAMETERS are the top's, as given to synthesis. RESET, as
-# NAME=VALUE, holds that input for the first cycles of both designs, so that
-# the proof starts from the reset state and not from any power-up state.
-# The inner stages of synthesis serve as hints in both cases.
+# or empty. The inner stages of synthesis serve as hints in both cases.
+# PARAMETERS are the top's, as given to synthesis. RESET, as NAME=VALUE,
+# holds that input for the first cycles of both designs, so that the proof
+# starts from the reset state and not from any power-up state. UNDRIVEN
+# names outputs that the RTL leaves undriven. They are taken off the
+# reference and off a copy of the netlist, and the run fails if the RTL
+# drives one of them.
 set -euo pipefail
 
 build=$1
@@ -17,6 +20,7 @@ synth_dir=$4
 netlist=${5:-$synth_dir/$top.v}
 read -r -a parameters <<<"${6:-}"
 reset=${7:-}
+read -r -a undriven <<<"${8:-}"
 root=$PWD
 
 if [[ ! -s "$netlist" ]]; then
@@ -41,18 +45,41 @@ read -r -a macro_libs <<<"$(flow_value ADDITIONAL_LIBS)"
 work=$(realpath -m "$(dirname "$netlist")/equiv")
 rm -rf "$work"
 mkdir -p "$work/in"
-cp "$netlist" "$work/in/net.v"
 cp -r "$synth_dir/stages" "$work/in/stages"
 
-ref_args=(--top "$top" -D CAS_ASAP7_MACROS -f "$file_list" -o "$work/in/ref.v"
-  --findings "$work/findings.txt")
+ref_args=(--top "$top" -D CAS_ASAP7_MACROS -f "$file_list" -o "$work/in/ref.v")
 for lib in "${macro_libs[@]}"; do
   ref_args+=(--lib "$lib")
 done
 for parameter in "${parameters[@]}"; do
   ref_args+=(-G "$parameter")
 done
-gatesyn ref "${ref_args[@]}"
+gatesyn ref "${ref_args[@]}" --findings "$work/findings.txt"
+
+# An undriven output is x in the reference, which no netlist matches while x
+# is free, so the findings that hold x are shown.
+x_findings=$(grep -E '^(x|undriven|full_case|parallel_case) ' "$work/findings.txt" || true)
+if [[ -n "$x_findings" ]]; then
+  echo "equiv.sh: the reference holds x:"
+  echo "$x_findings" | sed 's/^/  /'
+fi
+
+# ----------------------------------------------------------------------------
+# Undriven outputs off both designs
+# ----------------------------------------------------------------------------
+if [[ ${#undriven[@]} -gt 0 ]]; then
+  for port in "${undriven[@]}"; do
+    if ! grep -qxF "undriven $port" "$work/findings.txt"; then
+      echo "equiv.sh: $port is driven in the RTL, so it must be compared" >&2
+      exit 1
+    fi
+    ref_args+=(--remove-port "$port")
+  done
+  gatesyn ref "${ref_args[@]}" --findings "$work/findings_undriven.txt"
+  python3 "$root/tools/drop_ports.py" "$netlist" "$top" "$work/in/net.v" "${undriven[@]}"
+else
+  cp "$netlist" "$work/in/net.v"
+fi
 
 # ----------------------------------------------------------------------------
 # Job
@@ -73,10 +100,24 @@ hints: ['in/stages']
 report_json: 'report.json'
 log_file: 'equiv.log'
 budget_wall_s: 3600
+threads: ${JOBS:-3}
 JOB
 if [[ -n "$reset" ]]; then
   printf "reset: {'%s': %s}\nreset_cycles: 2\n" "${reset%%=*}" "${reset#*=}" >>"$work/job.yaml"
 fi
 
+# ----------------------------------------------------------------------------
+# Proof
+# ----------------------------------------------------------------------------
 cd "$work"
-eqcheck --config job.yaml
+start=$SECONDS
+status=0
+eqcheck --config job.yaml || status=$?
+elapsed=$((SECONDS - start))
+if [[ $status -eq 0 ]]; then
+  verdict="proved"
+else
+  verdict="not proved (eqcheck exit $status)"
+fi
+echo "$top $build $verdict in $elapsed s, reset ${reset:-none}, undriven outputs ${undriven[*]:-none}" | tee time.txt
+exit $status
