@@ -2,15 +2,12 @@
 # ============================================================================
 # equiv.sh : eqcheck proof of a synthesized netlist against its RTL
 # ============================================================================
-# Usage: tools/equiv.sh BUILD TOP FILE_LIST SYNTH_DIR [NETLIST] [PARAMETERS] [RESET] [UNDRIVEN]
+# Usage: tools/equiv.sh BUILD TOP FILE_LIST SYNTH_DIR [NETLIST] [PARAMETERS] [RESET]
 # NETLIST is the routed netlist, and the synthesized one when it is left out
 # or empty. The inner stages of synthesis serve as hints in both cases.
 # PARAMETERS are the top's, as given to synthesis. RESET, as NAME=VALUE,
 # holds that input for the first cycles of both designs, so that the proof
-# starts from the reset state and not from any power-up state. UNDRIVEN
-# names outputs that the RTL leaves undriven. They are taken off the
-# reference and off a copy of the netlist, and the run fails if the RTL
-# drives one of them.
+# starts from the reset state and not from any power-up state.
 set -euo pipefail
 
 build=$1
@@ -20,7 +17,6 @@ synth_dir=$4
 netlist=${5:-$synth_dir/$top.v}
 read -r -a parameters <<<"${6:-}"
 reset=${7:-}
-read -r -a undriven <<<"${8:-}"
 root=$PWD
 
 if [[ ! -s "$netlist" ]]; then
@@ -56,30 +52,15 @@ for parameter in "${parameters[@]}"; do
 done
 gatesyn ref "${ref_args[@]}" --findings "$work/findings.txt"
 
-# An undriven output is x in the reference, which no netlist matches while x
-# is free, so the findings that hold x are shown.
+# An x in the reference, such as an undriven output, is matched by no
+# netlist while x is free, so the findings that hold x are shown.
 x_findings=$(grep -E '^(x|undriven|full_case|parallel_case) ' "$work/findings.txt" || true)
 if [[ -n "$x_findings" ]]; then
   echo "equiv.sh: the reference holds x:"
   echo "$x_findings" | sed 's/^/  /'
 fi
 
-# ----------------------------------------------------------------------------
-# Undriven outputs off both designs
-# ----------------------------------------------------------------------------
-if [[ ${#undriven[@]} -gt 0 ]]; then
-  for port in "${undriven[@]}"; do
-    if ! grep -qxF "undriven $port" "$work/findings.txt"; then
-      echo "equiv.sh: $port is driven in the RTL, so it must be compared" >&2
-      exit 1
-    fi
-    ref_args+=(--remove-port "$port")
-  done
-  gatesyn ref "${ref_args[@]}" --findings "$work/findings_undriven.txt"
-  python3 "$root/tools/drop_ports.py" "$netlist" "$top" "$work/in/net.v" "${undriven[@]}"
-else
-  cp "$netlist" "$work/in/net.v"
-fi
+cp "$netlist" "$work/in/net.v"
 
 # ----------------------------------------------------------------------------
 # Job
@@ -119,5 +100,5 @@ if [[ $status -eq 0 ]]; then
 else
   verdict="not proved (eqcheck exit $status)"
 fi
-echo "$top $build $verdict in $elapsed s, reset ${reset:-none}, undriven outputs ${undriven[*]:-none}" | tee time.txt
+echo "$top $build $verdict in $elapsed s, reset ${reset:-none}" | tee time.txt
 exit $status

@@ -25,10 +25,9 @@ synthesize = JOBS=$(JOBS) tools/synth.sh $(1) $(2) $(3) $(4) $(5) '$(strip $(6))
 # ----------------------------------------------------------------------------
 # The fifth argument names the routed netlist to prove in place of the
 # synthesized one, and is empty for the latter. The seventh, when given, is
-# the reset as NAME=VALUE, from which both designs start. The eighth names
-# the outputs that the RTL leaves undriven, which are not compared.
+# the reset as NAME=VALUE, from which both designs start.
 equivalence = JOBS=$(JOBS) tools/equiv.sh $(1) $(2) $(3) $(4) '$(strip $(5))' '$(strip $(6))' \
-  '$(strip $(7))' '$(strip $(8))'
+  '$(strip $(7))'
 
 # ----------------------------------------------------------------------------
 # Place and route under OpenROAD-flow-scripts
