@@ -130,21 +130,16 @@ synth-glue:
 ROUTED_NETLIST = $(PNR_DIR)/results/asap7/cascais_$(FLOW_BUILD)/base/6_final.v
 
 # A unit may name a reset (FLOW_EQUIV_RESET_unit = NAME=VALUE) from which
-# both designs start, and outputs that its RTL leaves undriven
-# (FLOW_EQUIV_UNDRIVEN_unit), which are not compared. Such an output is x in
-# the RTL, which no netlist matches, so the proof would end with no answer.
-# The proof fails once the RTL drives a port of that list.
-FLOW_EQUIV_UNDRIVEN_cas_dma   = dma_rb.promise
-FLOW_EQUIV_UNDRIVEN_cas_fetch = loop_rb.promise
-FLOW_EQUIV_UNDRIVEN_cas_mpu   = mpu_rb.promise
+# both designs start. No unit does, so every proof starts from any power-up
+# state.
 
 equiv:
 	$(call equivalence,$(FLOW_BUILD),$(FLOW_TOP),$(FLOW_LIST),$(SYNTH_DIR),$(ROUTED_NETLIST),$(FLOW_PARAMS), \
-	  $(FLOW_EQUIV_RESET_$(FLOW_TOP)),$(FLOW_EQUIV_UNDRIVEN_$(FLOW_TOP)))
+	  $(FLOW_EQUIV_RESET_$(FLOW_TOP)))
 
 equiv-synth: synth
 	$(call equivalence,$(FLOW_BUILD),$(FLOW_TOP),$(FLOW_LIST),$(SYNTH_DIR),,$(FLOW_PARAMS), \
-	  $(FLOW_EQUIV_RESET_$(FLOW_TOP)),$(FLOW_EQUIV_UNDRIVEN_$(FLOW_TOP)))
+	  $(FLOW_EQUIV_RESET_$(FLOW_TOP)))
 
 # Each layout is judged by its reports: every net routed, no DRC violation
 # after routing, and no negative setup or hold slack at either corner.
