@@ -17,3 +17,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/top/cas_dsp.sv" -match "*'host_domain'*"
 // The bound checkers wait for the first reset, so the flags that record it
 // start from their initial values.
 lint_off -rule PROCASSINIT -file "*rtl/chk/*" -match "*reset_seen_q*"
+
+// Most checkers leave the reset gate's flag open and read only its reset.
+lint_off -rule PINCONNECTEMPTY -file "*rtl/chk/*" -match "*'seen'*"

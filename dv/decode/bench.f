@@ -13,6 +13,7 @@ rtl/decode/cas_operands.sv
 rtl/decode/cas_pipe.sv
 rtl/decode/cas_decode.sv
 rtl/scalar/cas_scalar.sv
+rtl/chk/cas_chk_reset_gate.sv
 rtl/chk/cas_decode_chk.sv
 rtl/chk/cas_decode_bind.sv
 dv/decode/cas_decode_tb_pkg.sv

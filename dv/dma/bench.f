@@ -21,6 +21,7 @@ rtl/dma/cas_dma_wr.sv
 rtl/dma/cas_dma.sv
 rtl/dma/cas_dma_axi.sv
 rtl/dma/cas_dma_ahb.sv
+rtl/chk/cas_chk_reset_gate.sv
 rtl/chk/cas_dtcm_chk.sv
 rtl/chk/cas_dtcm_bind.sv
 rtl/chk/cas_dma_chk.sv

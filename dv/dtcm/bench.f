@@ -5,6 +5,7 @@ rtl/common/cas_ram_sp.sv
 rtl/dtcm/cas_dtcm_bank.sv
 rtl/dtcm/cas_dtcm_arb.sv
 rtl/dtcm/cas_dtcm.sv
+rtl/chk/cas_chk_reset_gate.sv
 rtl/chk/cas_dtcm_chk.sv
 rtl/chk/cas_dtcm_bind.sv
 dv/dtcm/cas_dtcm_tb_ctl_if.sv

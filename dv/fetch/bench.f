@@ -12,6 +12,7 @@ rtl/fetch/cas_fetch_queue.sv
 rtl/fetch/cas_align.sv
 rtl/fetch/cas_lbuf.sv
 rtl/fetch/cas_fetch.sv
+rtl/chk/cas_chk_reset_gate.sv
 rtl/chk/cas_fetch_chk.sv
 rtl/chk/cas_fetch_bind.sv
 dv/fetch/cas_fetch_tb_pkg.sv

@@ -9,6 +9,7 @@ rtl/vector/cas_turbo_acs.sv
 rtl/vector/cas_turbo_ext.sv
 rtl/vector/cas_v0.sv
 rtl/vector/cas_v1.sv
+rtl/chk/cas_chk_reset_gate.sv
 rtl/chk/cas_vector_chk.sv
 dv/vector/cas_vector_tb_bind.sv
 dv/vector/cas_vector_ref_pkg.sv

@@ -1,6 +1,7 @@
 // ============================================================================
 // cas_chk_n.f : bound checkers of build N
 // ============================================================================
+rtl/chk/cas_chk_reset_gate.sv
 rtl/chk/cas_common_chk.sv
 rtl/chk/cas_common_bind.sv
 rtl/chk/cas_fetch_chk.sv

@@ -27,17 +27,15 @@ module cas_dtcm_chk
   // --------------------------------------------------------------------------
   // Reset gate
   // --------------------------------------------------------------------------
-  // The checks wait for the first edge of the unit reset, because a reset
-  // taken from a register, such as the core reset, starts at a random value.
-  // The flag is testbench state, so it has an initial value.
-  logic reset_seen_q = 1'b0;
+  logic reset_seen;
   logic rst;
 
-  always_ff @(posedge clk) begin
-    if (rst_in) reset_seen_q <= 1'b1;
-  end
-
-  assign rst = rst_in || !reset_seen_q;
+  cas_chk_reset_gate u_reset_gate (
+      .clk   (clk),
+      .rst_in(rst_in),
+      .seen  (reset_seen),
+      .rst   (rst)
+  );
 
   // --------------------------------------------------------------------------
   // Derived terms
@@ -91,7 +89,7 @@ module cas_dtcm_chk
   // --------------------------------------------------------------------------
   for (genvar r = 0; r < NUM_REQ; r++) begin : g_req
     a_gnt_has_req :
-    assert property (@(posedge clk) disable iff (!reset_seen_q) gnt[r] |-> req[r] && !rst_in)
+    assert property (@(posedge clk) disable iff (!reset_seen) gnt[r] |-> req[r] && !rst_in)
     else $error("requester %0d granted without a request or in reset", r);
 
     a_gnt_banks_free :

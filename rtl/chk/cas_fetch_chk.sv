@@ -71,21 +71,22 @@ module cas_fetch_chk
   // --------------------------------------------------------------------------
   // Reset gate
   // --------------------------------------------------------------------------
-  // The checks wait for the first edge of each reset, because the core reset
-  // is taken from a register and starts at a random value. The flags are
-  // testbench state, so they have initial values.
-  logic reset_seen_q = 1'b0;
-  logic core_reset_seen_q = 1'b0;
   logic rst;
   logic core_rst;
 
-  always_ff @(posedge clk) begin
-    if (rst_in) reset_seen_q <= 1'b1;
-    if (core_rst_in) core_reset_seen_q <= 1'b1;
-  end
+  cas_chk_reset_gate u_reset_gate (
+      .clk   (clk),
+      .rst_in(rst_in),
+      .seen  (),
+      .rst   (rst)
+  );
 
-  assign rst      = rst_in || !reset_seen_q;
-  assign core_rst = core_rst_in || !core_reset_seen_q;
+  cas_chk_reset_gate u_core_reset_gate (
+      .clk   (clk),
+      .rst_in(core_rst_in),
+      .seen  (),
+      .rst   (core_rst)
+  );
 
   logic rb_write;
 

@@ -24,17 +24,14 @@ module cas_irq_chk
   // --------------------------------------------------------------------------
   // Reset gate
   // --------------------------------------------------------------------------
-  // The checks wait for the first edge of the unit reset, because a reset
-  // taken from a register, such as the core reset, starts at a random value.
-  // The flag is testbench state, so it has an initial value.
-  logic reset_seen_q = 1'b0;
   logic rst;
 
-  always_ff @(posedge clk) begin
-    if (rst_in) reset_seen_q <= 1'b1;
-  end
-
-  assign rst = rst_in || !reset_seen_q;
+  cas_chk_reset_gate u_reset_gate (
+      .clk   (clk),
+      .rst_in(rst_in),
+      .seen  (),
+      .rst   (rst)
+  );
 
   localparam int LEVELS = 2 ** IRQ_PRIO_W;
   localparam int MAX_DEPTH = LEVELS - 1;

@@ -66,17 +66,15 @@ module cas_sys_chk (
   // --------------------------------------------------------------------------
   // Reset gate
   // --------------------------------------------------------------------------
-  // The checks wait for the first edge of the unit reset, because a reset
-  // taken from a register, such as the core reset, starts at a random value.
-  // The flag is testbench state, so it has an initial value.
-  logic reset_seen_q = 1'b0;
+  logic reset_seen;
   logic rst;
 
-  always_ff @(posedge clk) begin
-    if (rst_in) reset_seen_q <= 1'b1;
-  end
-
-  assign rst = rst_in || !reset_seen_q;
+  cas_chk_reset_gate u_reset_gate (
+      .clk   (clk),
+      .rst_in(rst_in),
+      .seen  (reset_seen),
+      .rst   (rst)
+  );
 
   localparam logic [3:0] PAGE_MPU = 4'h4;
   localparam int HOST_WAIT_MAX = 4;
@@ -85,7 +83,7 @@ module cas_sys_chk (
   // Port reset
   // --------------------------------------------------------------------------
   a_ready_low_in_reset :
-  assert property (@(posedge clk) disable iff (!reset_seen_q) rst_in |-> !awready && !wready && !arready);
+  assert property (@(posedge clk) disable iff (!reset_seen) rst_in |-> !awready && !wready && !arready);
 
   // --------------------------------------------------------------------------
   // AXI response channels hold until taken

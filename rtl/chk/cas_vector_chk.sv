@@ -20,18 +20,16 @@ module cas_vector_chk
   // --------------------------------------------------------------------------
   // Reset gate
   // --------------------------------------------------------------------------
-  // The slot has no reset of its own. Its checks wait for the first edge of
-  // the reset of the stage that issues to it, because that reset is taken
-  // from a register and starts at a random value. The flag is testbench
-  // state, so it has an initial value.
-  logic reset_seen_q = 1'b0;
+  // The slot has no reset of its own, so its checks follow the reset of
+  // the stage that issues to it.
   logic rst;
 
-  always_ff @(posedge clk) begin
-    if (rst_in) reset_seen_q <= 1'b1;
-  end
-
-  assign rst = rst_in || !reset_seen_q;
+  cas_chk_reset_gate u_reset_gate (
+      .clk   (clk),
+      .rst_in(rst_in),
+      .seen  (),
+      .rst   (rst)
+  );
 
   // --------------------------------------------------------------------------
   // Issue decode

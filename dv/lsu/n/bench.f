@@ -12,6 +12,7 @@ rtl/lsu/cas_lsu.sv
 rtl/mpu/cas_mpu_lookup.sv
 rtl/mpu/cas_irq.sv
 rtl/mpu/cas_mpu.sv
+rtl/chk/cas_chk_reset_gate.sv
 rtl/chk/cas_lsu_chk.sv
 rtl/chk/cas_lsu_bind.sv
 rtl/chk/cas_mpu_chk.sv

@@ -12,6 +12,7 @@ rtl/sys/cas_regbus_arb.sv
 rtl/sys/cas_sys_regs.sv
 rtl/sys/cas_dbg_regs.sv
 rtl/sys/cas_sys.sv
+rtl/chk/cas_chk_reset_gate.sv
 rtl/chk/cas_sys_chk.sv
 rtl/chk/cas_sys_bind.sv
 dv/sys/sys_axi_if.sv
