@@ -35,7 +35,7 @@ FLOW_PARAMS_cas_sync = WIDTH=$(shell sed -n 's/^ *localparam int *IRQ_EXT *= *\(
 include tools/tools.mk
 include formal/formal.mk
 
-.PHONY: all lint test elab coverage mutants mutants-ci synth synth-glue equiv equiv-synth pnr pnr-units gate gate-test gate-reset clean
+.PHONY: all lint test test-times elab coverage mutants mutants-ci synth synth-glue equiv equiv-synth pnr pnr-units gate gate-test gate-reset clean
 
 all: lint test elab
 
@@ -57,12 +57,20 @@ $(LINT_TARGETS): lint-%:
 # ----------------------------------------------------------------------------
 # Simulation
 # ----------------------------------------------------------------------------
+# One run with coverage instrumentation serves both targets: make test judges
+# the tests, and make coverage reports that run's coverage when it ran on the
+# same tree, or runs the tests first when it did not. make test-times records
+# the run times of the last full run, which order the jobs.
+TEST_CHECKS = --check turbo_model "$(PYTHON) dv/turbo/model/check_model.py"
+
 test:
-	$(PYTHON) dv/turbo/model/check_model.py
-	$(PYTHON) dv/run_tests.py --build $(BUILD) --jobs $(JOBS)
+	$(PYTHON) dv/run_tests.py --build $(BUILD) --jobs $(JOBS) $(TEST_CHECKS)
 
 coverage:
 	$(PYTHON) dv/run_tests.py --build $(BUILD) --jobs $(JOBS) --coverage
+
+test-times:
+	$(PYTHON) dv/run_tests.py --build $(BUILD) --save-times
 
 # ----------------------------------------------------------------------------
 # Elaboration check
@@ -80,11 +88,13 @@ $(ELAB_TARGETS): elab-%:
 # ----------------------------------------------------------------------------
 # Mutants
 # ----------------------------------------------------------------------------
+# A row's test is run on the unchanged design only when make test did not
+# run on this tree.
 mutants:
-	$(PYTHON) mutants/run.py --build $(BUILD)/mutants --jobs $(JOBS)
+	$(PYTHON) mutants/run.py --build $(BUILD)/mutants --jobs $(JOBS) --baseline $(BUILD)
 
 mutants-ci:
-	$(PYTHON) mutants/run.py --build $(BUILD)/mutants --jobs $(JOBS) --live-only
+	$(PYTHON) mutants/run.py --build $(BUILD)/mutants --jobs $(JOBS) --live-only --baseline $(BUILD)
 
 # ----------------------------------------------------------------------------
 # Reference flow, outside CI

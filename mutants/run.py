@@ -18,6 +18,9 @@ TABLE = REPO / "mutants" / "table.tsv"
 RUNNER = REPO / "dv" / "run_tests.py"
 COLUMNS = ["id", "unit", "file", "line", "old", "new", "test", "live"]
 
+sys.path.insert(0, str(RUNNER.parent))
+import run_tests  # noqa: E402
+
 
 def read_table():
     if not TABLE.exists():
@@ -51,7 +54,7 @@ def make_tree(folder):
 def run_test(tree, test, jobs, timeout):
     result_file = tree / "result.json"
     command = [sys.executable, str(RUNNER), "--root", str(tree), "--build", str(tree / "build"),
-               "--only", test, "--jobs", str(jobs), "--timeout", str(timeout),
+               "--only", test, "--jobs", str(jobs), "--timeout", str(timeout), "--plain",
                "--known", os.devnull, "--json", str(result_file)]
     log = subprocess.run(command, capture_output=True, text=True, stdin=subprocess.DEVNULL)
     (tree / "runner.log").write_text(log.stdout + log.stderr)
@@ -66,6 +69,23 @@ def baseline(test, build, jobs, timeout):
     tree = build / "baseline" / test
     make_tree(tree)
     return run_test(tree, test, jobs, timeout)
+
+
+def reused_baselines(test_build, tests):
+    """Verdicts of the last test run, when it ran on this very tree."""
+    last = run_tests.load_run(test_build.resolve() / "test")
+    if not last:
+        return {}, "no test run"
+    if last["stamp"] != run_tests.tree_stamp(REPO, last["flags"]):
+        return {}, "the tree changed after the test run"
+    return {test: last["results"][test] for test in tests if test in last["results"]}, ""
+
+
+def expected_seconds(tests, times):
+    """Bench build and test time of each test, from the recorded times."""
+    benches = {t["name"]: t["bench"] for t in run_tests.read_tests(REPO / "dv" / "tests.list")}
+    return {test: run_tests.expected_seconds(times["build"], benches.get(test, ""))
+            + run_tests.expected_seconds(times["test"], test) for test in tests}
 
 
 def mutate(row, build, jobs, timeout):
@@ -104,6 +124,9 @@ def main():
     parser.add_argument("--timeout", type=int, default=300, help="wall limit of one test, s")
     parser.add_argument("--live-only", action="store_true", help="only rows marked live")
     parser.add_argument("--only", nargs="+", default=None, help="only these mutant ids")
+    parser.add_argument("--baseline", type=Path, default=None,
+                        help="build folder of a test run whose verdicts serve as "
+                             "baselines when it ran on this tree")
     args = parser.parse_args()
 
     rows = read_table()
@@ -118,23 +141,51 @@ def main():
     build = args.build.resolve()
     build.mkdir(parents=True, exist_ok=True)
 
-    # A mutant counts only against a test that passes on the unchanged design
+    # A mutant counts only against a test that passes on the unchanged design.
+    # A baseline is run only when the test run did not cover this tree.
     tests = sorted({row["test"] for row in rows})
+    bases, reason = ({}, "no test run given")
+    if args.baseline:
+        bases, reason = reused_baselines(args.baseline, tests)
+    if bases:
+        print(f"baselines of {len(bases)} test(s) taken from the test run in {args.baseline}")
+    elif reason:
+        print(f"baselines are run here: {reason}")
+    try:
+        seconds = expected_seconds(tests, run_tests.read_times(run_tests.TIMES))
+    except (OSError, ValueError, run_tests.ListError) as error:
+        print(f"error: {error}")
+        return 1
+
+    # Every job is queued longest first, and a row waits for no baseline
+    jobs = [(seconds[test], "baseline", test) for test in tests if test not in bases]
+    jobs += [(seconds[row["test"]], "row", row["id"]) for row in rows]
+    jobs.sort(key=lambda job: -job[0])
+    by_id = {row["id"]: row for row in rows}
+    outcomes = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        bases = dict(zip(tests, pool.map(
-            lambda test: baseline(test, build, 1, args.timeout), tests)))
-    for test, result in bases.items():
+        futures = {}
+        for _, kind, name in jobs:
+            if kind == "baseline":
+                future = pool.submit(baseline, name, build, 1, args.timeout)
+            else:
+                future = pool.submit(mutate, by_id[name], build, 1, args.timeout)
+            futures[future] = (kind, name)
+        for future in concurrent.futures.as_completed(futures):
+            outcomes[futures[future]] = future.result()
+    bases.update({name: result for (kind, name), result in outcomes.items()
+                  if kind == "baseline"})
+    for test in tests:
+        result = bases[test]
         state = "passes" if result["status"] == "passed" else f"FAILS ({result['reason']})"
         print(f"baseline {test}: {state}")
 
-    runnable = [row for row in rows if bases[row["test"]]["status"] == "passed"]
-    results = {row["id"]: {"status": "no_baseline", "reason": "its test fails unchanged"}
-               for row in rows if row not in runnable}
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = {pool.submit(mutate, row, build, 1, args.timeout): row["id"]
-                   for row in runnable}
-        for future in concurrent.futures.as_completed(futures):
-            results[futures[future]] = future.result()
+    results = {}
+    for row in rows:
+        if bases[row["test"]]["status"] == "passed":
+            results[row["id"]] = outcomes[("row", row["id"])]
+        else:
+            results[row["id"]] = {"status": "no_baseline", "reason": "its test fails unchanged"}
 
     counts = {}
     for row in rows:
