@@ -511,6 +511,25 @@ a slave that is always ready and checked to stay idle. The benches
 ``decode_n``, ``lsu/n``, ``sys/n`` and ``dma/n`` compile their unit benches for
 build N in the same way.
 
+``make test`` builds each bench once, with line and user coverage, and runs
+the turbo model check and every test of the list on ``JOBS`` slots. The tests
+of a bench start as soon as it is built. The instrumented build checks every
+assertion as a plain build does. Jobs start longest first by the times in
+``dv/test_times.tsv``: a build ranks by its own time plus that of its longest
+test, and may take up to half of the slots, because the top-level benches are
+the largest builds and lie on the critical path. A job that the file does not
+list ranks with the longest. ``make test-times`` rewrites the file from the
+last full run of ``make test`` and should be run after tests are added or
+lengthened.
+
+The run is recorded in ``test/run.json`` in the build folder, with a hash of
+``rtl/``, ``dv/`` and ``include/`` and of the simulator options. ``make
+coverage`` reports on the coverage data of that run, and ``make mutants-ci``
+takes it as the run of each row's test on the unchanged design, as long as the
+hash still matches. Otherwise each runs the tests itself. ``make test`` fails
+on a failed test or model check, and ``make coverage`` on its pass rule
+(section 8.2) only.
+
 3 Tests
 =======
 
@@ -1328,14 +1347,14 @@ The interrupt checks have the following limits:
 8 Coverage
 ==========
 
-``make coverage`` builds every bench with line and user coverage, runs every
-test of the list, known failures included, and merges the coverage files of all
-tests with ``verilator_coverage``. ``dv/coverage_report.py`` then sums the
+``make coverage`` takes the coverage files of every test of the list, known
+failures included, from the run of ``make test`` (section 2), and merges them
+with ``verilator_coverage``. ``dv/coverage_report.py`` then sums the
 points of each source location over all instances and benches, so a line
 reached in a unit bench and in the top-level bench counts once. The figures are
 taken over the files of ``rtl/cas_m.f`` and ``rtl/cas_n.f``, and the checkers
 in ``rtl/chk`` are left out, although the benches compile them. The report is
-printed and written to ``coverage/report.txt`` in the build folder, beside
+printed and written to ``test/report.txt`` in the build folder, beside
 ``uncovered.txt``, the merged database and an annotated copy of each source.
 
 8.1 Counted items
