@@ -60,7 +60,7 @@ $(LINT_TARGETS): lint-%:
 # One run with coverage instrumentation serves both targets: make test judges
 # the tests, and make coverage reports that run's coverage when it ran on the
 # same tree, or runs the tests first when it did not. make test-times records
-# the run times of the last full run, which order the jobs.
+# the run times of the last run, which order the jobs.
 TEST_CHECKS = --check turbo_model "$(PYTHON) dv/turbo/model/check_model.py"
 
 test:

@@ -513,17 +513,21 @@ build N in the same way.
 
 ``make test`` builds each bench once, with line and user coverage, and runs
 the turbo model check and every test of the list on ``JOBS`` slots. The tests
-of a bench start as soon as it is built. The instrumented build checks every
-assertion as a plain build does. Jobs start longest first by the times in
+of a bench start as soon as it is built. The instrumentation leaves the
+assertions enabled, and an assertion made to fail in a copy of the DTCM
+checker fails ``dtcm_random`` at the same time in the instrumented build as in
+a plain one. Jobs start longest first by the times in
 ``dv/test_times.tsv``: a build ranks by its own time plus that of its longest
 test, and may take up to half of the slots, because the top-level benches are
 the largest builds and lie on the critical path. A job that the file does not
-list ranks with the longest. ``make test-times`` rewrites the file from the
-last full run of ``make test`` and should be run after tests are added or
-lengthened.
+list ranks with the longest, and among builds of equal rank the bench with the
+most tests starts first. ``make test-times`` writes the times of the last run
+of ``make test`` into the file, keeps the entries of jobs that did not run, and
+should be run after tests are added or lengthened.
 
 The run is recorded in ``test/run.json`` in the build folder, with a hash of
-``rtl/``, ``dv/`` and ``include/`` and of the simulator options. ``make
+``rtl/``, ``dv/`` and ``include/`` (the times file excepted) and of the
+simulator options. ``make
 coverage`` reports on the coverage data of that run, and ``make mutants-ci``
 takes it as the run of each row's test on the unchanged design, as long as the
 hash still matches. Otherwise each runs the tests itself. ``make test`` fails
