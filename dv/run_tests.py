@@ -299,6 +299,7 @@ def run_suite(root, tests, checks, out_dir, flags, jobs, times, args):
     Jobs start longest first by the recorded times: a build ranks by its own
     time plus that of its longest test, and a build may take up to half of the
     slots, because the top-level benches are large and on the critical path.
+    The simulator compiles a model built on one slot as a single unit.
     """
     for stale in ("logs", "dat"):
         shutil.rmtree(out_dir / stale, ignore_errors=True)
@@ -314,7 +315,7 @@ def run_suite(root, tests, checks, out_dir, flags, jobs, times, args):
     for test in tests:
         by_bench.setdefault(test["bench"], []).append(test)
     test_seconds = {t["name"]: expected_seconds(times["test"], t["name"]) for t in tests}
-    build_slots = max(1, jobs // 2)
+    build_slots = max(1, jobs // 2) if len(by_bench) > 1 else max(1, jobs)
     print(f"building {len(by_bench)} bench(es), running {len(tests)} test(s) on {jobs} slot(s)",
           flush=True)
 

@@ -5,7 +5,6 @@
 """Runs the mutant table against copies of rtl/."""
 
 import argparse
-import concurrent.futures
 import json
 import os
 import shutil
@@ -82,10 +81,16 @@ def reused_baselines(test_build, tests):
 
 
 def expected_seconds(tests, times):
-    """Bench build and test time of each test, from the recorded times."""
-    benches = {t["name"]: t["bench"] for t in run_tests.read_tests(REPO / "dv" / "tests.list")}
-    return {test: run_tests.expected_seconds(times["build"], benches.get(test, ""))
-            + run_tests.expected_seconds(times["test"], test) for test in tests}
+    """Bench build and test time of each test, from the recorded times, and
+    the number of tests of its bench, which ranks the jobs without times."""
+    listed = run_tests.read_tests(REPO / "dv" / "tests.list")
+    benches = {t["name"]: t["bench"] for t in listed}
+    sizes = {}
+    for test in listed:
+        sizes[test["bench"]] = sizes.get(test["bench"], 0) + 1
+    return {test: (run_tests.expected_seconds(times["build"], benches.get(test, ""))
+                   + run_tests.expected_seconds(times["test"], test),
+                   sizes.get(benches.get(test), 0)) for test in tests}
 
 
 def mutate(row, build, jobs, timeout):
@@ -157,22 +162,26 @@ def main():
         print(f"error: {error}")
         return 1
 
-    # Every job is queued longest first, and a row waits for no baseline
-    jobs = [(seconds[test], "baseline", test) for test in tests if test not in bases]
-    jobs += [(seconds[row["test"]], "row", row["id"]) for row in rows]
-    jobs.sort(key=lambda job: -job[0])
-    by_id = {row["id"]: row for row in rows}
+    # Every job is queued longest first, and a row waits for no baseline. A
+    # job may take up to half of the slots, so that the first, largest builds
+    # are compiled in parts.
+    pool = run_tests.Pool(max(1, args.jobs))
+    wanted = max(1, args.jobs // 2)
     outcomes = {}
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = {}
-        for _, kind, name in jobs:
-            if kind == "baseline":
-                future = pool.submit(baseline, name, build, 1, args.timeout)
-            else:
-                future = pool.submit(mutate, by_id[name], build, 1, args.timeout)
-            futures[future] = (kind, name)
-        for future in concurrent.futures.as_completed(futures):
-            outcomes[futures[future]] = future.result()
+
+    def job(key, function, *arguments):
+        def work(slots):
+            outcomes[key] = function(*arguments, build, slots, args.timeout)
+        return work
+
+    for test in tests:
+        if test not in bases:
+            pool.add(seconds[test][0], job(("baseline", test), baseline, test), wanted,
+                     tie=seconds[test][1])
+    for row in rows:
+        pool.add(seconds[row["test"]][0], job(("row", row["id"]), mutate, row), wanted,
+                 tie=seconds[row["test"]][1])
+    pool.run()
     bases.update({name: result for (kind, name), result in outcomes.items()
                   if kind == "baseline"})
     for test in tests:
