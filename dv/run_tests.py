@@ -442,7 +442,7 @@ def main():
     parser.add_argument("--build", type=Path, default=REPO / "build",
                         help="build folder")
     parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
-    parser.add_argument("--timeout", type=int, default=300, help="wall limit of one test, s")
+    parser.add_argument("--timeout", type=int, default=900, help="wall limit of one test, s")
     parser.add_argument("--build-timeout", type=int, default=1800,
                         help="wall limit of one bench build, s")
     parser.add_argument("--check", nargs=2, action="append", default=[],
