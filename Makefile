@@ -59,6 +59,7 @@ $(LINT_TARGETS): lint-%:
 # ----------------------------------------------------------------------------
 test:
 	$(PYTHON) dv/turbo/model/check_model.py
+	$(PYTHON) dv/viterbi/model/check_model.py
 	$(PYTHON) dv/run_tests.py --build $(BUILD) --jobs $(JOBS)
 
 coverage:
