@@ -169,6 +169,7 @@ class cas_isa_table;
     add("VMULR", 3'd2, 6'h28, FMT_V);
     add("VCMULR", 3'd2, 6'h29, FMT_V);
     add("VEXT", 3'd2, 6'h30, FMT_V, 1);
+    add("VVACS", 3'd2, 6'h31, FMT_V);
 
     // V1 permutes, soft bits and ACS
     add("VILV", 3'd3, 6'h20, FMT_V);
@@ -350,6 +351,11 @@ class cas_enc;
 
   static function logic [31:0] v1(string name, int vd, int va, int vb, int f4 = 0, int pred = 0);
     return v(1, name, vd, va, vb, f4, pred);
+  endfunction
+
+  // VVACS: scalar destination r16 to r31 in f4, group in the pred field
+  static function logic [31:0] vvacs(int vd, int va, int rs, int rdec, int group);
+    return v(0, "VVACS", vd, va, rs, rdec - 16, group);
   endfunction
 
   static function logic [31:0] vmovi(int slot, int vd, int imm10, int pred = 0);
