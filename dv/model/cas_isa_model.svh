@@ -485,6 +485,13 @@ class cas_isa_model;
       return;
     end
     if (v0) begin
+      if (name == "VVACS") begin
+        if (d.vd[0] || d.va >= 5'd28 || d.pred[2]) d.legal = 0;
+        d.vwrites[d.vd] = 1;
+        d.vwrites[(d.vd+1)%32] = 1;
+        d.swrites[16+int'(d.f4)] = 1;
+        return;
+      end
       if (name inside {"VMUL", "VMAC", "VMSU", "VCMUL", "VCMAC", "VCMULJ", "VCMACJ"}) begin
         if (d.vd[0]) d.legal = 0;
         d.vwrites[d.vd] = 1;
@@ -1544,6 +1551,74 @@ class cas_isa_model;
   endfunction
 
   // --------------------------------------------------------------------------
+  // Viterbi code of rate 1/3, constraint length 7
+  // --------------------------------------------------------------------------
+  // Generators in octal. Bit 6 taps the current input and bit 6 - m the
+  // input m steps back, which is bit m - 1 of the state.
+  static function logic [6:0] viterbi_generator(int n);
+    case (n)
+      0:       return 7'o133;
+      1:       return 7'o171;
+      default: return 7'o165;
+    endcase
+  endfunction
+
+  static function int viterbi_code_bit(int state, int u, int n);
+    logic [6:0] register_bits;
+    register_bits[6] = 1'(u);
+    for (int m = 1; m <= 6; m++) register_bits[6-m] = state[m-1];
+    return int'(^(register_bits & viterbi_generator(n)));
+  endfunction
+
+  // State mask of one generator as the taps on the state bits alone
+  static function int viterbi_state_mask(int n);
+    int mask = 0;
+    for (int position = 0; position < 6; position++) begin
+      if (viterbi_code_bit(1 << position, 0, n) != viterbi_code_bit(0, 0, n)) mask |= 1 << position;
+    end
+    return mask;
+  endfunction
+
+  static function int viterbi_branch_metric(int state, int u, logic [31:0] soft_bits);
+    int metric = 0;
+    for (int n = 0; n < 3; n++) begin
+      int soft_bit = int'($signed(soft_bits[8*n+:8]));
+      metric += viterbi_code_bit(state, u, n) ? soft_bit : -soft_bit;
+    end
+    return metric;
+  endfunction
+
+  function void vvacs(dec_t d, ref reg_write_t sw_list[$], ref reg_write_t vw_list[$]);
+    int group = int'(d.pred[1:0]);
+    logic [127:0] lower_bank = v[d.va];
+    logic [127:0] upper_bank = v[int'(d.va)+4];
+    logic [31:0] soft_bits = r[d.vb];
+    logic [255:0] metrics = '0;
+    logic [15:0] decisions = '0;
+    reg_write_t entry;
+    entry.any_value = 0;
+    for (int t = 0; t < 16; t++) begin
+      int i = t >> 1;
+      int u = t & 1;
+      int j = 8 * group + i;
+      logic [15:0] lower = lower_bank[16*i+:16] + 16'(viterbi_branch_metric(j, u, soft_bits));
+      logic [15:0] upper = upper_bank[16*i+:16] + 16'(viterbi_branch_metric(j + 32, u, soft_bits));
+      logic [15:0] difference = upper - lower;
+      decisions[t] = ($signed(difference) > 0);
+      metrics[16*t+:16] = decisions[t] ? upper : lower;
+    end
+    entry.addr = d.vd;
+    entry.data = metrics[127:0];
+    vw_list.push_back(entry);
+    entry.addr = (d.vd + 1) % 32;
+    entry.data = metrics[255:128];
+    vw_list.push_back(entry);
+    entry.addr = 16 + int'(d.f4);
+    entry.data = {112'd0, decisions};
+    sw_list.push_back(entry);
+  endfunction
+
+  // --------------------------------------------------------------------------
   // Vector slots
   // --------------------------------------------------------------------------
   function void exec_vector(dec_t d, logic [7:0] tmask, ref reg_write_t sw_list[$],
@@ -1727,6 +1802,12 @@ class cas_isa_model;
       end
       entry.data = result;
       vw_list.push_back(entry);
+      return;
+    end
+
+    // Viterbi add-compare-select, with no mask and no flag
+    if (name == "VVACS") begin
+      vvacs(d, sw_list, vw_list);
       return;
     end
 

@@ -290,6 +290,175 @@ module tb_model_selftest;
   endtask
 
   // --------------------------------------------------------------------------
+  // Viterbi add-compare-select
+  // --------------------------------------------------------------------------
+  // Code bits by the state masks of the ISA, independent of the model's
+  // generator form
+  function automatic int mask_code_bit(int state, int u, int n);
+    int masks[3] = '{'h36, 'h27, 'h2B};
+    return u ^ $countones(state & masks[n]) % 2;
+  endfunction
+
+  function automatic int mask_branch_metric(int state, int u, logic [31:0] soft_word);
+    int metric = 0;
+    for (int n = 0; n < 3; n++) begin
+      int soft_bit = int'($signed(soft_word[8*n+:8]));
+      metric += mask_code_bit(state, u, n) ? soft_bit : -soft_bit;
+    end
+    return metric;
+  endfunction
+
+  task automatic check_viterbi();
+    cas_prog   prog;
+    cas_commit rec;
+    int        soft_step = 32'h0007_EC32;
+
+    // Masks and the branch metric of state 10
+    expect_value("mask of G0", cas_isa_model::viterbi_state_mask(0), 'h36);
+    expect_value("mask of G1", cas_isa_model::viterbi_state_mask(1), 'h27);
+    expect_value("mask of G2", cas_isa_model::viterbi_state_mask(2), 'h2B);
+    expect_value("code bits of (10, 0)", {
+                 1'(cas_isa_model::viterbi_code_bit(10, 0, 0)),
+                 1'(cas_isa_model::viterbi_code_bit(10, 0, 1)),
+                 1'(cas_isa_model::viterbi_code_bit(10, 0, 2))}, 3'b110);
+    expect_value("bm(10, 0)", 32'(cas_isa_model::viterbi_branch_metric(10, 0, soft_step)), 32'd23);
+
+    // Worked step in banks v2 to v9 and v10 to v17, other lanes zero, then
+    // with metrics next to the wrap. Hand values for the zero lanes:
+    // bm(8..15, 0) = -23, -77, 23, 77, 37, 63, -37, -63.
+    prog = new();
+    prog.one(cas_enc::vvacs(12, 3, 5, 20, 1));
+    prog.one(cas_enc::vvacs(14, 3, 5, 31, 1));
+    prog.one(cas_enc::vvacs(10, 2, 6, 16, 0));
+    prog.label("end");
+    prog.one(cas_enc::j("J", 0));
+    prog.finish();
+    model = new(0);
+    model.load_program(prog);
+    model.v[3]  = lanes(0, 0, 1000, 0, 0, 0, 0, 0);
+    model.v[7]  = lanes(0, 0, 990, 0, 0, 0, 0, 0);
+    model.r[5]  = soft_step;
+    model.r[6]  = 32'hFF80_7F80;
+    model.p[1]  = 8'h00;
+    model.r[31] = 32'hFFFF_FFFF;
+    rec = model.step();
+    expect_value("VVACS group 1, vd", model.v[12], lanes(23, 23, 77, 77, 1023, 1013, 77, 77));
+    expect_value("VVACS group 1, vd + 1", model.v[13], lanes(37, 37, 63, 63, 37, 37, 63, 63));
+    expect_value("VVACS group 1, decisions", model.r[20], 32'h0000_5AA5);
+    expect_value("VVACS writes three registers", {rec.vw.size(), rec.sw.size()}, {32'd2, 32'd1});
+    model.v[3] = lanes(0, 0, 32760, 0, 0, 0, 0, 0);
+    model.v[7] = lanes(0, 0, 32740, 0, 0, 0, 0, 0);
+    rec = model.step();
+    expect_value("VVACS next to the wrap, vd", model.v[14],
+                 lanes(23, 23, 77, 77, -32753, 32763, 77, 77));
+    expect_value("VVACS next to the wrap, decisions zero-extended", model.r[31], 32'h0000_5AA5);
+
+    // Group 0 from soft bits -128, 127 and -128, metrics at both ends
+    model.v[2] = lanes(-32768, 32767, -1, 1, 0, 0, 0, 0);
+    model.v[6] = lanes(32767, -32768, 0, 0, 0, 0, 0, 0);
+    rec = model.step();
+    for (int t = 0; t < 16; t++) begin
+      int i = t >> 1;
+      int u = t & 1;
+      logic [15:0] lower = 16'(lanes(-32768, 32767, -1, 1, 0, 0, 0, 0) >> (16 * i)) +
+          16'(mask_branch_metric(i, u, 32'hFF80_7F80));
+      logic [15:0] upper = 16'(lanes(32767, -32768, 0, 0, 0, 0, 0, 0) >> (16 * i)) +
+          16'(mask_branch_metric(i + 32, u, 32'hFF80_7F80));
+      bit take_upper = $signed(16'(upper - lower)) > 0;
+      logic [127:0] bank = (t < 8) ? model.v[10] : model.v[11];
+      expect_value($sformatf("VVACS group 0, state %0d", t), bank[16*(t%8)+:16],
+                   take_upper ? upper : lower);
+      expect_value($sformatf("VVACS group 0, decision %0d", t), model.r[16][t], take_upper);
+    end
+    expect_value("VVACS sets no sticky flag", model.sticky, 5'd0);
+    expect_value("VVACS upper decision bits", model.r[16][31:16], 16'd0);
+
+    // A whole step in four groups against the trellis by the state masks
+    prog = new();
+    for (int group = 0; group < 4; group++) prog.one(cas_enc::vvacs(20 + 2 * group, 1 + group, 9,
+                                                                 16 + group, group));
+    prog.label("end");
+    prog.one(cas_enc::j("J", 0));
+    prog.finish();
+    model = new(1);
+    model.load_program(prog);
+    for (int trial = 0; trial < 20; trial++) begin
+      logic [15:0] old_metric[64];
+      logic [31:0] soft_word = $urandom();
+      model.pc = prog.base;
+      for (int state = 0; state < 64; state++) begin
+        old_metric[state] = 16'($urandom());
+        if (trial % 4 == 1) old_metric[state] = 16'h8000 + 16'($urandom_range(0, 1536)) - 16'd768;
+        model.v[1+state/8][16*(state%8)+:16] = old_metric[state];
+      end
+      model.r[9] = soft_word;
+      for (int group = 0; group < 4; group++) rec = model.step();
+      for (int state = 0; state < 64; state++) begin
+        int predecessor = state >> 1;
+        logic [15:0] lower = old_metric[predecessor] +
+            16'(mask_branch_metric(predecessor, state & 1, soft_word));
+        logic [15:0] upper = old_metric[predecessor+32] +
+            16'(mask_branch_metric(predecessor + 32, state & 1, soft_word));
+        bit take_upper = $signed(16'(upper - lower)) > 0;
+        int group = state >> 4;
+        expect_value($sformatf("step %0d, new state %0d", trial, state),
+                     model.v[20+state/8][16*(state%8)+:16], take_upper ? upper : lower);
+        expect_value($sformatf("step %0d, decision of state %0d", trial, state),
+                     model.r[16+group][state%16], take_upper);
+      end
+    end
+
+    // Illegal forms and write conflicts of each destination
+    begin
+      logic [31:0] cases[$][$] = '{
+          '{cas_enc::vvacs(11, 2, 5, 20, 1)},
+          '{cas_enc::vvacs(10, 28, 5, 20, 1)},
+          '{cas_enc::vvacs(10, 31, 5, 20, 1)},
+          '{cas_enc::vvacs(10, 2, 5, 20, 1) | 32'h4},
+          '{cas_enc::vvacs(10, 2, 5, 20, 1), cas_enc::v1("VMOV", 10, 1, 0)},
+          '{cas_enc::vvacs(10, 2, 5, 20, 1), cas_enc::v1("VMOV", 11, 1, 0)},
+          '{cas_enc::vvacs(10, 2, 5, 20, 1), cas_enc::r("ADD", 20, 1, 2)},
+          '{cas_enc::vvacs(10, 2, 5, 20, 1), cas_enc::m_imm("LW", 20, 1, 0)},
+          '{cas_enc::vvacs(10, 2, 5, 20, 1), cas_enc::m_imm("LW", 3, 20, 1)},
+          '{cas_enc::vvacs(10, 2, 5, 20, 1), cas_enc::m_imm("VLD", 11, 1, 0)},
+          '{cas_enc::vvacs(10, 2, 5, 20, 1), cas_enc::v1("VEXTR", 20, 1, 0)}
+      };
+      foreach (cases[index]) begin
+        prog = new();
+        foreach (cases[index][word]) prog.add(cases[index][word]);
+        prog.stop();
+        prog.label("end");
+        prog.one(cas_enc::j("J", 0));
+        prog.finish();
+        for (int build = 0; build < 2; build++) begin
+          model = new(build);
+          model.load_program(prog);
+          model.ie = 1;
+          rec = model.step();
+          expect_value($sformatf("VVACS illegal case %0d, build %0d", index, build),
+                       {rec.trap, rec.commit, 5'(rec.cause)}, {1'b1, 1'b0, 5'd1});
+        end
+      end
+    end
+
+    // Legal neighbours: va of 27, and the scalar source equal to the destination
+    prog = new();
+    prog.add(cas_enc::vvacs(0, 27, 20, 20, 3));
+    prog.add(cas_enc::v1("VMOV", 2, 1, 0));
+    prog.add(cas_enc::r("ADD", 19, 20, 0));
+    prog.stop();
+    prog.label("end");
+    prog.one(cas_enc::j("J", 0));
+    prog.finish();
+    model = new(0);
+    model.load_program(prog);
+    model.r[20] = 32'h0000_0001;
+    rec = model.step();
+    expect_value("VVACS with va 27 commits", {rec.trap, rec.commit}, 2'b01);
+    expect_value("VVACS reads its scalar before writing it", model.r[19], 32'h0000_0001);
+  endtask
+
+  // --------------------------------------------------------------------------
   // Hardware loops and tail masks
   // --------------------------------------------------------------------------
   task automatic check_loops();
@@ -645,6 +814,7 @@ module tb_model_selftest;
     check_mac();
     check_pack();
     check_turbo();
+    check_viterbi();
     check_loops();
     check_traps();
     check_irq();
