@@ -43,6 +43,7 @@ class cas_gen;
   int                 fault_share                 = 4;
   int                 branch_share                = 8;
   int                 loop_share                  = 6;
+  int                 viterbi_share               = 2;
 
   // MPU enabled by the prologue with regions that grant every access made
   bit                 mpu_random;
@@ -105,9 +106,9 @@ class cas_gen;
     return range(0, 31);
   endfunction
 
-  function int s_dest(ref logic [31:0] writes);
+  function int s_dest(ref logic [31:0] writes, input int low = 10);
     for (int tries = 0; tries < 50; tries++) begin
-      int candidate = range(10, 26);
+      int candidate = range(low, 26);
       if (!writes[candidate]) begin
         writes[candidate] = 1;
         s_history.push_front(candidate);
@@ -407,6 +408,7 @@ class cas_gen;
 
     // Slot-specific work
     if (slot == 0) begin
+      if (choice < 53) return vvacs_syllable(swrites, vwrites);
       if (choice < 75) begin
         vd = v_dest(vwrites, 1);
         return cas_enc::v0(macs[range(0, macs.size()-1)], vd, v_source(), v_source(), 0, pred);
@@ -449,6 +451,48 @@ class cas_gen;
     end
     vd = v_dest(vwrites);
     return cas_enc::v1(chance(50) ? "VACSF" : "VACSB", vd, v_source(), s_source(), 0, pred);
+  endfunction
+
+  // VVACS with its old registers and soft bits often taken from recent
+  // destinations, so that every source meets its producer at some distance
+  function logic [31:0] vvacs_syllable(ref logic [31:0] swrites, ref logic [31:0] vwrites);
+    int vd = v_dest(vwrites, 1);
+    int rdec;
+    int va;
+    if (vd < 0) return cas_enc::nop();
+    v_history.push_front(vd + 1);
+    if (v_history.size() > HISTORY) void'(v_history.pop_back());
+    rdec = s_dest(swrites, 16);
+    if (rdec < 0) return cas_enc::nop();
+    case (range(0, 2))
+      0:       va = v_source();
+      1:       va = v_source() - 4;
+      default: va = range(0, 27);
+    endcase
+    if (va < 0 || va > 27) va = range(0, 27);
+    return cas_enc::vvacs(vd, va, s_source(), rdec, range(0, 3));
+  endfunction
+
+  // Old metrics moved next to 2^15 or 2^16, then one or two VVACS on them
+  function void vvacs_wrap_bundles();
+    int va = range(0, 27);
+    int temp = va + range(1, 3);
+    int centre = chance(70) ? 32'h8000 : 0;
+    int vd = 2 * range(0, 15);
+    prog.one(cas_enc::u("MOVI", R_SCRATCH, centre + range(-400, 400)));
+    prog.add(cas_enc::v0("VSRA", va, va, 0, range(6, 8)));
+    prog.add(cas_enc::v1("VSRA", va + 4, va + 4, 0, range(6, 8)));
+    prog.stop();
+    prog.one(cas_enc::v0("VBCAST", temp, R_SCRATCH, 0));
+    prog.add(cas_enc::v0("VADD", va, va, temp));
+    prog.add(cas_enc::v1("VADD", va + 4, va + 4, temp));
+    prog.stop();
+    prog.one(cas_enc::vvacs(vd, va, s_source(), range(16, 26), range(0, 3)));
+    if (vd <= 27 && chance(50))
+      prog.one(cas_enc::vvacs(2 * range(0, 15), vd, s_source(), range(16, 26), range(0, 3)));
+    v_history.push_front(vd);
+    if (v_history.size() > HISTORY) void'(v_history.pop_back());
+    bundle_done();
   endfunction
 
   // --------------------------------------------------------------------------
@@ -659,7 +703,7 @@ class cas_gen;
   endfunction
 
   function void illegal_bundle();
-    int kind = range(0, 11);
+    int kind = range(0, 13);
     logic [31:0] words[$];
     planned_traps++;
     case (kind)
@@ -674,6 +718,26 @@ class cas_gen;
       8:  words = '{cas_enc::csrw(10, cas_pkg::CSR_CYCLE)};
       9:  words = '{cas_enc::m_imm("LW", 1, 1, 0)};
       10: words = '{cas_enc::m_reg("SD", 10, 1, R_STEP)};
+      12: begin
+        // VVACS with an odd pair, an upper old register past v31 or bit 2 set
+        case (range(0, 2))
+          0:       words = '{cas_enc::vvacs(2 * range(0, 15) + 1, range(0, 27), 10, 20, range(0, 3))};
+          1:       words = '{cas_enc::vvacs(2 * range(0, 15), range(28, 31), 10, 20, range(0, 3))};
+          default: words = '{cas_enc::vvacs(2 * range(0, 15), range(0, 27), 10, 20, range(4, 7))};
+        endcase
+      end
+      13: begin
+        // VVACS beside another write of one of its three destinations
+        int vd = 2 * range(0, 15);
+        int rdec = range(16, 26);
+        words.push_back(cas_enc::vvacs(vd, range(0, 27), s_source(), rdec, range(0, 3)));
+        case (range(0, 3))
+          0:       words.push_back(cas_enc::v1("VMOV", vd, v_source(), 0));
+          1:       words.push_back(cas_enc::m_imm("VLD", vd + 1, 1, 0));
+          2:       words.push_back(cas_enc::i("ADDI", rdec, s_source(), 1));
+          default: words.push_back(cas_enc::m_imm("LW", rdec, 4, 0));
+        endcase
+      end
       default: begin
         if (!build_m) words = '{cas_enc::v1("VACSF", 3, 1, 10)};
         else
@@ -979,6 +1043,10 @@ class cas_gen;
       end else if (choice < 3 + illegal_share + fault_share + branch_share + loop_share) begin
         flush_labels();
         loop_bundle(0, 0);
+      end else if (choice < 3 + illegal_share + fault_share + branch_share + loop_share +
+                   viterbi_share) begin
+        flush_labels();
+        vvacs_wrap_bundles();
       end else begin
         random_bundle();
       end
@@ -1045,6 +1113,10 @@ class cas_gen;
       end else if (choice < illegal_share + fault_share + branch_share + loop_share) begin
         flush_labels();
         loop_bundle(0, 0);
+      end else if (choice < illegal_share + fault_share + branch_share + loop_share +
+                   viterbi_share) begin
+        flush_labels();
+        vvacs_wrap_bundles();
       end else begin
         random_bundle();
       end
