@@ -284,6 +284,7 @@ package cas_viterbi_pkg;
     int wrong_bits = 0;
     int failed = 0;
     bit bits[$];
+    string verdict;
     foreach (block.decisions[index]) begin
       checks++;
       if (decisions[index] !== block.decisions[index]) begin
@@ -312,10 +313,10 @@ package cas_viterbi_pkg;
       $display("[ERROR] %s: the decoded bits of a clean block fail the CRC", name);
       failed++;
     end
+    verdict = crc_passes(bits) ? "passes" : "fails";
     $display("%s: K %0d, %0d passes, %0d of %0d decision words and %0d of %0d bits match, CRC %s",
              name, block.size, block.passes, block.decisions.size() - wrong_words,
-             block.decisions.size(), block.size - wrong_bits, block.size,
-             crc_passes(bits) ? "passes" : "fails");
+             block.decisions.size(), block.size - wrong_bits, block.size, verdict);
     return failed;
   endfunction
 endpackage
