@@ -933,6 +933,126 @@ lsu_regbus_promise      Over 200,000 cycles the arbiter's ``promise`` must match
                         both occur
 ======================  =====================================================================
 
+3.7 Viterbi kernel bench
+------------------------
+
+The bench ``tb/kernels/viterbi`` runs the tail-biting Viterbi decode kernel on
+the top level of build M, and ``tb/kernels/viterbi/n`` on that of build N, with
+the commit trace judged by the scoreboard of section 1.2. The bench
+``tb/kernels/viterbi/model`` runs the same kernel on the ISA reference model
+alone, with no RTL. Each test reads one case file of the fixed-point model and
+decodes every block in it after a block reset. A test fails on an unparsed line
+of a case file, on a decision word or decoded bit that differs from the model,
+on a clean block whose decoded bits fail the CRC, on a run that does not reach
+the end bundle within 20,000 cycles, on the cycle watchdog of 2,000,000 cycles,
+or on the compare of the registers and the kernel's DTCM area with the ISA
+model.
+
+The kernel follows the slot schedule of the Instruction Set, section 10.3. The
+program is built by ``cas_viterbi_pkg::kernel_program`` for the block size *K*
+and pass count of each block with the table-driven encoder. The ACS loop body
+holds two steps, from bank ``v0``-``v7`` to bank ``v8``-``v15`` and back, so
+that a step count that is odd starts with one step from ``v8``-``v15``, and the
+last pass always ends in ``v0``-``v7``. The soft bits alternate between
+``r8`` and ``r9`` with the banks, because the load of the next step's word
+issues in the first bundle of a step whose other three bundles still read the
+current word. The second bundle of the first step stores the decisions of a
+step before the first into the slot of step *K* - 1, which the last pass
+overwrites, and one bundle after the loop stores groups 2 and 3 of the last
+step. The best state is found from the metrics less the metric of state 0
+(VSPLAT, VSUB), the largest metric and its lowest lane of each register (VRMAX,
+VRMAXI) and, in the scalar slot, the largest key ``64 * metric - state``, which
+orders by metric and then by the lower state. The traceback loads the word of
+the step that holds the decision of the current state and writes one byte a
+decoded bit.
+
+The DTCM layout of the kernel is listed below.
+
+==============  ======================================================================
+Address         Contents
+==============  ======================================================================
+``0x0100``      CYCLE at the first bundle, before the ACS loop, after it and at the end
+``0x0120``      Best state
+``0x0400``      Soft-bit words, *K* words, read as a circular buffer
+``0x0800``      Decisions, a circular buffer of *K* steps of 8 bytes
+``0x0C00``      Decoded bits, one byte a bit, value 0 or 1
+==============  ======================================================================
+
+3.7.1 Fixed-point model
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The NumPy model in ``dv/viterbi/model/viterbi_fixed.py`` is written from the
+Instruction Set, sections 6.6 and 10.3: VVACS from the generator definition
+with 16-bit wrapping metrics, the passes over the circular soft-bit words from
+all-zero metrics, the best state by a wrapping subtraction of the metric of
+state 0 and a signed maximum, and the traceback. The encoder is a convolution
+over the circular block, so it shares no trellis table with the decoder, and
+the CRC is that of D^16 + D^12 + D^5 + 1. ``gen_cases.py`` writes the case
+files in ``dv/cases/viterbi`` from fixed seeds, and ``check_model.py``, run by
+``make test``, fails on any of the checks below.
+
+==============================  ======================================================
+Check                           Fails when
+==============================  ======================================================
+Case files                      A committed file differs from the generator's output
+Clean blocks                    A clean block does not decode to its sent bits with a
+                                passing CRC
+Worked step                     The results of the worked step of section 6.6, the
+                                wrapped one included, differ
+Code                            The state masks are not ``0x36``, ``0x27`` and ``0x2B``,
+                                the trellis code bits differ from the encoder, or the
+                                branch metrics break the symmetry of section 6.6
+CRC                             The CRC of the ASCII digits 1 to 9 is not ``0x31C3``
+Wrapping                        A metric differs from the unwrapped metric modulo
+                                2^16, or the unwrapped spread exceeds 4,608
+Signed compare                  No clean block fails its CRC when the best state is
+                                taken by a signed compare of the raw metrics
+==============================  ======================================================
+
+The case files are listed below. A noisy block carries BPSK over AWGN at an
+Es/N0 drawn from -7 to 0 dB, scaled by 16, 32 or 64 and clipped to signed 8
+bits, with a random byte in the ignored bits 31:24 of every soft-bit word.
+
+==============  ======================================================================
+File            Blocks
+==============  ======================================================================
+mpdcch.hex      Six noisy blocks with payloads of 18 to 29 bits and the CRC, two or
+                three passes
+npdcch.hex      Six noisy blocks with payloads of 15 and 23 bits and the CRC, two or
+                three passes
+clean.hex       Five clean blocks at soft bits of +127 and -127: K = 31 over three
+                passes, K = 45 over two, K = 39 over two and three, and K = 31 over
+                three passes at +127 and -128
+==============  ======================================================================
+
+3.7.2 Tests and figures
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The tests are listed below.
+
+=========================  ============================  =================================
+Test                       Bench                         Blocks
+=========================  ============================  =================================
+viterbi_kernel_mpdcch      ``tb/kernels/viterbi``        mpdcch.hex
+viterbi_kernel_npdcch      ``tb/kernels/viterbi``        npdcch.hex
+viterbi_kernel_clean       ``tb/kernels/viterbi``        clean.hex
+viterbi_kernel_n_mpdcch    ``tb/kernels/viterbi/n``      mpdcch.hex
+viterbi_kernel_n_npdcch    ``tb/kernels/viterbi/n``      npdcch.hex
+viterbi_kernel_n_clean     ``tb/kernels/viterbi/n``      clean.hex
+viterbi_model              ``tb/kernels/viterbi/model``  All three, ISA model of build M
+viterbi_model_n            ``tb/kernels/viterbi/model``  All three, ISA model of build N
+=========================  ============================  =================================
+
+The cycles of the ACS loop are the difference of the two CYCLE reads around it
+less the two bundles between them that are not steps (the bundle of the first
+read and the loop setup), over all steps of all passes. The cycles of a decoded
+bit are those from the first bundle of the kernel to its last CYCLE read,
+divided by *K*. Section 10.3 of the Instruction Set gives four bundles a step.
+The bench prints that figure and a note when the loop is slower, but does not
+fail on it.
+
+FIGURES_TABLE
+
 4 Cover points
 ==============
 

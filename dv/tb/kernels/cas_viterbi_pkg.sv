@@ -238,25 +238,31 @@ package cas_viterbi_pkg;
     prog.li(R_ADDR, BEST_ADDR);
     prog.one(cas_enc::m_imm("SW", R_STATE, R_ADDR, 0));
 
-    // Traceback through the decisions of the last pass
+    // Traceback through the decisions of the last pass. Bit 5 of the state
+    // before a step is the decision just read, so the next word's address is
+    // formed from that bit alone, which shortens the loop's dependency chain.
     prog.li(R_STEP_PTR, last_step);
     prog.li(R_OUT_PTR, OUT_BASE + 32'(block.size - 1));
+    prog.one(cas_enc::i("SRLI", R_WORD, R_STATE, 3));
+    prog.one(cas_enc::i("ANDI", R_WORD, R_WORD, 4));
+    prog.one(cas_enc::r("ADD", R_WORD_ADDR, R_STEP_PTR, R_WORD));
+    prog.one(cas_enc::i("ADDI", R_SHIFTED, R_STATE, 0));
+    prog.one(cas_enc::u("MOVI", R_OFFSET, 0));
     prog.add_ref(cas_enc::loopi(0, 0, block.size, 0), "traceback_end", FIX_END);
     prog.stop();
-    prog.one(cas_enc::i("SRLI", R_OFFSET, R_STATE, 3));
-    prog.one(cas_enc::i("ANDI", R_OFFSET, R_OFFSET, 4));
-    prog.one(cas_enc::r("ADD", R_WORD_ADDR, R_STEP_PTR, R_OFFSET));
-    prog.add(cas_enc::i("ANDI", R_BIT, R_STATE, 1));
+    prog.add(cas_enc::i("SLLI", R_CHOSEN, R_OFFSET, 3));
     prog.add(cas_enc::m_imm("LW", R_WORD, R_WORD_ADDR, 0));
     prog.stop();
-    prog.add(cas_enc::i("ADDI", R_STEP_PTR, R_STEP_PTR, -8));
+    prog.one(cas_enc::r("OR", R_STATE, R_SHIFTED, R_CHOSEN));
+    prog.one(cas_enc::i("ANDI", R_BIT, R_STATE, 1));
+    prog.add(cas_enc::i("SRLI", R_SHIFTED, R_STATE, 1));
     prog.add(cas_enc::m_imm("SB", R_BIT, R_OUT_PTR, -1));
     prog.stop();
-    prog.one(cas_enc::i("SRLI", R_SHIFTED, R_STATE, 1));
     prog.one(cas_enc::r("SRL", R_WORD, R_WORD, R_STATE));
-    prog.one(cas_enc::i("ANDI", R_CHOSEN, R_WORD, 1));
-    prog.one(cas_enc::i("SLLI", R_CHOSEN, R_CHOSEN, 5));
-    prog.one(cas_enc::r("OR", R_STATE, R_SHIFTED, R_CHOSEN));
+    prog.one(cas_enc::i("ADDI", R_STEP_PTR, R_STEP_PTR, -8));
+    prog.one(cas_enc::i("SLLI", R_WORD, R_WORD, 2));
+    prog.one(cas_enc::i("ANDI", R_OFFSET, R_WORD, 4));
+    prog.one(cas_enc::r("ADD", R_WORD_ADDR, R_STEP_PTR, R_OFFSET));
     prog.label("traceback_end");
 
     // Cycle stamps
