@@ -12,46 +12,46 @@ package cas_viterbi_pkg;
   localparam logic [31:0] TIME_BASE = 32'h0000_0100;
   localparam logic [31:0] BEST_ADDR = 32'h0000_0120;
   localparam logic [31:0] SOFT_BASE = 32'h0000_0400;
-  localparam logic [31:0] DEC_BASE = 32'h0000_0800;
-  localparam logic [31:0] OUT_BASE = 32'h0000_0C00;
-  localparam logic [31:0] AREA_END = 32'h0000_1000;
-  localparam int MAX_SIZE = 128;
-  localparam int CRC_BITS = 16;
+  localparam logic [31:0] DEC_BASE  = 32'h0000_0800;
+  localparam logic [31:0] OUT_BASE  = 32'h0000_0C00;
+  localparam logic [31:0] AREA_END  = 32'h0000_1000;
+  localparam int          MAX_SIZE  = 128;
+  localparam int          CRC_BITS  = 16;
 
   // Bundles between the two CYCLE reads of the ACS loop that are not steps:
   // the bundle of the first read and the loop setup
-  localparam int ACS_OVERHEAD = 2;
-  localparam real PLAN_CYCLES_PER_STEP = 4.0;
+  localparam int  ACS_OVERHEAD             = 2;
+  localparam real SCHEDULE_CYCLES_PER_STEP = 4.0;
 
   // --------------------------------------------------------------------------
   // Registers
   // --------------------------------------------------------------------------
-  localparam int BANK_A = 0;
-  localparam int BANK_B = 8;
+  localparam int BANK_A  = 0;
+  localparam int BANK_B  = 8;
   localparam int V_SPLAT = 16;
 
-  localparam int R_STATE = 1;
-  localparam int R_DEC_LO = 2;  // LS0 decision pointer, descriptor in r3
-  localparam int R_DEC_HI = 4;  // LS1 decision pointer, descriptor in r5
-  localparam int R_SOFT_PTR = 6;  // soft-bit pointer, descriptor in r7
-  localparam int R_SOFT_A = 8;
-  localparam int R_SOFT_B = 9;
-  localparam int R_TIME = 10;  // r10 to r13
-  localparam int R_ADDR = 14;
-  localparam int R_ZERO = 15;
-  localparam int R_DEC = 16;  // r16 to r19, decisions of groups 0 to 3
-  localparam int R_MAX = 16;  // r16 to r23 after the ACS loop
-  localparam int R_LANE = 24;  // r24 to r31
+  localparam int R_STATE    = 1;
+  localparam int R_DEC_LO   = 2;   // LS0 decision pointer, descriptor in r3
+  localparam int R_DEC_HI   = 4;   // LS1 decision pointer, descriptor in r5
+  localparam int R_SOFT_PTR = 6;   // soft-bit pointer, descriptor in r7
+  localparam int R_SOFT_A   = 8;
+  localparam int R_SOFT_B   = 9;
+  localparam int R_TIME     = 10;  // r10 to r13
+  localparam int R_ADDR     = 14;
+  localparam int R_ZERO     = 15;
+  localparam int R_DEC      = 16;  // r16 to r19, decisions of groups 0 to 3
+  localparam int R_MAX      = 16;  // r16 to r23 after the ACS loop
+  localparam int R_LANE     = 24;  // r24 to r31
 
   // Traceback
-  localparam int R_STEP_PTR = 2;
-  localparam int R_OUT_PTR = 3;
-  localparam int R_OFFSET = 4;
+  localparam int R_STEP_PTR  = 2;
+  localparam int R_OUT_PTR   = 3;
+  localparam int R_OFFSET    = 4;
   localparam int R_WORD_ADDR = 5;
-  localparam int R_WORD = 6;
-  localparam int R_CHOSEN = 7;
-  localparam int R_BIT = 8;
-  localparam int R_SHIFTED = 9;
+  localparam int R_WORD      = 6;
+  localparam int R_CHOSEN    = 7;
+  localparam int R_BIT       = 8;
+  localparam int R_SHIFTED   = 9;
 
   // --------------------------------------------------------------------------
   // Test block

@@ -143,15 +143,15 @@ module tb_viterbi_kernel;
     decode_bits = 0;
     foreach (blocks[index]) run_block($sformatf("%s block %0d", set, index), blocks[index]);
 
-    // Figures over the set. Four bundles a step is the plan's figure and is
-    // reported, not required.
+    // Figures over the set. The schedule's four cycles a step is reported
+    // and not required, so a slower loop fails no test.
     per_step = acs_steps > 0 ? real'(acs_cycles) / real'(acs_steps) : 0.0;
-    $display("Viterbi kernel: %0.3f cycles a trellis step in the ACS loop (plan %0.1f), %0.2f cycles a decoded bit, over %0d blocks",
-             per_step, PLAN_CYCLES_PER_STEP,
+    $display("Viterbi kernel: %0.3f cycles a trellis step in the ACS loop (schedule %0.1f), %0.2f cycles a decoded bit, over %0d blocks",
+             per_step, SCHEDULE_CYCLES_PER_STEP,
              decode_bits > 0 ? real'(decode_cycles) / real'(decode_bits) : 0.0, blocks.size());
-    if (per_step > PLAN_CYCLES_PER_STEP) begin
-      $display("NOTE: the ACS loop takes %0.3f cycles a step, above the plan's %0.1f", per_step,
-               PLAN_CYCLES_PER_STEP);
+    if (per_step > SCHEDULE_CYCLES_PER_STEP) begin
+      $display("NOTE: the ACS loop takes %0.3f cycles a step, above the schedule of %0.1f", per_step,
+               SCHEDULE_CYCLES_PER_STEP);
     end
 
     if (env.coverage.samples == 0) env.error("no bundle was traced");
