@@ -14,10 +14,14 @@ module tb_viterbi_kernel;
   localparam bit BUILD_M = 1'b1;
 `endif
 
-  localparam int HALF_PERIOD = 5;
-  localparam int WATCHDOG_CYCLES = 2_000_000;
-  localparam int RUN_CYCLES = 20_000;
-  localparam string CASES = "dv/cases/viterbi/";
+  localparam int    HALF_PERIOD     = 5;
+  localparam int    WATCHDOG_CYCLES = 2_000_000;
+  localparam int    RUN_CYCLES      = 20_000;
+  localparam string CASES           = "dv/cases/viterbi/";
+
+  // Host load area and chunk stride, clear of the kernel's area
+  localparam logic [31:0] LOAD_BASE   = 32'h0000_9000;
+  localparam int          LOAD_STRIDE = 64;
 
   cas_tb_ctl_if ctl ();
   cas_tb_axi_if axi (.clk(ctl.clk));
@@ -42,8 +46,10 @@ module tb_viterbi_kernel;
   // --------------------------------------------------------------------------
   // Monitors
   // --------------------------------------------------------------------------
-  cas_env env;
-  int     port_errors;
+  cas_env       env;
+  cas_mem_tests mem;
+  bit           under_load;
+  int           port_errors;
 
   initial port_errors = 0;
 
@@ -82,8 +88,12 @@ module tb_viterbi_kernel;
     env.block_reset();
     prog = kernel_program(block);
     env.load_data(SOFT_BASE, block.soft_words);
-    env.load_program(prog);
-    env.run(prog, RUN_CYCLES, reached);
+    if (under_load) begin
+      mem.run_under_load(prog, LOAD_BASE, LOAD_STRIDE, 1'b0, RUN_CYCLES, reached);
+    end else begin
+      env.load_program(prog);
+      env.run(prog, RUN_CYCLES, reached);
+    end
     env.sb.drain();
     if (!reached) begin
       env.error($sformatf("%s: the kernel did not reach its end bundle", name));
@@ -133,7 +143,10 @@ module tb_viterbi_kernel;
     dma.idle();
     env = new(ctl, axi, dma, BUILD_M, seed);
     env.sb.verbose = $test$plusargs("verbose");
-    $display("Viterbi kernel, build %s, %s blocks", BUILD_M ? "M" : "N", set);
+    mem = new(env, seed);
+    under_load = $test$plusargs("load");
+    $display("Viterbi kernel, build %s, %s blocks%s", BUILD_M ? "M" : "N", set,
+             under_load ? ", host load on the DTCM" : "");
 
     reason = read_blocks({CASES, set, ".hex"}, blocks);
     if (reason != "") fail(reason);

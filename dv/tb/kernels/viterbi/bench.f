@@ -2,6 +2,7 @@
 +incdir+dv/model
 +incdir+dv/tb
 dv/tb/bench.vlt
+dv/tb/kernels/viterbi.vlt
 -f rtl/cas_m.f
 -f rtl/chk/cas_chk_m.f
 dv/model/cas_isa_pkg.sv

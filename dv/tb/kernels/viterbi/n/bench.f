@@ -3,6 +3,7 @@
 +incdir+dv/model
 +incdir+dv/tb
 dv/tb/bench.vlt
+dv/tb/kernels/viterbi.vlt
 -f rtl/cas_n.f
 -f rtl/chk/cas_chk_n.f
 dv/model/cas_isa_pkg.sv
