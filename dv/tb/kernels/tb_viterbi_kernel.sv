@@ -145,8 +145,12 @@ module tb_viterbi_kernel;
     env.sb.verbose = $test$plusargs("verbose");
     mem = new(env, seed);
     under_load = $test$plusargs("load");
-    $display("Viterbi kernel, build %s, %s blocks%s", BUILD_M ? "M" : "N", set,
-             under_load ? ", host load on the DTCM" : "");
+    if (under_load) begin
+      $display("Viterbi kernel, build %s, %s blocks, host load on the DTCM", BUILD_M ? "M" : "N",
+               set);
+    end else begin
+      $display("Viterbi kernel, build %s, %s blocks", BUILD_M ? "M" : "N", set);
+    end
 
     reason = read_blocks({CASES, set, ".hex"}, blocks);
     if (reason != "") fail(reason);
