@@ -933,7 +933,7 @@ lsu_regbus_promise      Over 200,000 cycles the arbiter's ``promise`` must match
                         both occur
 ======================  =====================================================================
 
-3.7 Viterbi kernel bench
+3.8 Viterbi kernel bench
 ------------------------
 
 The bench ``tb/kernels/viterbi`` runs the tail-biting Viterbi decode kernel on
@@ -979,7 +979,7 @@ Address         Contents
 ``0x0C00``      Decoded bits, one byte a bit, value 0 or 1
 ==============  ======================================================================
 
-3.7.1 Fixed-point model
+3.8.1 Fixed-point model
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 The NumPy model in ``dv/viterbi/model/viterbi_fixed.py`` is written from the
@@ -1026,7 +1026,7 @@ clean.hex       Five clean blocks at soft bits of +127 and -127: K = 31 over thr
                 three passes at +127 and -128
 ==============  ======================================================================
 
-3.7.2 Tests and figures
+3.8.2 Tests and figures
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 The tests are listed below.
@@ -1076,7 +1076,7 @@ viterbi_kernel_n_clean     N      4.000            21.35
 viterbi_kernel_n_load      N      4.102            21.61
 =========================  =====  ===============  =====================
 
-3.7.3 Limits
+3.8.3 Limits
 ~~~~~~~~~~~~
 
 The following limits of the Viterbi tests are known:
