@@ -52,6 +52,11 @@ class cas_commit;
   logic            [ 7:0] tail_mask;
   bit                     loop_back;
   bit                     in_loop;
+  bit                     vvacs;
+  logic            [15:0] vvacs_decisions;
+  bit                     vvacs_wrap15;
+  bit                     vvacs_wrap16;
+  bit                     vvacs_compare_wrap;
 
   function string describe();
     string text;
@@ -168,6 +173,9 @@ class cas_isa_model;
   // Diagnostics
   int            bundles;
   string         warnings    [    $];
+
+  // Cover facts of the VVACS in the bundle being executed
+  cas_commit     vvacs_facts;
 
   // Trellis of the constituent code
   int            trellis_next[    8] [2];
@@ -1083,6 +1091,7 @@ class cas_isa_model;
     end
 
     // Every syllable reads the old state
+    vvacs_facts = new();
     for (int index = 0; index < count; index++) begin
       dec_t d = syl[index];
       case (d.slot)
@@ -1109,6 +1118,12 @@ class cas_isa_model;
         end
       end
     end
+
+    rec.vvacs              = vvacs_facts.vvacs;
+    rec.vvacs_decisions    = vvacs_facts.vvacs_decisions;
+    rec.vvacs_wrap15       = vvacs_facts.vvacs_wrap15;
+    rec.vvacs_wrap16       = vvacs_facts.vvacs_wrap16;
+    rec.vvacs_compare_wrap = vvacs_facts.vvacs_compare_wrap;
 
     // Stores, LS0 first so that LS1 bytes win
     for (int slot = 0; slot < 2; slot++) begin
@@ -1601,12 +1616,26 @@ class cas_isa_model;
       int i = t >> 1;
       int u = t & 1;
       int j = 8 * group + i;
-      logic [15:0] lower = lower_bank[16*i+:16] + 16'(viterbi_branch_metric(j, u, soft_bits));
-      logic [15:0] upper = upper_bank[16*i+:16] + 16'(viterbi_branch_metric(j + 32, u, soft_bits));
+      int lower_metric = viterbi_branch_metric(j, u, soft_bits);
+      int upper_metric = viterbi_branch_metric(j + 32, u, soft_bits);
+      logic [15:0] lower = lower_bank[16*i+:16] + 16'(lower_metric);
+      logic [15:0] upper = upper_bank[16*i+:16] + 16'(upper_metric);
       logic [15:0] difference = upper - lower;
       decisions[t] = ($signed(difference) > 0);
       metrics[16*t+:16] = decisions[t] ? upper : lower;
+
+      // Candidates and compares that pass a wrap
+      if (int'($signed(lower)) != int'($signed(lower_bank[16*i+:16])) + lower_metric ||
+          int'($signed(upper)) != int'($signed(upper_bank[16*i+:16])) + upper_metric)
+        vvacs_facts.vvacs_wrap15 = 1;
+      if (int'(lower) != int'(lower_bank[16*i+:16]) + lower_metric ||
+          int'(upper) != int'(upper_bank[16*i+:16]) + upper_metric)
+        vvacs_facts.vvacs_wrap16 = 1;
+      if (int'($signed(upper)) - int'($signed(lower)) != int'($signed(difference)))
+        vvacs_facts.vvacs_compare_wrap = 1;
     end
+    vvacs_facts.vvacs           = 1;
+    vvacs_facts.vvacs_decisions = decisions;
     entry.addr = d.vd;
     entry.data = metrics[127:0];
     vw_list.push_back(entry);

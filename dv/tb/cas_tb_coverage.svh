@@ -39,6 +39,28 @@ class cas_coverage;
   int irq_context;
   int irq_entries;
 
+  // VVACS facts
+  localparam int SOURCE_LOWER = 0;
+  localparam int SOURCE_UPPER = 1;
+  localparam int SOURCE_SOFT = 2;
+  localparam int FORM_ODD_PAIR = 0;
+  localparam int FORM_PAST_V31 = 1;
+  localparam int FORM_BIT2 = 2;
+  localparam int FORM_CONFLICT = 3;
+
+  int          vvacs_group;
+  logic [15:0] vvacs_decisions;
+  bit          vvacs_wrap15;
+  bit          vvacs_wrap16;
+  bit          vvacs_compare_wrap;
+  bit          vvacs_masked_tail;
+  int          vvacs_source;
+  int          vvacs_distance;
+  bit          vvacs_producer;
+  int          vvacs_form;
+  bit          scalar_by_vvacs[32];
+  bit          vector_by_vvacs[32];
+
   // The simulator does not take ignored values out of an array bin, so the
   // array bins below list the reachable values and the ignore bins only name
   // the rest. The first load-store syllable of a bundle always goes to LS0,
@@ -112,6 +134,41 @@ class cas_coverage;
     }
   endgroup
 
+  // VVACS. A source distance counts traced bundles since the last write of
+  // the register, and the producer bin tells whether that write was a VVACS.
+  covergroup vvacs_cg;
+    cp_group: coverpoint vvacs_group {bins group[] = {[0 : 3]};}
+    cp_decisions: coverpoint vvacs_decisions {
+      bins none = {16'h0000};
+      bins all = {16'hFFFF};
+      bins mixed = {[16'h0001 : 16'hFFFE]};
+    }
+    cp_wrap15: coverpoint vvacs_wrap15;
+    cp_wrap16: coverpoint vvacs_wrap16;
+    cp_compare_wrap: coverpoint vvacs_compare_wrap;
+    cp_masked_tail: coverpoint vvacs_masked_tail;
+  endgroup
+
+  covergroup vvacs_source_cg;
+    cp_source: coverpoint vvacs_source {
+      bins lower = {SOURCE_LOWER};
+      bins upper = {SOURCE_UPPER};
+      bins soft_bits = {SOURCE_SOFT};
+    }
+    cp_distance: coverpoint vvacs_distance {bins near[] = {[1 : 3]}; bins more = {[4 : 1000000]};}
+    cp_producer: coverpoint vvacs_producer;
+    x_source_distance_producer: cross cp_source, cp_distance, cp_producer;
+  endgroup
+
+  covergroup vvacs_illegal_cg;
+    cp_form: coverpoint vvacs_form {
+      bins odd_pair = {FORM_ODD_PAIR};
+      bins past_v31 = {FORM_PAST_V31};
+      bins bit2 = {FORM_BIT2};
+      bins conflict = {FORM_CONFLICT};
+    }
+  endgroup
+
   covergroup nest_fault_cg;
     cp_nest_fault: coverpoint cause {bins nest_fault = {10};}
   endgroup
@@ -125,6 +182,9 @@ class cas_coverage;
     loop_cg   = new();
     access_cg = new();
     hazard_cg = new();
+    vvacs_cg         = new();
+    vvacs_source_cg  = new();
+    vvacs_illegal_cg = new();
     foreach (scalar_written[index]) begin
       scalar_written[index] = -1000;
       vector_written[index] = -1000;
@@ -158,6 +218,17 @@ class cas_coverage;
     distance      = bundle_index - written;
     vector_source = vector;
     if (distance > 0 && distance < 1000) hazard_cg.sample();
+  endfunction
+
+  function void vvacs_read(int kind, int index, bit vector);
+    vvacs_source   = kind;
+    vvacs_distance = bundle_index - (vector ? vector_written[index] : scalar_written[index]);
+    vvacs_producer = vector ? vector_by_vvacs[index] : scalar_by_vvacs[index];
+    if (vvacs_distance > 0 && vvacs_distance < 1000) vvacs_source_cg.sample();
+  endfunction
+
+  static function bit is_vvacs(logic [31:0] word);
+    return word[30:28] == 3'd2 && word[27:22] == 6'h31;
   endfunction
 
   function void sample (cas_commit rec);
@@ -199,15 +270,63 @@ class cas_coverage;
         end
         3'd1: source(int'(word[16:12]), 0);
         3'd2, 3'd3: begin
+          if (is_vvacs(word)) begin
+            source(int'(word[16:12]), 1);
+            source(int'(word[11:7]), 0);
+            if (word[16:12] < 5'd28) begin
+              source(int'(word[16:12]) + 4, 1);
+              if (rec.commit) begin
+                vvacs_read(SOURCE_LOWER, int'(word[16:12]), 1);
+                vvacs_read(SOURCE_UPPER, int'(word[16:12]) + 4, 1);
+                vvacs_read(SOURCE_SOFT, int'(word[11:7]), 0);
+              end
+            end
+            continue;
+          end
           source(int'(word[16:12]), 1);
           source(int'(word[11:7]), 1);
         end
         default: ;
       endcase
     end
+    // VVACS results and illegal forms
+    if (rec.commit && rec.vvacs) begin
+      foreach (rec.words[index]) if (is_vvacs(rec.words[index])) vvacs_group = int'(rec.words[index][1:0]);
+      vvacs_decisions    = rec.vvacs_decisions;
+      vvacs_wrap15       = rec.vvacs_wrap15;
+      vvacs_wrap16       = rec.vvacs_wrap16;
+      vvacs_compare_wrap = rec.vvacs_compare_wrap;
+      vvacs_masked_tail  = (rec.tail_mask != 8'hFF);
+      vvacs_cg.sample();
+    end
+    if (rec.trap && rec.cause == cas_pkg::CAUSE_ILLEGAL) begin
+      foreach (rec.words[index]) begin
+        logic [31:0] word = rec.words[index];
+        if (!is_vvacs(word)) continue;
+        if (word[17]) vvacs_form = FORM_ODD_PAIR;
+        else if (word[16:12] >= 5'd28) vvacs_form = FORM_PAST_V31;
+        else if (word[2]) vvacs_form = FORM_BIT2;
+        else vvacs_form = FORM_CONFLICT;
+        vvacs_illegal_cg.sample();
+      end
+    end
+
     if (rec.commit) begin
-      foreach (rec.sw[index]) scalar_written[rec.sw[index].addr] = bundle_index;
-      foreach (rec.vw[index]) vector_written[rec.vw[index].addr] = bundle_index;
+      foreach (rec.sw[index]) begin
+        scalar_written[rec.sw[index].addr]  = bundle_index;
+        scalar_by_vvacs[rec.sw[index].addr] = 0;
+      end
+      foreach (rec.vw[index]) begin
+        vector_written[rec.vw[index].addr]  = bundle_index;
+        vector_by_vvacs[rec.vw[index].addr] = 0;
+      end
+      foreach (rec.words[index]) begin
+        logic [31:0] word = rec.words[index];
+        if (!is_vvacs(word)) continue;
+        vector_by_vvacs[word[21:17]]           = 1;
+        vector_by_vvacs[int'(word[21:17]) + 1] = 1;
+        scalar_by_vvacs[16+int'(word[6:3])]    = 1;
+      end
     end
   endfunction
 endclass

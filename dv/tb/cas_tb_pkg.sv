@@ -17,5 +17,6 @@ package cas_tb_pkg;
   `include "cas_tb_tests_irq.svh"
   `include "cas_tb_tests_loop.svh"
   `include "cas_tb_tests_arb.svh"
+  `include "cas_tb_tests_viterbi.svh"
 
 endpackage

@@ -1,0 +1,516 @@
+// ============================================================================
+// cas_tb_tests_viterbi.svh : Viterbi add-compare-select scenarios
+// ============================================================================
+class cas_viterbi_tests extends cas_arb_tests;
+  localparam logic [31:0] SOFT_AREA = 32'h3000;
+  localparam logic [31:0] METRIC_AREA = 32'h3400;
+  localparam logic [31:0] DECISION_AREA = 32'h3800;
+  localparam logic [31:0] VECTOR_AREA = 32'h4000;
+  localparam logic [31:0] SCALAR_AREA = 32'h4400;
+  localparam logic [31:0] STORE_AREA = 32'h4800;
+
+  function new(cas_env env, int seed);
+    super.new(env, seed);
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Data and register set-up
+  // --------------------------------------------------------------------------
+  function logic [31:0] soft_word(int l0, int l1, int l2, int ignored = 0);
+    return {8'(ignored), 8'(l2), 8'(l1), 8'(l0)};
+  endfunction
+
+  function logic [31:0] random_soft();
+    int extremes[4] = '{-128, 127, -127, 0};
+    int value[3];
+    foreach (value[n]) value[n] = gen.chance(25) ? extremes[gen.range(0, 3)] : gen.range(-128, 127);
+    return soft_word(value[0], value[1], value[2], gen.range(0, 255));
+  endfunction
+
+  // Random data, then every vector register from VECTOR_AREA and r10 to r23,
+  // r25 and r31 from SCALAR_AREA
+  function void prime(cas_prog prog);
+    prog.li(1, VECTOR_AREA);
+    prog.li(4, VECTOR_AREA + 32'd256);
+    for (int index = 0; index < 16; index++) begin
+      prog.add(cas_enc::m_imm("VLD", index, 1, 1));
+      prog.add(cas_enc::m_imm("VLD", index + 16, 4, 1));
+      prog.stop();
+    end
+    prog.li(1, SCALAR_AREA);
+    for (int index = 10; index < 24; index++) prog.one(cas_enc::m_imm("LW", index, 1, 1));
+    prog.one(cas_enc::m_imm("LW", 25, 1, 1));
+    prog.one(cas_enc::m_imm("LW", 31, 1, 1));
+  endfunction
+
+  // Bank of eight registers from eight rows of lanes
+  task automatic bank_data(logic [31:0] addr, logic [15:0] lanes[64]);
+    logic [31:0] words[$];
+    for (int index = 0; index < 32; index++) words.push_back({lanes[2*index+1], lanes[2*index]});
+    env.load_data(addr, words);
+  endtask
+
+  function void load_bank(cas_prog prog, int first, logic [31:0] addr);
+    prog.li(1, addr);
+    for (int index = 0; index < 8; index++) prog.one(cas_enc::m_imm("VLD", first + index, 1, 1));
+  endfunction
+
+  task automatic random_vectors();
+    logic [31:0] words[$];
+    env.load_random_data(gen);
+    for (int index = 0; index < 128; index++) begin
+      logic [15:0] low = 16'(gen.next());
+      logic [15:0] high = 16'(gen.next());
+      // Some lanes next to the wrap points
+      if (gen.chance(20)) low = 16'h8000 + 16'(gen.range(-300, 300));
+      if (gen.chance(20)) high = 16'(gen.range(-300, 300));
+      words.push_back({high, low});
+    end
+    env.load_data(VECTOR_AREA, words);
+    words.delete();
+    for (int index = 0; index < 16; index++) words.push_back(random_soft());
+    env.load_data(SCALAR_AREA, words);
+  endtask
+
+  // One trellis step, four bundles in group order, with the soft bits of the
+  // next step loaded and the decisions of the last step stored as words
+  function void kernel_step(cas_prog prog, int old_bank, int new_bank, int soft_reg, int next_soft,
+                            bit first);
+    for (int group = 0; group < 4; group++) begin
+      prog.add(cas_enc::vvacs(new_bank + 2 * group, old_bank + group, soft_reg, 16 + group, group));
+      if (group == 0) prog.add(cas_enc::m_imm("LW", next_soft, 5, 1));
+      if (group == 1 && !first) begin
+        prog.add(cas_enc::m_imm("SH", 18, 4, 2));
+        prog.add(cas_enc::m_imm("SH", 19, 6, 2));
+      end
+      if (group == 3) begin
+        prog.add(cas_enc::m_imm("SH", 16, 4, 2));
+        prog.add(cas_enc::m_imm("SH", 17, 6, 2));
+      end
+      prog.stop();
+    end
+  endfunction
+
+  // Pointers of kernel_step: r5 soft bits, r4 and r6 the two halves of the
+  // decision words
+  function void kernel_pointers(cas_prog prog, logic [31:0] decisions);
+    prog.li(5, SOFT_AREA);
+    prog.li(4, decisions);
+    prog.li(6, decisions + 32'd2);
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Trellis steps in unaligned banks, every group, metrics across the wraps
+  // --------------------------------------------------------------------------
+  // Banks v2-v9 and v10-v17 run twelve steps from metrics next to 2^15, banks
+  // v24-v31 and v16-v23 eight steps from metrics next to 0, with the upper
+  // old register of group 3 at v31. A last step reads the odd bank v19-v26.
+  // Then three steps give all-zero, all-one and tied decisions.
+  task automatic vvacs_steps();
+    cas_prog prog = frame();
+    logic [15:0] lanes[64];
+    logic [31:0] words[$];
+    env.load_random_data(gen);
+    for (int index = 0; index < 40; index++) begin
+      case (index)
+        0: words.push_back(soft_word(-128, -128, -128, 8'hA5));
+        1: words.push_back(soft_word(127, 127, 127));
+        2: words.push_back(soft_word(-128, 127, -128, 8'hFF));
+        3: words.push_back(soft_word(127, -128, 127));
+        default: words.push_back(random_soft());
+      endcase
+    end
+    env.load_data(SOFT_AREA, words);
+    foreach (lanes[state]) lanes[state] = 16'h7F00 + 16'(gen.range(0, 511));
+    bank_data(METRIC_AREA, lanes);
+    foreach (lanes[state]) lanes[state] = 16'(gen.range(-256, 255));
+    bank_data(METRIC_AREA + 32'd128, lanes);
+
+    load_bank(prog, 2, METRIC_AREA);
+    load_bank(prog, 24, METRIC_AREA + 32'd128);
+    kernel_pointers(prog, DECISION_AREA);
+    prog.one(cas_enc::m_imm("LW", 11, 5, 1));
+    for (int step = 0; step < 12; step++) begin
+      kernel_step(prog, (step % 2) ? 10 : 2, (step % 2) ? 2 : 10, (step % 2) ? 12 : 11,
+                  (step % 2) ? 11 : 12, step == 0);
+    end
+    for (int step = 0; step < 8; step++) begin
+      kernel_step(prog, (step % 2) ? 16 : 24, (step % 2) ? 24 : 16, (step % 2) ? 12 : 11,
+                  (step % 2) ? 11 : 12, 0);
+    end
+    kernel_step(prog, 19, 0, 11, 12, 0);
+
+    // Upper old metrics 2,000 below and above the lower ones give decisions
+    // all 0 and all 1, and equal metrics with zero soft bits give ties
+    prog.li(21, 32'd2000);
+    prog.one(cas_enc::v0("VBCAST", 20, 21, 0));
+    prog.li(13, soft_word(0, 0, 0, 8'h7F));
+    for (int group = 0; group < 4; group++) prog.one(cas_enc::v1("VSUB", 6 + group, 2 + group, 20));
+    for (int group = 0; group < 4; group++)
+      prog.one(cas_enc::vvacs(10 + 2 * group, 2 + group, 12, 16 + group, group));
+    for (int group = 0; group < 4; group++) prog.one(cas_enc::v1("VADD", 6 + group, 2 + group, 20));
+    for (int group = 0; group < 4; group++)
+      prog.one(cas_enc::vvacs(10 + 2 * group, 2 + group, 11, 16 + group, group));
+    for (int group = 0; group < 4; group++) prog.one(cas_enc::v1("VMOV", 6 + group, 2 + group, 0));
+    for (int group = 0; group < 4; group++)
+      prog.one(cas_enc::vvacs(10 + 2 * group, 2 + group, 13, 16 + group, group));
+    finish(prog);
+    env.run_and_compare(prog);
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Producers and consumers at distances 1 to 5
+  // --------------------------------------------------------------------------
+  function void fill(cas_prog prog, int bundles);
+    for (int index = 0; index < bundles; index++) prog.one(cas_enc::i("ADDI", 25, 25, 1));
+  endfunction
+
+  task automatic vvacs_hazards();
+    cas_prog prog = frame();
+    random_vectors();
+    prime(prog);
+    prog.li(1, VECTOR_AREA + 32'd512);
+    prog.li(5, SCALAR_AREA + 32'd64);
+    for (int distance = 1; distance <= 5; distance++) begin
+      // VVACS to VVACS on the lower and upper old register and the soft bits
+      for (int half = 0; half < 2; half++) begin
+        prog.one(cas_enc::vvacs(10, 2, 11, 16, distance % 4));
+        fill(prog, distance - 1);
+        prog.one(cas_enc::vvacs(20, 10 + half, 12, 17, (distance + 1) % 4));
+        prog.one(cas_enc::vvacs(10, 2 + half, 13, 18, distance % 4));
+        fill(prog, distance - 1);
+        prog.one(cas_enc::vvacs(20, 6 + half, 14, 19, (distance + 2) % 4));
+        prog.one(cas_enc::vvacs(12, 2 + half, 15, 16 + half, (distance + 3) % 4));
+        fill(prog, distance - 1);
+        prog.one(cas_enc::vvacs(20, 1, 16 + half, 18, distance % 4));
+      end
+
+      // Other producers of each source
+      prog.add(cas_enc::v1("VADD", 3, 3, 4));
+      prog.add(cas_enc::r("ADD", 11, 11, 12));
+      prog.stop();
+      fill(prog, distance - 1);
+      prog.one(cas_enc::vvacs(20, 3, 11, 16, 1));
+      prog.add(cas_enc::v0("VMAC", 6, 1, 2));
+      prog.add(cas_enc::r("MUL", 12, 12, 13));
+      prog.stop();
+      fill(prog, distance - 1);
+      prog.one(cas_enc::vvacs(20, 2, 12, 17, 2));
+      prog.add(cas_enc::m_imm("VLD", 8, 1, 1));
+      prog.add(cas_enc::m_imm("LW", 13, 5, 1));
+      prog.stop();
+      fill(prog, distance - 1);
+      prog.one(cas_enc::vvacs(22, 4, 13, 18, 3));
+      prog.add(cas_enc::v1("VRADD", 14, 9, 0));
+      prog.add(cas_enc::m_imm("VLD", 5, 1, 1));
+      prog.stop();
+      fill(prog, distance - 1);
+      prog.one(cas_enc::vvacs(24, 5, 14, 19, 0));
+
+      // Consumers of the three results
+      prog.one(cas_enc::vvacs(26, 7, 15, 20, distance % 4));
+      fill(prog, distance - 1);
+      prog.add(cas_enc::v1("VADD", 28, 26, 27));
+      prog.add(cas_enc::r("ADD", 22, 20, 20));
+      prog.add(cas_enc::m_imm("SW", 20, 5, 1));
+      prog.add(cas_enc::m_imm("VST", 27, 1, 1));
+      prog.stop();
+      prog.one(cas_enc::vvacs(26, 8, 22, 20, (distance + 1) % 4));
+      fill(prog, distance - 1);
+      prog.add(cas_enc::v0("VMAC", 28, 26, 27));
+      prog.add(cas_enc::v1("VEXTR", 23, 27, 0, 5));
+      prog.stop();
+    end
+
+    // Steps in group order 0, 2, 1, 3 and 3, 2, 1, 0 between banks v0-v7
+    // and v8-v15, so that reads of the implied register follow its write by
+    // one to three bundles
+    for (int step = 0; step < 6; step++) begin
+      int order_a[4] = '{0, 2, 1, 3};
+      int order_b[4] = '{3, 2, 1, 0};
+      int old_bank = (step % 2) ? 8 : 0;
+      int new_bank = (step % 2) ? 0 : 8;
+      for (int index = 0; index < 4; index++) begin
+        int group = (step < 3) ? order_a[index] : order_b[index];
+        prog.one(cas_enc::vvacs(new_bank + 2 * group, old_bank + group, 11 + step % 3, 16 + group,
+                                group));
+      end
+    end
+    finish(prog);
+    env.run_and_compare(prog);
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Predicates and tail masks have no effect
+  // --------------------------------------------------------------------------
+  task automatic vvacs_masks();
+    cas_prog prog = frame();
+    int counts[4] = '{5, 13, 3, 1};
+    random_vectors();
+    prime(prog);
+    for (int index = 1; index < 4; index++) prog.one(cas_enc::pmov(index, R_ZERO));
+    prog.li(20, 32'h0000_0096);
+    prog.one(cas_enc::pmov(4, 20));
+
+    // A saturation sets STICKY.VALU first, so a VVACS that cleared it would show
+    prog.li(21, 32'h7FFF_7FFF);
+    prog.one(cas_enc::v0("VBCAST", 30, 21, 0));
+    prog.one(cas_enc::v1("VADDS", 30, 30, 30));
+    foreach (counts[index]) begin
+      string label = $sformatf("tail_%0d", index);
+      prog.add_ref(cas_enc::loopi(0, 1, counts[index], 0), label, FIX_END);
+      prog.stop();
+      for (int group = 0; group < 4; group++) begin
+        prog.add(cas_enc::vvacs(10 + 2 * group, 2 + group, 11 + index, 16 + group, group));
+        prog.add(cas_enc::v1("VADD", 20 + group, 2 + group, 3 + group, 0, (group == 0) ? 4 : 0));
+        prog.stop();
+      end
+      prog.label(label);
+      prog.one(cas_enc::v0("VMOV", 2, 10, 0));
+    end
+
+    // Element loop with its count in a register
+    prog.one(cas_enc::u("MOVI", 21, 6));
+    prog.add_ref(cas_enc::loopr(0, 1, 21, 0), "tail_register", FIX_END);
+    prog.stop();
+    prog.one(cas_enc::vvacs(0, 27, 11, 25, 3));
+    prog.one(cas_enc::vvacs(28, 24, 25, 31, 1));
+    prog.label("tail_register");
+    prog.one(cas_enc::csrr(22, cas_pkg::CSR_STICKY));
+    prog.one(cas_enc::csrw(R_ZERO, cas_pkg::CSR_STICKY));
+    for (int group = 0; group < 4; group++) prog.one(cas_enc::vvacs(2 * group, 24 + group, 13,
+                                                                     16 + group, group));
+    prog.one(cas_enc::csrr(23, cas_pkg::CSR_STICKY));
+    finish(prog);
+    env.run_and_compare(prog);
+    env.expect_equal("STICKY after the VVACS of the last step", env.model.r[23], 32'd0);
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Interrupts and faults inside one step
+  // --------------------------------------------------------------------------
+  // Line 2 stays high and the handler masks its source, so every pattern
+  // re-enables it and takes one entry a few bundles after the write. The
+  // chain of VVACS after the write starts at a group that moves with the
+  // pattern, so the entry meets each group, and every second chain holds a
+  // misaligned load between two groups.
+  task automatic vvacs_irq();
+    cas_prog prog;
+    logic [31:0] chain_bundles[$];
+    int hits = 0;
+    int patterns = 0;
+    enable     = '0;
+    prio[2]    = 3;
+    actions[2] = ACT_MASK;
+    random_vectors();
+    prog = irq_frame();
+    prime(prog);
+    prog.li(10, 32'h2002);
+    prog.li(1, STORE_AREA);
+    for (int start_group = 0; start_group < 8; start_group++) begin
+      for (int kind = 0; kind < 2; kind++) begin
+        logic [24:0] lines = '0;
+        int old_bank = 0;
+        int new_bank = 8;
+        lines[2] = 1;
+        patterns++;
+        prog.one(cas_enc::u("MOVI", R_SKIP, 4));
+        write_enable(prog, lines);
+        for (int index = 0; index < 10; index++) begin
+          int group = (start_group + index) % 4;
+          if (index > 0 && group == 0) begin
+            old_bank = 8 - old_bank;
+            new_bank = 8 - new_bank;
+          end
+          if (kind == 1 && index == 1 + start_group % 3) begin
+            prog.one(cas_enc::m_imm("LW", 21, 10, 0));
+          end
+          chain_bundles.push_back(prog.here());
+          prog.add(cas_enc::vvacs(new_bank + 2 * group, old_bank + group, 11 + index % 3,
+                                  16 + group, group));
+          if (group == 1) prog.add(cas_enc::m_imm("VST", new_bank, 1, 1));
+          prog.stop();
+        end
+        busy_loop(prog, 20, $sformatf("cool_%0d_%0d", start_group, kind));
+      end
+    end
+    start(prog);
+    env.set_line(2, 1);
+    run_to_end(prog, 200000);
+    env.set_line(2, 0);
+    foreach (env.sb.irq_log[index]) begin
+      foreach (chain_bundles[at]) if (env.sb.irq_log[index].pc == chain_bundles[at]) hits++;
+    end
+    $display("vvacs_irq: %0d entries, %0d replaced a VVACS", env.sb.irq_log.size(), hits);
+    env.expect_equal("entries, one a pattern", env.sb.irq_log.size(), patterns);
+    env.checks++;
+    if (hits < patterns / 2) env.error("vvacs_irq: fewer than half of the entries replaced a VVACS");
+    expect_causes('{4});
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Loads and stores of the VVACS registers in the same bundle
+  // --------------------------------------------------------------------------
+  task automatic vvacs_ls();
+    cas_prog prog = frame();
+    random_vectors();
+    prime(prog);
+    prog.li(1, VECTOR_AREA + 32'd512);
+    prog.li(4, VECTOR_AREA + 32'd768);
+    prog.li(5, SCALAR_AREA + 32'd64);
+    prog.li(6, STORE_AREA);
+    prog.li(7, STORE_AREA + 32'd2);
+
+    // Loads of both old registers and of the soft bits beside the VVACS
+    prog.add(cas_enc::vvacs(10, 2, 11, 16, 0));
+    prog.add(cas_enc::m_imm("VLD", 2, 1, 1));
+    prog.add(cas_enc::m_imm("VLD", 6, 4, 1));
+    prog.stop();
+    prog.add(cas_enc::vvacs(12, 3, 11, 17, 1));
+    prog.add(cas_enc::m_imm("LW", 11, 5, 1));
+    prog.add(cas_enc::m_imm("VLD", 7, 1, 1));
+    prog.stop();
+    prog.one(cas_enc::vvacs(14, 2, 11, 18, 2));
+
+    // Stores of the old destination values beside the VVACS
+    prog.add(cas_enc::vvacs(10, 4, 12, 16, 3));
+    prog.add(cas_enc::m_imm("VST", 10, 6, 1));
+    prog.add(cas_enc::m_imm("VST", 11, 1, 1));
+    prog.stop();
+    prog.add(cas_enc::vvacs(10, 5, 12, 16, 0));
+    prog.add(cas_enc::m_imm("SW", 16, 5, 1));
+    prog.add(cas_enc::m_imm("SW", 12, 4, 1));
+    prog.stop();
+
+    // Soft bits and the lower old register loaded again, read before the load
+    prog.add(cas_enc::vvacs(20, 6, 13, 22, 1));
+    prog.add(cas_enc::m_imm("LW", 13, 5, 1));
+    prog.add(cas_enc::m_imm("VLD", 6, 1, 1));
+    prog.stop();
+
+    // Loads into the sources at distances 1 to 5, results stored at 1 and 2
+    for (int distance = 1; distance <= 5; distance++) begin
+      prog.add(cas_enc::m_imm("VLD", 2 + distance % 2, 1, 1));
+      prog.add(cas_enc::m_imm("VLD", 7, 4, 1));
+      prog.stop();
+      prog.one(cas_enc::m_imm("LW", 14, 5, 1));
+      fill(prog, distance - 1);
+      prog.one(cas_enc::vvacs(16, 3, 14, 16 + distance, distance % 4));
+      if (distance > 2) fill(prog, 1);
+      prog.add(cas_enc::m_imm("VST", 16, 6, 1));
+      prog.add(cas_enc::m_imm("SW", 16 + distance, 5, 1));
+      prog.stop();
+      prog.add(cas_enc::m_imm("VST", 17, 1, 1));
+      prog.add(cas_enc::m_imm("SH", 16 + distance, 4, 1));
+      prog.stop();
+    end
+
+    // The kernel pattern: two half-word decision stores in one bundle
+    begin
+      logic [31:0] words[$];
+      for (int index = 0; index < 8; index++) words.push_back(random_soft());
+      env.load_data(SOFT_AREA, words);
+    end
+    kernel_pointers(prog, STORE_AREA + 32'h100);
+    prog.one(cas_enc::m_imm("LW", 11, 5, 1));
+    for (int step = 0; step < 6; step++) begin
+      kernel_step(prog, (step % 2) ? 8 : 0, (step % 2) ? 0 : 8, (step % 2) ? 12 : 11,
+                  (step % 2) ? 11 : 12, step == 0);
+    end
+    finish(prog);
+    env.run_and_compare(prog);
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Illegal forms and write conflicts
+  // --------------------------------------------------------------------------
+  task automatic vvacs_illegal();
+    cas_prog prog = frame();
+    int illegal_count = 0;
+    logic [31:0] cases[$][$];
+    random_vectors();
+    prime(prog);
+    prog.li(1, 32'h2000);
+    prog.li(4, 32'h2100);
+
+    // Forms
+    for (int vd = 1; vd < 32; vd += 6) cases.push_back('{cas_enc::vvacs(vd, 2, 11, 16, 1)});
+    for (int va = 28; va < 32; va++) cases.push_back('{cas_enc::vvacs(10, va, 11, 16, va % 4)});
+    for (int group = 0; group < 4; group++)
+      cases.push_back('{cas_enc::vvacs(10, 2, 11, 16, group) | 32'h4});
+
+    // Each destination against a write of each kind
+    cases.push_back('{cas_enc::vvacs(10, 2, 11, 16, 1), cas_enc::v1("VMOV", 10, 3, 0)});
+    cases.push_back('{cas_enc::vvacs(10, 2, 11, 16, 1), cas_enc::v1("VADD", 11, 3, 4)});
+    cases.push_back('{cas_enc::m_imm("VLD", 10, 1, 0), cas_enc::vvacs(10, 2, 11, 16, 2)});
+    cases.push_back('{
+                    cas_enc::m_imm("LW", 20, 4, 0),
+                    cas_enc::m_imm("VLD", 11, 1, 0),
+                    cas_enc::vvacs(10, 2, 11, 16, 3)
+                    });
+    cases.push_back('{cas_enc::vvacs(10, 2, 11, 16, 0), cas_enc::i("ADDI", 16, 12, 1)});
+    cases.push_back('{cas_enc::vvacs(10, 2, 11, 17, 0), cas_enc::m_imm("LW", 17, 1, 0)});
+    cases.push_back('{cas_enc::vvacs(10, 2, 11, 18, 0), cas_enc::m_imm("LD", 18, 1, 0)});
+    cases.push_back('{cas_enc::vvacs(10, 2, 11, 19, 0), cas_enc::m_imm("LD", 18, 1, 0)});
+    cases.push_back('{cas_enc::vvacs(10, 2, 11, 20, 0), cas_enc::m_imm("SW", 12, 20, 0)});
+    cases.push_back('{cas_enc::vvacs(10, 2, 11, 21, 0), cas_enc::v1("VEXTR", 21, 3, 0, 2)});
+    cases.push_back('{cas_enc::vvacs(10, 2, 11, 22, 0), cas_enc::v1("VRADD", 22, 3, 0)});
+    cases.push_back('{cas_enc::j("CALL", 2), cas_enc::vvacs(10, 2, 11, 31, 0)});
+    cases.push_back('{
+                    cas_enc::vvacs(10, 2, 11, 16, 0),
+                    cas_enc::v1("VMOV", 12, 3, 0),
+                    cas_enc::i("ADDI", 16, 12, 1)
+                    });
+    foreach (cases[index]) begin
+      illegal_case(prog, cases[index]);
+      illegal_count++;
+    end
+
+    // Neighbours that are legal
+    prog.add(cas_enc::vvacs(10, 27, 11, 16, 3));
+    prog.add(cas_enc::v1("VMOV", 12, 10, 0));
+    prog.add(cas_enc::i("ADDI", 17, 16, 1));
+    prog.add(cas_enc::m_imm("LD", 14, 1, 0));
+    prog.add(cas_enc::m_imm("VLD", 9, 4, 0));
+    prog.stop();
+    prog.add(cas_enc::vvacs(30, 0, 11, 31, 0));
+    prog.add(cas_enc::v1("VMOV", 0, 30, 0));
+    prog.add(cas_enc::i("ADDI", 11, 31, 1));
+    prog.stop();
+    finish(prog);
+    env.run_and_compare(prog);
+    env.expect_equal("ILLEGAL traps", env.sb.cause_count.exists(int'(cas_pkg::CAUSE_ILLEGAL)) ?
+                     env.sb.cause_count[int'(cas_pkg::CAUSE_ILLEGAL)] : 0, illegal_count);
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Random programs rich in VVACS
+  // --------------------------------------------------------------------------
+  task automatic vvacs_random();
+    gen.viterbi_share = 20;
+    random_program(400);
+  endtask
+
+  task automatic vvacs_random_irq();
+    gen.viterbi_share = 15;
+    random_irq(400);
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Dispatch
+  // --------------------------------------------------------------------------
+  virtual task automatic run_test(string name, output bit known);
+    known = 1;
+    case (name)
+      "vvacs_steps": vvacs_steps();
+      "vvacs_hazards": vvacs_hazards();
+      "vvacs_masks": vvacs_masks();
+      "vvacs_irq": vvacs_irq();
+      "vvacs_ls": vvacs_ls();
+      "vvacs_illegal": vvacs_illegal();
+      "vvacs_random": vvacs_random();
+      "vvacs_random_irq": vvacs_random_irq();
+      default: super.run_test(name, known);
+    endcase
+  endtask
+endclass
