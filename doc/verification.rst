@@ -502,6 +502,22 @@ dma_n_stuck_abort           dma/n         12    ``+test=stuck_abort``
 dma_stuck_reset             dma           13    ``+test=stuck_reset``
 dma_n_stuck_reset           dma/n         13    ``+test=stuck_reset``
 lsu_regbus_promise          lsu/arb       7
+top_vvacs_steps             tb            71    ``+test=vvacs_steps +seed=71``
+top_vvacs_hazards           tb            72    ``+test=vvacs_hazards +seed=72``
+top_vvacs_masks             tb            73    ``+test=vvacs_masks +seed=73``
+top_vvacs_irq               tb            74    ``+test=vvacs_irq +seed=74``
+top_vvacs_ls                tb            75    ``+test=vvacs_ls +seed=75``
+top_vvacs_illegal           tb            76    ``+test=vvacs_illegal +seed=76``
+top_vvacs_random            tb            77    ``+test=vvacs_random +seed=77``
+top_vvacs_random_irq        tb            78    ``+test=vvacs_random_irq +seed=78``
+top_n_vvacs_steps           tb/n          271   ``+test=vvacs_steps +seed=271``
+top_n_vvacs_hazards         tb/n          272   ``+test=vvacs_hazards +seed=272``
+top_n_vvacs_masks           tb/n          273   ``+test=vvacs_masks +seed=273``
+top_n_vvacs_irq             tb/n          274   ``+test=vvacs_irq +seed=274``
+top_n_vvacs_ls              tb/n          275   ``+test=vvacs_ls +seed=275``
+top_n_vvacs_illegal         tb/n          276   ``+test=vvacs_illegal +seed=276``
+top_n_vvacs_random          tb/n          277   ``+test=vvacs_random +seed=277``
+top_n_vvacs_random_irq      tb/n          278   ``+test=vvacs_random_irq +seed=278``
 ==========================  ============  ====  =============================================================
 
 The bench ``tb/n`` is the same bench compiled with ``CAS_TB_BUILD_N`` against
@@ -933,6 +949,86 @@ lsu_regbus_promise      Over 200,000 cycles the arbiter's ``promise`` must match
                         both occur
 ======================  =====================================================================
 
+3.7 Viterbi add-compare-select
+------------------------------
+
+The model computes VVACS from the generator definition. A code bit is the
+parity of the generators ``133``, ``171`` and ``165`` (octal) over the input bit
+and the six state bits, so the state masks of the ISA are not used by the
+model. The self-test derives the masks from the model and compares them with
+``0x36``, ``0x27`` and ``0x2B``, and it checks a whole step of four VVACS
+against a trellis built from those masks, 20 times with random metrics and soft
+bits. The worked step of the ISA is checked with the hand values of its table,
+including the wrap to ``0x800F``, and so are the other lanes of that VVACS,
+for which the hand values are ``bm(8..15, 0) = -23, -77, 23, 77, 37, 63, -37,
+-63``. The self-test also runs every illegal form and every write conflict in
+both builds.
+
+The generator places VVACS in about 8 percent of the V0 syllables, with its
+old registers and soft bits taken from recent destinations so that each
+source meets its producer at a random distance, and with the scalar
+destination drawn from r16 to r26. About 2 percent of the bundles are a short
+sequence that moves two old registers next to 2^15 or 0 and runs one or two
+VVACS on them. Two of the fourteen kinds of illegal bundle are VVACS forms and
+VVACS write conflicts.
+
+The directed tests are listed below. Each runs in both builds.
+
+======================  =====================================================================
+Test                    Checks
+======================  =====================================================================
+vvacs_steps             21 steps of the kernel's four-bundle schedule in banks v2-v9 and
+                        v10-v17 from metrics next to 2^15, then v24-v31 and v16-v23 from
+                        metrics next to 0 (``va`` of 27 in group 3), then the odd bank
+                        v19-v26. Soft bits at -128 and 127 with bits 31:24 set, decisions
+                        stored as two halfwords of one word. Then upper metrics 2,000
+                        below and above the lower ones (decisions all 0 and all 1) and
+                        equal metrics with soft bits of zero (ties)
+vvacs_hazards           VVACS to VVACS at distances 1 to 5 on the lower and the upper old
+                        register and on the soft bits, the same sources written by the
+                        vector ALU, MAC, VLD, LW, MUL and VRADD, the three results read by
+                        the vector ALU, MAC, VEXTR, ADD, SW and VST, and steps in group
+                        orders 0, 2, 1, 3 and 3, 2, 1, 0
+vvacs_masks             VVACS in element-mode tails of 5, 13, 3, 1 and 6 lanes, with the
+                        ``pred`` field naming p1 to p3 set to 0, beside a predicated VADD.
+                        STICKY set before the VVACS and cleared before the last step
+vvacs_irq               16 chains of ten VVACS after an enable write, each taking one
+                        interrupt, with the chain's first group moved so that the entry
+                        meets each group, and a misaligned load between two groups in
+                        every second chain. At least half of the entries must replace a
+                        VVACS
+vvacs_ls                VLD, LW, VST, SW and SH of the old registers, soft bits and
+                        destinations in the VVACS bundle, loads into the sources at
+                        distances 1 to 5, stores of the results at distances 1 and 2, and
+                        the kernel schedule over banks v0-v7 and v8-v15
+vvacs_illegal           Odd ``vd``, ``va`` of 28 to 31, bit 2 set in each group, and each
+                        destination written by V1, VLD in LS0 and LS1, ADDI, LW, LD (both
+                        registers of the pair), a post-increment, VEXTR, VRADD and CALL.
+                        The count of ILLEGAL traps must equal the number of cases, and two
+                        bundles of legal neighbours must commit
+vvacs_random            ``random`` with the VVACS sequence in 20 percent of the bundles
+vvacs_random_irq        ``random_irq`` with the VVACS sequence in 15 percent of the bundles
+======================  =====================================================================
+
+The covergroups below are sampled from the model's commit records like those
+of section 4.
+
+================  ===================================================================
+Covergroup        Bins
+================  ===================================================================
+vvacs_cg          Group 0 to 3, decision word all 0, all 1 or mixed, a candidate
+                  passing 2^15 and 2^16, a compare whose wrapping difference differs
+                  from the difference of the signed metrics, a masked tail
+vvacs_source_cg   Lower old register, upper old register or soft bits, crossed with
+                  the distance from their last write (1, 2, 3, further) and whether
+                  that write was a VVACS
+vvacs_illegal_cg  ILLEGAL bundle holding a VVACS with an odd ``vd``, a ``va`` of 28 or
+                  more, bit 2 set, or none of these (a write conflict)
+================  ===================================================================
+
+``hazard_cg`` counts the implied upper register of a VVACS as a vector source
+and its ``vb`` field as a scalar source.
+
 4 Cover points
 ==============
 
@@ -1002,6 +1098,8 @@ Review 16, MPU write and DTCM access in one bundle      traps, random, random_mp
 Review 17, host ITCM write and the loop buffer          lbuf_tags (M and N), a body bundle and the
                                                         bundle after the loop patched while the
                                                         core waits between two runs
+Review V2, VVACS banks not aligned to 4                 vvacs_steps, vvacs_random (M and N)
+Review V3, VVACS sources at distances 1 to 3            vvacs_hazards, vvacs_irq, vvacs_ls (M and N)
 ======================================================  ===========================================
 
 6 Readings of the specification
