@@ -291,7 +291,9 @@ class cas_coverage;
     end
     // VVACS results and illegal forms
     if (rec.commit && rec.vvacs) begin
-      foreach (rec.words[index]) if (is_vvacs(rec.words[index])) vvacs_group = int'(rec.words[index][1:0]);
+      foreach (rec.words[index]) begin
+        if (is_vvacs(rec.words[index])) vvacs_group = int'(rec.words[index][1:0]);
+      end
       vvacs_decisions    = rec.vvacs_decisions;
       vvacs_wrap15       = rec.vvacs_wrap15;
       vvacs_wrap16       = rec.vvacs_wrap16;

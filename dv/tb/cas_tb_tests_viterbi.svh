@@ -27,8 +27,8 @@ class cas_viterbi_tests extends cas_arb_tests;
     return soft_word(value[0], value[1], value[2], gen.range(0, 255));
   endfunction
 
-  // Random data, then every vector register from VECTOR_AREA and r10 to r23,
-  // r25 and r31 from SCALAR_AREA
+  // Every vector register from VECTOR_AREA, and r10 to r23, r25 and r31 from
+  // SCALAR_AREA
   function void prime(cas_prog prog);
     prog.li(1, VECTOR_AREA);
     prog.li(4, VECTOR_AREA + 32'd256);
@@ -232,8 +232,8 @@ class cas_viterbi_tests extends cas_arb_tests;
       int new_bank = (step % 2) ? 0 : 8;
       for (int index = 0; index < 4; index++) begin
         int group = (step < 3) ? order_a[index] : order_b[index];
-        prog.one(cas_enc::vvacs(new_bank + 2 * group, old_bank + group, 11 + step % 3, 16 + group,
-                                group));
+        prog.one(cas_enc::vvacs(
+                 new_bank + 2 * group, old_bank + group, 11 + step % 3, 16 + group, group));
       end
     end
     finish(prog);
@@ -278,8 +278,8 @@ class cas_viterbi_tests extends cas_arb_tests;
     prog.label("tail_register");
     prog.one(cas_enc::csrr(22, cas_pkg::CSR_STICKY));
     prog.one(cas_enc::csrw(R_ZERO, cas_pkg::CSR_STICKY));
-    for (int group = 0; group < 4; group++) prog.one(cas_enc::vvacs(2 * group, 24 + group, 13,
-                                                                     16 + group, group));
+    for (int group = 0; group < 4; group++)
+      prog.one(cas_enc::vvacs(2 * group, 24 + group, 13, 16 + group, group));
     prog.one(cas_enc::csrr(23, cas_pkg::CSR_STICKY));
     finish(prog);
     env.run_and_compare(prog);
@@ -326,8 +326,8 @@ class cas_viterbi_tests extends cas_arb_tests;
             prog.one(cas_enc::m_imm("LW", 21, 10, 0));
           end
           chain_bundles.push_back(prog.here());
-          prog.add(cas_enc::vvacs(new_bank + 2 * group, old_bank + group, 11 + index % 3,
-                                  16 + group, group));
+          prog.add(cas_enc::vvacs(
+                   new_bank + 2 * group, old_bank + group, 11 + index % 3, 16 + group, group));
           if (group == 1) prog.add(cas_enc::m_imm("VST", new_bank, 1, 1));
           prog.stop();
         end
@@ -344,7 +344,8 @@ class cas_viterbi_tests extends cas_arb_tests;
     $display("vvacs_irq: %0d entries, %0d replaced a VVACS", env.sb.irq_log.size(), hits);
     env.expect_equal("entries, one a pattern", env.sb.irq_log.size(), patterns);
     env.checks++;
-    if (hits < patterns / 2) env.error("vvacs_irq: fewer than half of the entries replaced a VVACS");
+    if (hits < patterns / 2)
+      env.error("vvacs_irq: fewer than half of the entries replaced a VVACS");
     expect_causes('{4});
   endtask
 
@@ -443,11 +444,8 @@ class cas_viterbi_tests extends cas_arb_tests;
     cases.push_back('{cas_enc::vvacs(10, 2, 11, 16, 1), cas_enc::v1("VMOV", 10, 3, 0)});
     cases.push_back('{cas_enc::vvacs(10, 2, 11, 16, 1), cas_enc::v1("VADD", 11, 3, 4)});
     cases.push_back('{cas_enc::m_imm("VLD", 10, 1, 0), cas_enc::vvacs(10, 2, 11, 16, 2)});
-    cases.push_back('{
-                    cas_enc::m_imm("LW", 20, 4, 0),
-                    cas_enc::m_imm("VLD", 11, 1, 0),
-                    cas_enc::vvacs(10, 2, 11, 16, 3)
-                    });
+    cases.push_back('{cas_enc::m_imm("LW", 20, 4, 0), cas_enc::m_imm("VLD", 11, 1, 0),
+                    cas_enc::vvacs(10, 2, 11, 16, 3)});
     cases.push_back('{cas_enc::vvacs(10, 2, 11, 16, 0), cas_enc::i("ADDI", 16, 12, 1)});
     cases.push_back('{cas_enc::vvacs(10, 2, 11, 17, 0), cas_enc::m_imm("LW", 17, 1, 0)});
     cases.push_back('{cas_enc::vvacs(10, 2, 11, 18, 0), cas_enc::m_imm("LD", 18, 1, 0)});
@@ -456,11 +454,8 @@ class cas_viterbi_tests extends cas_arb_tests;
     cases.push_back('{cas_enc::vvacs(10, 2, 11, 21, 0), cas_enc::v1("VEXTR", 21, 3, 0, 2)});
     cases.push_back('{cas_enc::vvacs(10, 2, 11, 22, 0), cas_enc::v1("VRADD", 22, 3, 0)});
     cases.push_back('{cas_enc::j("CALL", 2), cas_enc::vvacs(10, 2, 11, 31, 0)});
-    cases.push_back('{
-                    cas_enc::vvacs(10, 2, 11, 16, 0),
-                    cas_enc::v1("VMOV", 12, 3, 0),
-                    cas_enc::i("ADDI", 16, 12, 1)
-                    });
+    cases.push_back('{cas_enc::vvacs(10, 2, 11, 16, 0), cas_enc::v1("VMOV", 12, 3, 0),
+                    cas_enc::i("ADDI", 16, 12, 1)});
     foreach (cases[index]) begin
       illegal_case(prog, cases[index]);
       illegal_count++;
@@ -479,8 +474,8 @@ class cas_viterbi_tests extends cas_arb_tests;
     prog.stop();
     finish(prog);
     env.run_and_compare(prog);
-    env.expect_equal("ILLEGAL traps", env.sb.cause_count.exists(int'(cas_pkg::CAUSE_ILLEGAL)) ?
-                     env.sb.cause_count[int'(cas_pkg::CAUSE_ILLEGAL)] : 0, illegal_count);
+    env.expect_equal("ILLEGAL traps", env.sb.cause_count.exists(int'(cas_pkg::CAUSE_ILLEGAL)
+                     ) ? env.sb.cause_count[int'(cas_pkg::CAUSE_ILLEGAL)] : 0, illegal_count);
   endtask
 
   // --------------------------------------------------------------------------
