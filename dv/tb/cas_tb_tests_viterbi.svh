@@ -479,6 +479,54 @@ class cas_viterbi_tests extends cas_arb_tests;
   endtask
 
   // --------------------------------------------------------------------------
+  // Kernel schedule without a stall
+  // --------------------------------------------------------------------------
+  // Eight steps of the schedule of the ISA between banks v2-v9 and v10-v17.
+  // The soft bits sit in r11 while v10 and v11 are the new bank's first pair,
+  // and in r3 while v2 and v3 are, so a decode that took the vb field for a
+  // vector source would stall on the VVACS one bundle before.
+  task automatic vvacs_timing();
+    cas_prog prog = frame();
+    logic [31:0] marks[2];
+    logic [31:0] words[$];
+    int mark_copy[logic [31:0]][$];
+    bit reached;
+    random_vectors();
+    for (int index = 0; index < 12; index++) words.push_back(random_soft());
+    env.load_data(SOFT_AREA, words);
+    prime(prog);
+    kernel_pointers(prog, DECISION_AREA);
+    prog.one(cas_enc::m_imm("LW", 11, 5, 1));
+    fill(prog, 4);
+    marks[0] = prog.here();
+    prog.one(cas_enc::csrr(20, cas_pkg::CSR_CYCLE));
+    for (int step = 0; step < 8; step++) begin
+      bit even = (step % 2 == 0);
+      kernel_step(prog, even ? 2 : 10, even ? 10 : 2, even ? 11 : 3, even ? 3 : 11, step == 0);
+    end
+    marks[1] = prog.here();
+    prog.one(cas_enc::csrr(21, cas_pkg::CSR_CYCLE));
+    finish(prog);
+    foreach (marks[index]) env.sb.mark(marks[index]);
+    env.load_program(prog);
+    env.run(prog, 200000, reached);
+    if (!reached) return;
+    mark_copy = env.sb.mark_index;
+    env.compare_state();
+    env.checks++;
+    if (mark_copy[marks[0]].size() != 1 || mark_copy[marks[1]].size() != 1) begin
+      env.error("vvacs_timing: CYCLE reads not seen once each");
+    end else begin
+      longint cycles = longint'(env.model.r[21]) - longint'(env.model.r[20]);
+      longint bundles = mark_copy[marks[1]][0] - mark_copy[marks[0]][0];
+      $display("vvacs_timing: %0d bundles in %0d cycles", bundles, cycles);
+      if (cycles != bundles)
+        env.error($sformatf("vvacs_timing: %0d cycles for %0d bundles, target no stall", cycles,
+                            bundles));
+    end
+  endtask
+
+  // --------------------------------------------------------------------------
   // Random programs rich in VVACS
   // --------------------------------------------------------------------------
   task automatic vvacs_random();
@@ -503,6 +551,7 @@ class cas_viterbi_tests extends cas_arb_tests;
       "vvacs_irq": vvacs_irq();
       "vvacs_ls": vvacs_ls();
       "vvacs_illegal": vvacs_illegal();
+      "vvacs_timing": vvacs_timing();
       "vvacs_random": vvacs_random();
       "vvacs_random_irq": vvacs_random_irq();
       default: super.run_test(name, known);
