@@ -494,6 +494,7 @@ module tb_decode #(
   int                 cycles;
   int                 interrupts;
   int                 waits;
+  int                 vacs_commits;
   bit                 was_waiting;
   bit                 was_offered;
   cause_e             last_cause;
@@ -605,6 +606,8 @@ module tb_decode #(
               imem[trace.pc[31:2]]
           );
         if (trace.commit) commits++;
+        // Only VVACS writes a V0 scalar and the second register of a V0 pair together
+        if (trace.commit && trace.sw[1].we && trace.vw[1].we) vacs_commits++;
         if (trace.trap) traps++;
         if (rec.pc != trace.pc) fail($sformatf("pc %h, model %h", trace.pc, rec.pc));
         if (rec.trap != trace.trap || rec.cause != trace.cause)
@@ -699,6 +702,38 @@ module tb_decode #(
       end
     end
   end
+
+  // --------------------------------------------------------------------------
+  // Issue cycle of every bundle, by address
+  // --------------------------------------------------------------------------
+  int unsigned issue_cycle [int unsigned];
+  int unsigned issue_clock;
+
+  always @(negedge clk) begin
+    if (rst) begin
+      issue_clock = 0;
+    end else begin
+      issue_clock++;
+      if (u_dut.de_issue) issue_cycle[u_dut.de.pc] = issue_clock;
+    end
+  end
+
+  task automatic check_gaps();
+    for (int k = 0; k < gen.gap_name.size(); k++) begin
+      int seen;
+      if (!issue_cycle.exists(gen.gap_from[k]) || !issue_cycle.exists(gen.gap_to[k])) begin
+        fail($sformatf("%s: bundle %h or %h never issued", gen.gap_name[k], gen.gap_from[k],
+                       gen.gap_to[k]));
+        continue;
+      end
+      seen = int'(issue_cycle[gen.gap_to[k]]) - int'(issue_cycle[gen.gap_from[k]]);
+      $display("%-32s %h to %h: %0d cycles, expected %0d", gen.gap_name[k], gen.gap_from[k],
+               gen.gap_to[k], seen, gen.gap_cycles[k]);
+      if (seen != gen.gap_cycles[k])
+        fail($sformatf("%s: issued %0d cycles apart, expected %0d", gen.gap_name[k], seen,
+                       gen.gap_cycles[k]));
+    end
+  endtask
 
   // --------------------------------------------------------------------------
   // Debug access
@@ -817,6 +852,7 @@ module tb_decode #(
     gen = new();
     void'($value$plusargs("units=%d", gen.unit_count));
     void'($value$plusargs("fault_kind=%d", gen.fault_kind));
+    void'($value$plusargs("vacs=%d", gen.p_vacs));
     case (test)
       "scalar": begin
         gen.use_mem  = 0;
@@ -857,11 +893,19 @@ module tb_decode #(
         gen.p_fault    = 10;
         nest_mode      = 1;
       end
+      // Issue distances are exact only with fetch never empty and no hold
+      "vvacs": begin
+        p_bubble  = 0;
+        p_mispred = 0;
+        p_hold    = 0;
+        p_stall   = 0;
+        p_sync    = 0;
+      end
       default: ;
     endcase
     gen.user_mode = !priv_reset;
     gen.build_n   = !BUILD_M;
-    gen.build();
+    gen.build(test == "vvacs");
     if ($test$plusargs("dump")) begin
       for (int a = START_PC / 4; a < gen.end_pc / 4 + 2; a++) $display("%h: %h", a * 4, imem[a]);
     end
@@ -944,12 +988,14 @@ module tb_decode #(
         fail($sformatf("halt cause %0d, expected BREAK", halt_cause));
       if (halt_pc != gen.end_pc) fail($sformatf("halted at %h, expected %h", halt_pc, gen.end_pc));
       compare_state();
+      if (test == "vvacs") check_gaps();
     end
 
     $display("test %s: %0d commits, %0d traps, %0d cycles, %0d redirects, %0d mask refetches",
              test, commits, traps, cycles, redirects, mask_misses);
-    $display("loop count forwards %0d, %0d interrupts, %0d waits", count_forwards, interrupts,
-             waits);
+    $display("loop count forwards %0d, %0d interrupts, %0d waits, %0d VVACS", count_forwards,
+             interrupts, waits, vacs_commits);
+    if ((test == "vvacs" || gen.p_vacs > 0) && vacs_commits == 0) fail("no VVACS committed");
     if (test == "loop" && count_forwards == 0) fail("no LOOPR count was forwarded");
     if ((test == "irq" || test == "debug_irq") && interrupts == 0) fail("no interrupt was taken");
     if (test == "wfi" && waits == 0) fail("no wait for interrupt was entered");
