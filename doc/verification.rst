@@ -510,6 +510,7 @@ top_vvacs_ls                tb            75    ``+test=vvacs_ls +seed=75``
 top_vvacs_illegal           tb            76    ``+test=vvacs_illegal +seed=76``
 top_vvacs_random            tb            77    ``+test=vvacs_random +seed=77``
 top_vvacs_random_irq        tb            78    ``+test=vvacs_random_irq +seed=78``
+top_vvacs_timing            tb            79    ``+test=vvacs_timing +seed=79``
 top_n_vvacs_steps           tb/n          271   ``+test=vvacs_steps +seed=271``
 top_n_vvacs_hazards         tb/n          272   ``+test=vvacs_hazards +seed=272``
 top_n_vvacs_masks           tb/n          273   ``+test=vvacs_masks +seed=273``
@@ -518,6 +519,7 @@ top_n_vvacs_ls              tb/n          275   ``+test=vvacs_ls +seed=275``
 top_n_vvacs_illegal         tb/n          276   ``+test=vvacs_illegal +seed=276``
 top_n_vvacs_random          tb/n          277   ``+test=vvacs_random +seed=277``
 top_n_vvacs_random_irq      tb/n          278   ``+test=vvacs_random_irq +seed=278``
+top_n_vvacs_timing          tb/n          279   ``+test=vvacs_timing +seed=279``
 ==========================  ============  ====  =============================================================
 
 The bench ``tb/n`` is the same bench compiled with ``CAS_TB_BUILD_N`` against
@@ -1006,6 +1008,10 @@ vvacs_illegal           Odd ``vd``, ``va`` of 28 to 31, bit 2 set in each group,
                         registers of the pair), a post-increment, VEXTR, VRADD and CALL.
                         The count of ILLEGAL traps must equal the number of cases, and two
                         bundles of legal neighbours must commit
+vvacs_timing            Eight steps of the kernel schedule of the ISA must take one cycle a
+                        bundle between two CYCLE reads. The soft bits sit in r11 and r3 while
+                        v11 and v3 are written one bundle before their VVACS, so a false
+                        vector dependency on the ``vb`` field would stall
 vvacs_random            ``random`` with the VVACS sequence in 20 percent of the bundles
 vvacs_random_irq        ``random_irq`` with the VVACS sequence in 15 percent of the bundles
 ======================  =====================================================================
