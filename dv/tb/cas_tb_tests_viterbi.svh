@@ -167,6 +167,9 @@ class cas_viterbi_tests extends cas_arb_tests;
 
   task automatic vvacs_hazards();
     cas_prog prog = frame();
+    logic [31:0] marks[$];
+    int mark_copy[logic [31:0]][$];
+    bit reached;
     random_vectors();
     prime(prog);
     prog.li(1, VECTOR_AREA + 32'd512);
@@ -236,8 +239,31 @@ class cas_viterbi_tests extends cas_arb_tests;
                  new_bank + 2 * group, old_bank + group, 11 + step % 3, 16 + group, group));
       end
     end
+
+    // Syllables whose vb field is zero, each one bundle after a VVACS that
+    // writes v0 and v1, must not stall: their vb field names no source
+    fill(prog, 4);
+    marks.push_back(prog.here());
+    prog.one(cas_enc::csrr(22, cas_pkg::CSR_CYCLE));
+    for (int index = 0; index < 9; index++) begin
+      prog.one(cas_enc::vvacs(0, 2 + index % 3, 11, 16, index % 4));
+      case (index)
+        0: prog.one(cas_enc::vvacs(4, 8, 0, 17, 1));
+        1: prog.one(cas_enc::v0("VMOV", 20, 5, 0));
+        2: prog.one(cas_enc::v1("VABS", 21, 6, 0));
+        3: prog.one(cas_enc::v0("VNEG", 22, 7, 0));
+        4: prog.one(cas_enc::v1("VBCAST", 23, 12, 0));
+        5: prog.one(cas_enc::v0("VSHL", 24, 8, 0, 3));
+        6: prog.one(cas_enc::v1("VINS", 25, 13, 0, 2));
+        7: prog.one(cas_enc::v1("VEXTR", 18, 9, 0, 4));
+        default: prog.one(cas_enc::v0("VRADD", 19, 10, 0));
+      endcase
+    end
+    marks.push_back(prog.here());
+    prog.one(cas_enc::csrr(23, cas_pkg::CSR_CYCLE));
     finish(prog);
-    env.run_and_compare(prog);
+    run_marked(prog, marks, mark_copy, reached);
+    if (reached) check_window("vvacs_hazards, no vb source", mark_copy, marks[0], marks[1], 22, 23);
   endtask
 
   // --------------------------------------------------------------------------
@@ -479,6 +505,38 @@ class cas_viterbi_tests extends cas_arb_tests;
   endtask
 
   // --------------------------------------------------------------------------
+  // Cycle windows
+  // --------------------------------------------------------------------------
+  // A window runs from a CYCLE read into start_reg to one into stop_reg, and
+  // it must take one cycle a bundle.
+  task automatic run_marked(cas_prog prog, logic [31:0] marks[$],
+                            output int mark_copy[logic [31:0]][$], output bit reached);
+    foreach (marks[index]) env.sb.mark(marks[index]);
+    env.load_program(prog);
+    env.run(prog, 200000, reached);
+    if (!reached) return;
+    mark_copy = env.sb.mark_index;
+    env.compare_state();
+  endtask
+
+  function void check_window(string what, int mark_copy[logic [31:0]][$], logic [31:0] start,
+                             logic [31:0] stop, int start_reg, int stop_reg);
+    longint cycles;
+    longint bundles;
+    env.checks++;
+    if (!mark_copy.exists(start) || !mark_copy.exists(stop) || mark_copy[start].size() != 1 ||
+        mark_copy[stop].size() != 1) begin
+      env.error($sformatf("%s: CYCLE reads not seen once each", what));
+      return;
+    end
+    cycles  = longint'(env.model.r[stop_reg]) - longint'(env.model.r[start_reg]);
+    bundles = mark_copy[stop][0] - mark_copy[start][0];
+    $display("%s: %0d bundles in %0d cycles", what, bundles, cycles);
+    if (cycles != bundles)
+      env.error($sformatf("%s: %0d cycles for %0d bundles, target no stall", what, cycles, bundles));
+  endfunction
+
+  // --------------------------------------------------------------------------
   // Kernel schedule without a stall
   // --------------------------------------------------------------------------
   // Eight steps of the schedule of the ISA between banks v2-v9 and v10-v17.
@@ -487,7 +545,7 @@ class cas_viterbi_tests extends cas_arb_tests;
   // vector source would stall on the VVACS one bundle before.
   task automatic vvacs_timing();
     cas_prog prog = frame();
-    logic [31:0] marks[2];
+    logic [31:0] marks[$];
     logic [31:0] words[$];
     int mark_copy[logic [31:0]][$];
     bit reached;
@@ -498,32 +556,17 @@ class cas_viterbi_tests extends cas_arb_tests;
     kernel_pointers(prog, DECISION_AREA);
     prog.one(cas_enc::m_imm("LW", 11, 5, 1));
     fill(prog, 4);
-    marks[0] = prog.here();
+    marks.push_back(prog.here());
     prog.one(cas_enc::csrr(20, cas_pkg::CSR_CYCLE));
     for (int step = 0; step < 8; step++) begin
       bit even = (step % 2 == 0);
       kernel_step(prog, even ? 2 : 10, even ? 10 : 2, even ? 11 : 3, even ? 3 : 11, step == 0);
     end
-    marks[1] = prog.here();
+    marks.push_back(prog.here());
     prog.one(cas_enc::csrr(21, cas_pkg::CSR_CYCLE));
     finish(prog);
-    foreach (marks[index]) env.sb.mark(marks[index]);
-    env.load_program(prog);
-    env.run(prog, 200000, reached);
-    if (!reached) return;
-    mark_copy = env.sb.mark_index;
-    env.compare_state();
-    env.checks++;
-    if (mark_copy[marks[0]].size() != 1 || mark_copy[marks[1]].size() != 1) begin
-      env.error("vvacs_timing: CYCLE reads not seen once each");
-    end else begin
-      longint cycles = longint'(env.model.r[21]) - longint'(env.model.r[20]);
-      longint bundles = mark_copy[marks[1]][0] - mark_copy[marks[0]][0];
-      $display("vvacs_timing: %0d bundles in %0d cycles", bundles, cycles);
-      if (cycles != bundles)
-        env.error($sformatf("vvacs_timing: %0d cycles for %0d bundles, target no stall", cycles,
-                            bundles));
-    end
+    run_marked(prog, marks, mark_copy, reached);
+    if (reached) check_window("vvacs_timing", mark_copy, marks[0], marks[1], 20, 21);
   endtask
 
   // --------------------------------------------------------------------------
