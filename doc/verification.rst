@@ -990,7 +990,10 @@ vvacs_hazards           VVACS to VVACS at distances 1 to 5 on the lower and the 
                         register and on the soft bits, the same sources written by the
                         vector ALU, MAC, VLD, LW, MUL and VRADD, the three results read by
                         the vector ALU, MAC, VEXTR, ADD, SW and VST, and steps in group
-                        orders 0, 2, 1, 3 and 3, 2, 1, 0
+                        orders 0, 2, 1, 3 and 3, 2, 1, 0. Then nine syllables whose ``vb``
+                        field is zero (VVACS with r0, VMOV, VABS, VNEG, VBCAST, VSHL, VINS,
+                        VEXTR, VRADD), each one bundle after a VVACS that writes v0, must
+                        take one cycle a bundle
 vvacs_masks             VVACS in element-mode tails of 5, 13, 3, 1 and 6 lanes, with the
                         ``pred`` field naming p1 to p3 set to 0, beside a predicated VADD.
                         STICKY set before the VVACS and cleared before the last step
