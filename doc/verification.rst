@@ -1038,6 +1038,38 @@ vvacs_illegal_cg  ILLEGAL bundle holding a VVACS with an odd ``vd``, a ``va`` of
 ``hazard_cg`` counts the implied upper register of a VVACS as a vector source
 and its ``vb`` field as a scalar source.
 
+Six rows of the mutant table were drawn with ``mutants/draw.py`` for this
+instruction: four from ``cas_vacs.sv`` (seed 61, test ``top_vvacs_steps``)
+and two from ``cas_dec_v.sv`` (seed 62, test ``top_vvacs_hazards``). The
+decode file holds the decode of every vector syllable, and the draw script
+cannot keep to the VVACS lines, so one of the two decode rows is not a VVACS
+line. The outcomes of ``mutants/run.py`` are listed below.
+
+=====  ==============================  ========  ============================================
+Row    Fault                           Outcome   Seen
+=====  ==============================  ========  ============================================
+M044   Result enable inverted          killed    Wrong decision word in the first step
+M045   Group compare inverted          killed    Wrong decision word in the first step
+M046   Group stuck at 0                killed    Wrong decision word in the first step
+M047   Upper old metric stuck at 0     killed    Wrong decision word in the first step
+M048   Vector read of ``vb`` always    killed    27 cycles for 19 bundles in the window of
+       requested                                 syllables without a ``vb`` source
+M049   Saturation enabled for VMUL     SURVIVED  Not a VVACS line. A VMUL product of two
+                                                 16-bit lanes lies within the 32-bit range,
+                                                 so enabling the clamp for VMUL is taken to
+                                                 change no result and no flag. The row is
+                                                 left with ``live`` set to ``no``
+=====  ==============================  ========  ============================================
+
+M048 survived the first version of ``vvacs_hazards``, which checked values only,
+and the cycle window was added for it. The five killed rows are live.
+
+All tests of this section passed on both builds against the first VVACS
+design, together with ``model_selftest``, every random top-level test of the
+list (whose programs now hold VVACS), both turbo kernel cases and the four
+VVACS cases of the decode bench (42 tests, ``dv/run_tests.py --only``). The
+cover points of this section were not measured by a coverage run.
+
 4 Cover points
 ==============
 
