@@ -1067,8 +1067,11 @@ and the cycle window was added for it. The five killed rows are live.
 All tests of this section passed on both builds against the first VVACS
 design, together with ``model_selftest``, every random top-level test of the
 list (whose programs now hold VVACS), both turbo kernel cases and the four
-VVACS cases of the decode bench (42 tests, ``dv/run_tests.py --only``). The
-cover points of this section were not measured by a coverage run.
+VVACS cases of the decode bench (42 tests, ``dv/run_tests.py --only``). A
+coverage run of the nine tests of this section on build M
+(``dv/run_tests.py --coverage``) hit all 52 bins of ``vvacs_cg``,
+``vvacs_source_cg`` and ``vvacs_illegal_cg``. Build N and the full list were
+not run with coverage.
 
 4 Cover points
 ==============
