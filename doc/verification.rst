@@ -1081,7 +1081,7 @@ M049   Saturation enabled for VMUL     SURVIVED  Not a VVACS line. A VMUL produc
                                                  16-bit lanes lies within the 32-bit range,
                                                  so enabling the clamp for VMUL is taken to
                                                  change no result and no flag. The row is
-                                                 left with ``live`` set to ``no``
+                                                 waived (``mutants/README.rst``, section 4)
 =====  ==============================  ========  ============================================
 
 M048 survived the first version of ``vvacs_hazards``, which checked values only,
