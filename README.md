@@ -24,7 +24,7 @@ as illegal.
               | 8 banks   |     cas_fetch  ITCM, align, loops, loop buffer |   |
               | arbiter   |     cas_decode steer, scoreboard, bypass,      |   |
               |   ^       |                commit, register files          |   |
-              |   |       |     cas_scalar   | cas_v0 MAC, ALU, extrinsic  |   |
+              |   |       |     cas_scalar   | cas_v0 MAC, ALU, ext, VVACS |   |
               |   |       |     cas_lsu x2   | cas_v1 ALU, permute, pack,  |   |
               |   |       |                  |        ACS                  |   |
               |   |       +------------------------------------------------+   |
@@ -45,7 +45,8 @@ as illegal.
   setup, CSRs and predicate logic.
 - V0: eight real or four complex 16x16 MACs a cycle into 32-bit accumulator
   pairs, rounding shifts with saturation, vector ALU, turbo extrinsic (build
-  M only).
+  M only), and the Viterbi add-compare-select VVACS for the tail-biting
+  convolutional code of rate 1/3 and constraint length 7, one a cycle.
 - V1: vector ALU, shuffles, soft-bit pack to 8, 6 and 4 bits and unpack,
   turbo forward and backward ACS (build M only).
 - Two address generators with post-increment, circular and bit-reversed
@@ -90,15 +91,20 @@ The test command is:
 make lint test elab formal mutants-ci coverage
 ```
 
-`make lint` runs Verilator and slang on both builds, `make test` runs the
-turbo model checks and every unit and top-level test in `dv/tests.list`,
-`make elab` checks both builds for latches, loops and undriven or multiply
-driven nets, `make formal` runs the proofs in `formal/`, and `make mutants-ci`
-runs the live rows of `mutants/table.tsv`, and `make coverage` measures the
-RTL's line and branch coverage and the cover bins over every test. `.ci/run`
-installs what is missing and runs these targets. `make synth` and `make pnr`
-run outside CI. The tools behind each target are listed in
-`tools/README.rst`.
+`make lint` runs Verilator and slang on both builds. `make test` builds every
+bench once with coverage instrumentation and runs the turbo and Viterbi model
+checks and every unit and top-level test in `dv/tests.list`, longest first by
+`dv/test_times.tsv` where it lists them. `make elab` checks both builds, and
+each laid-out unit alone with its build's parameters, for latches, loops,
+undriven or multiply driven nets and undriven output bits. `make formal` runs
+the proofs in `formal/`, and `make mutants-ci` runs the live rows of
+`mutants/table.tsv`, taking each row's run on the unchanged design from
+`make test`. `make coverage` reports the RTL's line and branch coverage and
+the cover bins of that run, and runs the tests itself only when the sources
+changed after it. `make test-times` records the run times of the last
+`make test`. `.ci/run` installs what is missing, runs these targets and prints
+each one's verdict and wall time. `make synth` and `make pnr` run outside CI.
+The tools behind each target are listed in `tools/README.rst`.
 
 ## Measured results
 
@@ -118,6 +124,9 @@ the customer's targets.
 | DMA channel share of DMA bank cycles over 10,000 cycles | within 10 percent | worst 0.5 percent (M), 1.1 percent (N) | `test` (`dma_share`, `dma_n_share`) |
 | DMA channel share of DMA bank cycles under full TCM load over 10,000 cycles | within 10 percent | worst 7.0 percent (M), 1.3 percent (N) | `test` (`top_dma_load`, `top_n_dma_load`) |
 | DMA AXI4 transactions outstanding | 8 reads and 8 writes | 8 and 8 | `test` (`dma_outstanding`) |
+| Viterbi decode kernel, tail-biting code of rate 1/3, K = 7, ACS loop | none given (ISA section 10.3 states four cycles a trellis step) | 4.000 cycles a step in both builds, decisions and decoded bits bit-exact with the fixed-point model, every clean full-scale block passing its CRC; 4.102 cycles a step under host load on the DTCM | `test` (`viterbi_kernel_mpdcch`, `viterbi_kernel_npdcch`, `viterbi_kernel_clean`, `viterbi_kernel_load` and their `_n_` versions) |
+| Viterbi decode of one control block (passes, best state, traceback) | none given | 18.8 to 23.6 cycles a decoded bit (K = 45 over two passes to K = 31 over three) | `test` (same tests) |
+| VVACS back to back in the kernel's slot schedule | none given (ISA section 10.3 states one a cycle) | 8 steps in 33 bundles and 33 cycles (both builds) | `test` (`top_vvacs_timing`, `top_n_vvacs_timing`) |
 | Fixed-point turbo loss at FER 0.01, rate 1/3, 8 half-iterations | within 0.3 dB | below 0.3 dB at 90 percent confidence (reduced run) | `test` (`dv/turbo/model/check_model.py`) |
 
 The full FER sweep (`dv/turbo/model/turbo_float.py --full`, outside CI, 10,000
@@ -149,13 +158,18 @@ proved the synthesized netlist of each build equal to its RTL, in 2,288 s
 (build M) and 2,901 s (build N).
 
 `make gate-test` runs the top-level test `smoke` on each build's synthesized
-netlist, and `make gate-reset` finds `host_irq`, `halted`, `fault`,
+netlist, once for each SRAM fill seed of `GATE_SEEDS` (1, 2 and 3 by
+default), and `make gate-reset` finds `host_irq`, `halted`, `fault`,
 `fault_addr`, `fault_synd` and every valid and ready of the host port and the
-system master known after a reset from X. Both pass in both builds. In
-`make gate-test` the SRAM models start with random words, as SRAM does at
-power-up, because the fetch unit scans a whole two-line ITCM window for a
-loop of no trips, and unwritten words past the program carried X into the
-fetch PC in the gate-level run. `make gate-reset` starts them at X.
+system master known after a reset from X. Both pass in both builds, `make gate-test` with all three
+fill seeds (netlists of the RTL before VVACS). In `make gate-test` the SRAM
+models start with random words, as SRAM does at power-up, because the fetch
+unit scans a whole two-line ITCM window for a loop of no trips, and unwritten
+words past the program carried X into the fetch PC in the gate-level run.
+`make gate-reset` starts them at X. The top-level random tests fill the ITCM
+beyond the program and the DTCM the program leaves unused with random words
+and compare the whole DTCM with the model, and no effect of a word that is
+never committed has been seen.
 
 Past 40,000 cells the design is laid out unit by unit (`make pnr-units` with
 `FLOW_BUILD=m` or `FLOW_BUILD=n`), from one flow configuration and one SDC,
@@ -236,9 +250,6 @@ The known issues are listed below, one line each with its reason.
 - At synthesis the fetch unit's paths to its loop registers and its queue
   entries miss the clock by up to 444 ps (build M) and 535 ps (build N) with
   ideal clocks and wires by fan-out, although the layout estimate meets it.
-- `make gate-test` passes with the SRAM models filled from seed 1 only. The
-  fetch unit acts speculatively on whatever words follow a program in the
-  ITCM window, and other fills have not been run at gate level.
 - The loop overhead target is missed by one cycle in the first-run cases of
   a count of 0 listed above, so `top_loop_sweep_strict` and
   `top_n_loop_sweep_strict` and five grid tests of the fetch bench are known
@@ -249,6 +260,14 @@ The known issues are listed below, one line each with its reason.
   EX2, for armed DMA and doorbell events, and for the cycles around a host
   write to the IRQ page. An entry one cycle early or late is caught by
   `top_irq_latency` and `top_irq_lines`, not always by the random tests.
-- Two debug rules of the interface specification are not tested at the top
-  level: the cause DEBUG when a halt request and a breakpoint stop the core at
-  the same bundle, and the cause kept across a `DBG_PC` write.
+- In `top_debug_break_halt` a halt request that arrives while the HALT write
+  is still on the register bus can stop the core before or after the
+  breakpoint, which the ports cannot tell apart, so those stops are checked
+  to read DEBUG or BREAK only.
+- The Viterbi kernel is built for each block with its size and pass count as
+  constants, and runs with no interrupt, DMA transfer or debug halt in its
+  loop. The kernel's NumPy model and the VVACS of the ISA model are written
+  from the same specification section, so a misreading shared by both is
+  caught only by the CRC of the clean blocks.
+- The mutant row M049 (VMUL marked as a sticky writer) survives and is waived
+  with its reason in `mutants/README.rst`.
