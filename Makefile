@@ -151,6 +151,35 @@ pnr-units:
 	if [ -n "$$failed" ]; then echo "pnr-units: failed:$$failed"; exit 1; fi
 
 # ----------------------------------------------------------------------------
+# Port budgets of the unit layouts, outside CI (flow-budgets)
+# ----------------------------------------------------------------------------
+# budgets-timing synthesizes the whole build with every unit of pnr-units kept
+# in place, and times the arrival and required times at every unit port bit.
+# budgets derives syn/budgets.tcl from both builds' reports (run
+# budgets-timing for m and n first), and budgets-check fails on a connection
+# between units whose two budgets do not fit the period, on a port without a
+# budget, on a split point outside the net's window and on a missing or cut
+# report. budgets-check reads the last budgets-timing run and does not make one.
+BUDGET_UNITS    = $(sort $(FLOW_UNITS_$(FLOW_BUILD)) $(FLOW_SHARED_UNITS))
+BUDGET_DIR      = $(BUILD)/synth/$(FLOW_BUILD)/cas_top_$(FLOW_BUILD)_units
+BUDGET_REPORT   = $(BUDGET_DIR)/boundary.rpt
+BUDGET_REPORTS  = $(foreach b,$(BUILDS),$(BUILD)/synth/$(b)/cas_top_$(b)_units/boundary.rpt)
+
+.PHONY: budgets-timing budgets budgets-check
+
+budgets-timing:
+	CAS_KEEP_IN_PLACE='$(BUDGET_UNITS)' \
+	  $(call synthesize,$(FLOW_BUILD),cas_top_$(FLOW_BUILD),rtl/cas_$(FLOW_BUILD).f,$(BUDGET_DIR),rst_n,,,medium)
+	$(call boundary_timing,$(FLOW_BUILD),cas_top_$(FLOW_BUILD),$(BUDGET_DIR)/cas_top_$(FLOW_BUILD).v, \
+	  $(BUDGET_REPORT),$(BUDGET_UNITS))
+
+budgets:
+	$(PYTHON) syn/derive_budgets.py --sdc syn/cas_top.sdc --out syn/budgets.tcl $(BUDGET_REPORTS)
+
+budgets-check:
+	$(PYTHON) syn/check_budgets.py --sdc syn/cas_top.sdc --budgets syn/budgets.tcl $(BUDGET_REPORT)
+
+# ----------------------------------------------------------------------------
 # Gate-level runs of a whole build's netlist, outside CI
 # ----------------------------------------------------------------------------
 # gate-test runs one top-level test on the netlist that make synth wrote for

@@ -30,10 +30,71 @@ foreach port [all_inputs] {
   }
 }
 
-set_input_delay  -max $input_max  -clock clk $data_inputs
 set_input_delay  -min $input_min  -clock clk $data_inputs
-set_output_delay -max $output_max -clock clk [all_outputs]
 set_output_delay -min $output_min -clock clk [all_outputs]
+
+# ----------------------------------------------------------------------------
+# Maximum port budgets
+# ----------------------------------------------------------------------------
+# A top (cas_top_m, cas_top_n) faces the outside of the design, so its ports
+# keep the uniform budgets above. A unit laid out alone takes the maximum delay
+# of each port from syn/budgets.tcl, which syn/derive_budgets.py writes from
+# the whole-build timing (make budgets-timing for each build, then make
+# budgets); the minimum (hold) budgets above are not changed. Each budget
+# follows one of the rules below, named in budgets.tcl beside its figure.
+#
+# split: a port wired to a port of another unit. The net has a window in the
+#   whole build, from its latest arrival A to the earliest required time R of
+#   its loads on the receiving side, both counted from the launching edge, and
+#   the path through it must fit the period less the uncertainty, P - unc.
+#   The net is split at one point s: the receiver's input delay is s and the
+#   sender's output delay P - unc - s, so that the two budgets together
+#   (X + Y = P - unc) leave the whole path inside the period. The slack of
+#   the window, R - A, is shared in proportion to the delay on each side,
+#   s = A + (R - A) * A / (A + P - unc - R), because a side that spends more
+#   of the path gains more from layout and loses more to it; but each side
+#   keeps at least budget_margin, s in [A + budget_margin, R - budget_margin],
+#   for what layout adds to the whole-build estimate (wires to the die edge,
+#   port buffers, clock skew). A bus takes the latest split of its bits at an
+#   input and the earliest at an output, unless that leaves a bit outside its
+#   window; then its bits are budgeted one by one. A unit laid out once for
+#   both builds takes the larger budget of the two.
+# top: a port wired straight to a port of the top, which faces the outside
+#   of the design: it takes the top's own uniform budget (input_max,
+#   output_max), as that port does.
+# untimed: no timed path reaches the net (an input) or leaves it (an output)
+#   in the whole build, as for a constant, an output that only untimed logic
+#   reads, or the asynchronous interrupt lines: the uniform budget stays.
+# reset: the block reset rst, from the top's rst_n through the top's one glue
+#   inverter. It is not timed before the clock tree (see below), so the
+#   whole build has no window for it; time_ports.tcl gives it the top's
+#   uniform budget, as the top's rst_n would take.
+#
+# syn/check_budgets.py (make budgets-check) checks every connection between
+# units against the period and every split point against its window with
+# budget_margin.
+set budget_margin  150
+
+set design_name [expr {[info exists ::env(DESIGN_NAME)] ? $::env(DESIGN_NAME) : ""}]
+if {[string match "cas_top_*" $design_name]} {
+  set_input_delay  -max $input_max  -clock clk $data_inputs
+  set_output_delay -max $output_max -clock clk [all_outputs]
+} else {
+  if {![info exists ::env(CAS_BUDGETS)] || ![info exists ::env(CAS_BUILD)]} {
+    error "cas_top.sdc: unit $design_name without CAS_BUDGETS and CAS_BUILD"
+  }
+  source [file join [file dirname $::env(CAS_BUDGETS)] port_budgets.tcl]
+  cas_budgets_load
+  if {![cas_budgets_unit $::env(CAS_BUILD) $design_name]} {
+    error "cas_top.sdc: $design_name has no budgets for build $::env(CAS_BUILD) in $::env(CAS_BUDGETS)"
+  }
+  dict for {delay ports} [cas_budgets_group $::env(CAS_BUILD) $design_name input $data_inputs] {
+    set_input_delay -max $delay -clock clk $ports
+  }
+  dict for {delay ports} [cas_budgets_group $::env(CAS_BUILD) $design_name output [all_outputs]] {
+    set_output_delay -max $delay -clock clk $ports
+  }
+}
 
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 10 [all_outputs]

@@ -17,6 +17,11 @@ export VERILOG_FILES        = $(addprefix $(CAS_ROOT)/,$(CAS_FILES))
 export VERILOG_INCLUDE_DIRS = $(addprefix $(CAS_ROOT)/,$(CAS_INCS))
 export VERILOG_DEFINES      = -D CAS_ASAP7_MACROS
 export SDC_FILE             = $(CAS_ROOT)/syn/cas_top.sdc
+
+# The SDC and time_ports.tcl give a unit the maximum port budgets of its build
+# from budgets.tcl (see cas_top.sdc).
+export CAS_BUILD
+export CAS_BUDGETS          = $(CAS_ROOT)/syn/budgets.tcl
 export SYNTH_HDL_FRONTEND   = slang
 
 # ----------------------------------------------------------------------------
