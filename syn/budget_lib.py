@@ -137,7 +137,7 @@ def read_sdc(path, problems):
             problems.append(f"{path}: no 'set {name} N'")
             continue
         values[name] = float(match.group(1))
-    for name in ("input_max", "output_max"):
+    for name in ("input_max", "output_max", "input_min", "output_min"):
         match = re.search(rf"^set\s+{name}\s+\[expr\s+\{{(\d+(?:\.\d+)?)\s*\*\s*\$clock_period\}}\]\s*$",
                           text, re.M)
         if not match:

@@ -51,6 +51,8 @@ def bit_budgets(bits, sdc, problems, joint=None):
     margin = sdc["budget_margin"]
     input_max = sdc["input_max_share"] * period
     output_max = sdc["output_max_share"] * period
+    input_min = sdc["input_min_share"] * period
+    output_min = sdc["output_min_share"] * period
 
     outputs = {(b.module, b.bit): b for b in bits if b.direction == "output"}
 
@@ -71,14 +73,18 @@ def bit_budgets(bits, sdc, problems, joint=None):
                 narrow.append(f"{b.module} {b.bit}: window {arrival:.1f} to {required:.1f} ps")
             splits[key] = (point, "split", (arrival, required))
         else:
-            # No timed path crosses the net in the whole build: the midpoint,
-            # kept a margin from the one end that is timed.
-            point = round(budget / 2, 1)
-            if b.arrival is not None:
-                point = max(point, b.arrival + margin)
-            if b.required is not None:
-                point = min(point, b.required - margin)
-            splits[key] = (point, "untimed", None)
+            # No timed path crosses the net in the whole build. Where nothing
+            # timed reads it, the sender need only settle within the cycle
+            # (its output delay is the minimum budget); where nothing timed
+            # drives it, the receiver may take it at the minimum budget; where
+            # neither, the midpoint.
+            if required is None and arrival is not None:
+                point = budget - output_min
+            elif arrival is None and required is not None:
+                point = input_min
+            else:
+                point = budget / 2
+            splits[key] = (round(point, 1), "untimed", None)
 
     result = {}
     for b in bits:
@@ -102,7 +108,7 @@ def bit_budgets(bits, sdc, problems, joint=None):
             elif b.far_tops():
                 result[key] = (input_max, "top", None)
             else:
-                result[key] = (input_max, "untimed", None)
+                result[key] = (input_min if b.arrival is None else input_max, "untimed", None)
             if "const" in b.far and not senders:
                 # An output that nothing drives in the source (the register
                 # bus promise, for now) is an input of the kept module in the
@@ -118,7 +124,7 @@ def bit_budgets(bits, sdc, problems, joint=None):
             elif b.far_tops():
                 result[key] = (output_max, "top", None)
             else:
-                result[key] = (output_max, "untimed", None)
+                result[key] = (output_min if b.required is None else output_max, "untimed", None)
     return result, narrow
 
 
