@@ -62,9 +62,15 @@ set_output_delay -min $output_min -clock clk [all_outputs]
 # top: a port wired straight to a port of the top, which faces the outside
 #   of the design: it takes the top's own uniform budget (input_max,
 #   output_max), as that port does.
-# untimed: no timed path reaches the net (an input) or leaves it (an output)
-#   in the whole build, as for a constant, an output that only untimed logic
-#   reads, or the asynchronous interrupt lines: the uniform budget stays.
+# untimed: no timed path crosses the net in the whole build (a constant, an
+#   output that nothing timed reads, such as the trace port, or a bit that a
+#   build does not use). An output that nothing timed reads need only settle
+#   within the cycle, so its maximum delay is the minimum budget
+#   (output_min); an input that nothing timed drives is taken at the minimum
+#   budget (input_min). Between two units the split keeps X + Y = P - unc:
+#   at the minimum budget of the timed side, or at the midpoint where neither
+#   side is timed. An input that a timed source drives but nothing timed
+#   reads keeps input_max.
 # reset: the block reset rst, from the top's rst_n through the top's one glue
 #   inverter. It is not timed before the clock tree (see below), so the
 #   whole build has no window for it; time_ports.tcl gives it the top's
