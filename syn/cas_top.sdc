@@ -62,15 +62,15 @@ set_output_delay -min $output_min -clock clk [all_outputs]
 # top: a port wired straight to a port of the top, which faces the outside
 #   of the design: it takes the top's own uniform budget (input_max,
 #   output_max), as that port does.
-# untimed: no timed path crosses the net in the whole build (a constant, an
-#   output that nothing timed reads, such as the trace port, or a bit that a
-#   build does not use). An output that nothing timed reads need only settle
-#   within the cycle, so its maximum delay is the minimum budget
-#   (output_min); an input that nothing timed drives is taken at the minimum
-#   budget (input_min). Between two units the split keeps X + Y = P - unc:
-#   at the minimum budget of the timed side, or at the midpoint where neither
-#   side is timed. An input that a timed source drives but nothing timed
-#   reads keeps input_max.
+# untimed: no timed path of the whole build crosses the net: a constant, an
+#   output that nothing timed reads (the trace port, the low bits of an
+#   address that the reader drops), or a bit that a build does not use. The
+#   other side takes no time from such a port, so its maximum delay is 0: an
+#   input arrives at the edge, an output need only settle within the cycle.
+#   A bus that also carries timed bits takes the budget of those bits.
+#   make budgets-check counts such connections apart, as they have no path
+#   to fit. An input that a timed source drives but that nothing timed reads
+#   keeps input_max, and an output read only by untimed logic output_max.
 # reset: the block reset rst, from the top's rst_n through the top's one glue
 #   inverter. It is not timed before the clock tree (see below), so the
 #   whole build has no window for it; time_ports.tcl gives it the top's

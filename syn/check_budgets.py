@@ -13,7 +13,9 @@ fails on
 - a port bit of a unit (but the clock) without a maximum budget;
 - a connection between two units whose budgets together leave the path more
   than the period less the uncertainty: receiver's input delay X plus
-  sender's output delay Y below P - unc;
+  sender's output delay Y below P - unc (a connection that no timed path of
+  the whole build crosses, a constant or a bit that nothing timed reads, has
+  no path to fit, and is counted apart);
 - a split point outside the net's window in the whole build, with the margin
   of the SDC: the sender's required time at the port, P - unc - Y, before the
   net's latest arrival plus the margin, or the receiver's assumed arrival X
@@ -63,7 +65,7 @@ def main():
 
     # Every connection between units fits the period, and its split lies in
     # the net's window.
-    connections, worst_fit, worst_send, worst_recv = 0, None, None, None
+    connections, untimed, worst_fit, worst_send, worst_recv = 0, 0, None, None, None
     for b in bits:
         if b.direction != "input" or b.bit in CLOCK_PORTS:
             continue
@@ -76,16 +78,20 @@ def main():
             y = budget_of(budgets, build, sender_module, "output", sender_bit)
             if x is None or y is None:
                 continue  # reported above
-            connections += 1
             name = f"{sender_module} {sender_bit} -> {b.module} {b.bit}"
+            if sender.arrival is None or sender.required is None or b.required is None:
+                # No timed path of the whole build crosses the net: a
+                # constant, or a bit that nothing timed reads. Its budgets
+                # must be those of the rule untimed.
+                untimed += 1
+                continue
+            connections += 1
             spare = x[0] + y[0] - budget
             if worst_fit is None or spare < worst_fit[0]:
                 worst_fit = (spare, name)
             if spare < -EPSILON:
                 problems.append(f"{name}: X {x[0]:.1f} + Y {y[0]:.1f} ps leaves the path "
                                 f"{-spare:.1f} ps more than P - unc = {budget:g} ps")
-            if sender.arrival is None or b.required is None:
-                continue  # no timed path through the net in the whole build
             # The window runs from the arrival at the sender's port to the
             # required time at the receiver's; glue cells that synthesis put
             # between kept units count on the receiver's side.
@@ -104,7 +110,8 @@ def main():
                                 f"{recv_room:.1f} ps before its required time {b.required:.1f} ps, "
                                 f"less than the margin {margin:g} ps")
 
-    print(f"check_budgets.py: build {build}, {len(bits)} port bits, {connections} connections between units")
+    print(f"check_budgets.py: build {build}, {len(bits)} port bits, {connections} timed connections "
+          f"between units, {untimed} that no timed path crosses")
     print(f"  period less uncertainty {budget:g} ps, margin {margin:g} ps")
     if worst_fit:
         print(f"  least X + Y - (P - unc): {worst_fit[0]:.1f} ps ({worst_fit[1]})")

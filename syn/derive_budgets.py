@@ -24,6 +24,9 @@ from budget_lib import CLOCK_PORTS, port_of, read_report, read_sdc
 
 SHARED_UNITS = ("cas_scalar", "cas_mpu", "cas_sync")
 RESET_PORTS = {"rst"}
+# The maximum delay of a port through which no timed path of the whole build
+# runs: the other side takes no time.
+UNTIMED = 0.0
 
 
 def split_point(arrival, required, budget, margin):
@@ -73,18 +76,9 @@ def bit_budgets(bits, sdc, problems, joint=None):
                 narrow.append(f"{b.module} {b.bit}: window {arrival:.1f} to {required:.1f} ps")
             splits[key] = (point, "split", (arrival, required))
         else:
-            # No timed path crosses the net in the whole build. Where nothing
-            # timed reads it, the sender need only settle within the cycle
-            # (its output delay is the minimum budget); where nothing timed
-            # drives it, the receiver may take it at the minimum budget; where
-            # neither, the midpoint.
-            if required is None and arrival is not None:
-                point = budget - output_min
-            elif arrival is None and required is not None:
-                point = input_min
-            else:
-                point = budget / 2
-            splits[key] = (round(point, 1), "untimed", None)
+            # No timed path crosses the net in the whole build: neither side
+            # takes time from the other (see the rule untimed).
+            splits[key] = (None, "untimed", None)
 
     result = {}
     for b in bits:
@@ -102,29 +96,33 @@ def bit_budgets(bits, sdc, problems, joint=None):
             if len(senders) > 1:
                 problems.append(f"{b.module} {b.bit}: driven from {len(senders)} unit outputs")
                 continue
-            if senders:
+            if senders and splits[senders[0]][0] is not None:
                 point, rule, window = splits[senders[0]]
                 result[key] = (point, rule, window)
-            elif b.far_tops():
+            elif b.far_tops() and not senders:
                 result[key] = (input_max, "top", None)
+            elif b.arrival is None or b.required is None:
+                result[key] = (UNTIMED, "untimed", None)
             else:
-                result[key] = (input_min if b.arrival is None else input_max, "untimed", None)
+                result[key] = (input_max, "untimed", None)
             if "const" in b.far and not senders:
                 # An output that nothing drives in the source (the register
                 # bus promise, for now) is an input of the kept module in the
                 # whole build, and an output of the unit laid out alone.
-                result[(b.module, "output", b.bit)] = (output_max, "untimed", None)
+                result[(b.module, "output", b.bit)] = (UNTIMED, "untimed", None)
         else:
-            if (b.module, b.bit) in splits:
+            if (b.module, b.bit) in splits and splits[(b.module, b.bit)][0] is not None:
                 point, rule, window = splits[(b.module, b.bit)]
                 delay = round(budget - point, 1)
                 if b.far_tops() and output_max > delay:
                     delay, rule = output_max, "top"
                 result[key] = (delay, rule, window)
-            elif b.far_tops():
+            elif b.far_tops() and b.required is not None:
                 result[key] = (output_max, "top", None)
+            elif b.arrival is None or b.required is None:
+                result[key] = (UNTIMED, "untimed", None)
             else:
-                result[key] = (output_min if b.required is None else output_max, "untimed", None)
+                result[key] = (output_max, "untimed", None)
     return result, narrow
 
 
