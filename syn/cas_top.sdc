@@ -55,10 +55,12 @@ set_output_delay -min $output_min -clock clk [all_outputs]
 #   of the path gains more from layout and loses more to it; but each side
 #   keeps at least budget_margin, s in [A + budget_margin, R - budget_margin],
 #   for what layout adds to the whole-build estimate (wires to the die edge,
-#   port buffers, clock skew). A bus takes the latest split of its bits at an
-#   input and the earliest at an output, unless that leaves a bit outside its
-#   window; then its bits are budgeted one by one. A unit laid out once for
-#   both builds takes the larger budget of the two.
+#   port buffers, clock skew). Each bit of a bus has its own budget, and a
+#   bus whose bits all have the same is budgeted whole; the largest budget of
+#   a bus on every bit would take time from the paths inside the unit between
+#   a late input bit and an early output bit. A net that a unit laid out once
+#   for both builds sends or receives is split once, at the window that both
+#   builds leave it.
 # top: a port wired straight to a port of the top, which faces the outside
 #   of the design: it takes the top's own uniform budget (input_max,
 #   output_max), as that port does.

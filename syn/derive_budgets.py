@@ -193,8 +193,8 @@ def main():
             for (direction, bit), (delay, rule, windows) in merged.items():
                 per_build[build][(unit, direction, bit)] = (delay, rule, windows)
 
-    # A port takes one budget, the largest of its bits, unless that leaves a
-    # bit outside its window; then each bit keeps its own.
+    # A port takes one budget where all its bits have the same; otherwise
+    # each bit keeps its own.
     lines = []
     counts = defaultdict(int)
     for build in sorted(per_build):
@@ -208,7 +208,11 @@ def main():
             for _, value in members:
                 window = value[2]
                 windows += window if isinstance(window, list) else ([window] if window else [])
-            if all(fits_window(delay, direction, w, budget, margin) for w in windows):
+            # Bits of one bus that differ keep their own budgets: the largest
+            # of them on every bit would take time from the paths inside the
+            # unit between a late input bit and an early output bit.
+            same = max(value[0] for _, value in members) - min(value[0] for _, value in members) < 0.05
+            if same and all(fits_window(delay, direction, w, budget, margin) for w in windows):
                 lines.append((build, module, direction, port, delay, rule))
                 counts[rule] += 1
                 continue
