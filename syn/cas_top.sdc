@@ -70,6 +70,9 @@ set_output_delay -min $output_min -clock clk [all_outputs]
 #   other side takes no time from such a port, so its maximum delay is 0: an
 #   input arrives at the edge, an output need only settle within the cycle.
 #   A bus that also carries timed bits takes the budget of those bits.
+#   A bit that the whole build lacks, of a bus that it has (an interface port
+#   of a unit laid out alone takes the interface's default width, wider than
+#   build N's DTCM rows), is untimed too (port_budgets.tcl).
 #   make budgets-check counts such connections apart, as they have no path
 #   to fit. An input that a timed source drives but that nothing timed reads
 #   keeps input_max, and an output read only by untimed logic output_max.

@@ -34,6 +34,9 @@ proc cas_budgets_unit {build unit} {
 # take it, so that each delay is set once.
 proc cas_budgets_group {build unit direction ports} {
   set groups [dict create]
+  if {![dict exists $cas_budgets::entries $build $unit $direction]} {
+    dict set cas_budgets::entries $build $unit $direction [dict create]
+  }
   set missing {}
   foreach port $ports {
     set name [get_full_name $port]
@@ -46,6 +49,15 @@ proc cas_budgets_group {build unit direction ports} {
       }
     }
     if {$key eq ""} {
+      # A bit that the whole build does not have, of a bus that it has: an
+      # interface port of a unit laid out alone takes the interface's default
+      # width, which can be wider than the build's (the DTCM rows of build
+      # N). No path of the whole build runs through it: rule untimed.
+      set bus [dict filter [dict get $cas_budgets::entries $build $unit $direction] key "$base\\\[*"]
+      if {$name ne $base && [dict size $bus] > 0} {
+        dict lappend groups 0.0 $port
+        continue
+      }
       lappend missing $name
       continue
     }
