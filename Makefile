@@ -179,7 +179,7 @@ pnr-units:
 	if [ -n "$$failed" ]; then echo "pnr-units: failed:$$failed"; exit 1; fi
 
 # ----------------------------------------------------------------------------
-# Port budgets of the unit layouts, outside CI (flow-budgets)
+# Port budgets of the unit layouts, outside CI
 # ----------------------------------------------------------------------------
 # budgets-timing synthesizes the whole build with every unit of pnr-units kept
 # in place, and times the arrival and required times at every unit port bit.
