@@ -53,7 +53,7 @@ gate_simulation = tools/gate_sim.sh $(1) $(2) $(3) $(4) $(5)
 layout_check = $(PYTHON) tools/check_layout.py $(1) $(2)
 
 # ----------------------------------------------------------------------------
-# Port budgets: whole-build times at the unit ports (flow-budgets)
+# Port budgets: whole-build times at the unit ports
 # ----------------------------------------------------------------------------
 # Takes the build, the top, the netlist synthesized with the units kept in
 # place, the report to write and the unit modules. The report is read by
