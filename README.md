@@ -143,19 +143,19 @@ failures listed in `dv/known_failures.txt`, and `make coverage` measured
 `rtl/chk` run in every top-level test. The two tests added after that run,
 `top_debug_edges` and `top_n_debug_edges`, pass when run on their own.
 
-`make synth` maps build M with the DMA to 227,159 cells (107,843 um2 with the
-SRAM macros) and build N to 219,051 cells (106,887 um2) at the slow corner.
+`make synth` maps build M with the DMA to 231,170 cells (108,427 um2 with the
+SRAM macros) and build N to 226,553 cells (107,746 um2) at the slow corner.
 Timed with ideal clocks and wires by fan-out, before any buffering, the worst
-setup slack is -444 ps in build M, from the ITCM's odd-macro select to the
-fetch line's loop registers, and -535 ps in build N, from the fetch line's
-`f2_pc` to the fetch queue's entries. The synthesis estimate of the layout
-(wires, clock tree and port buffers) puts the same netlists at +22 ps and
-+6 ps, on a path from the decode unit's operand registers to the fetch
-line's loop registers. Only a routed layout is sign-off. `make synth-glue`
+setup slack is -438 ps in build M, from the fetch queue's head to the fetch
+line's loop registers, and -664 ps in build N, from the fetch queue's head to
+the fetch line's `pc`. The synthesis estimate of the layout (wires, clock
+tree and port buffers) puts the same netlists at +105 ps and +93 ps. Only a
+routed layout is sign-off. `make synth-glue`
 synthesizes each build with every unit of `make pnr-units` as a black box
 and leaves one cell, the inverter of `rst_n` at the top. `make equiv-synth`
-proved the synthesized netlist of each build equal to its RTL, in 2,288 s
-(build M) and 2,901 s (build N).
+proved the synthesized netlist of each build equal to its RTL before VVACS,
+in 2,288 s (build M) and 2,901 s (build N), and was not run again on the
+present RTL.
 
 `make gate-test` runs the top-level test `smoke` on each build's synthesized
 netlist, once for each SRAM fill seed of `GATE_SEEDS` (1, 2 and 3 by
@@ -178,39 +178,61 @@ both builds but the inverter of `rst_n` at each top, and all 27 SRAM macros
 (16 in `cas_dtcm`, the 8 ITCM macros and the loop buffer in `cas_fetch`, 2
 pool macros in `cas_dma`). `cas_scalar`, `cas_mpu` and the interrupt
 synchronizer `cas_sync` take no build parameter, so one layout serves both
-builds. `cas_fetch` declares the build parameter but does not use it, and
-its two layouts are the same. The port delays of a unit are the SDC's
-budgets (40 percent of the period for the maximum, 5 percent for the
-minimum), counted from the clock at a register of median latency once the
-clock tree is built, or from the clock port in a unit without registers
-(`cas_dma_axi`). The results of each unit are listed below. A passed layout
-routed every net with no DRC violation, gave every port but the clock a
-minimum and a maximum delay, and met setup and hold at both corners.
-Equivalence is that of the routed netlist with the RTL (`make equiv`).
+builds. The maximum port delays of a unit come from `syn/budgets.tcl`,
+which `make budgets` derives from the whole-build timing that
+`make budgets-timing` writes for each build, with the units kept in place.
+Each net between units is split so that the receiver's input delay and the
+sender's output delay add up to the period less the uncertainty, with the
+slack of the net's window shared in proportion to the delay on each side and
+at least 150 ps left to each side. Ports wired to the top and the reset keep
+the top's 40 percent, ports through which no timed path runs take none, and
+every minimum stays 5 percent (the rules and their reasons are in
+`syn/cas_top.sdc`). `make budgets-check FLOW_BUILD=m|n` checks every
+connection between units against the period and every split against its
+window. The delays count from the clock at a register of median latency
+once the clock tree is built, or from the clock port in a unit without
+registers (`cas_dma_axi`). The results of each unit are listed below. A
+passed layout routed every net with no DRC violation, gave every port but
+the clock a minimum and a maximum delay, and met setup and hold at both
+corners. Equivalence is that of the routed netlist with the RTL
+(`make equiv`), from any power-up state. `cas_v0`, `cas_decode`, `cas_mpu`,
+`cas_dma` and `cas_fetch` were laid out on the present RTL, and the other
+units on the RTL before VVACS and before the system and debug pages drove
+their unread `promise` output low, which no other unit's RTL changes. Two
+budget files were used, the one committed now for every unit but `cas_v0`,
+whose budgets are the same in both.
 
 | Unit | Build | Cells after routing | Area (um2) | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) | Layout | Equivalence |
 |---|---|---|---|---|---|---|---|---|---|
-| `cas_dtcm` (with its SRAM macros) | M | 13,677 | 55,574 | +53.8 | +108.2 | +333.6 | +23.0 | passed | proved |
-| `cas_dtcm` (with its SRAM macros) | N | 17,471 | 55,903 | +63.0 | +113.9 | +336.2 | +28.4 | passed | proved |
-| `cas_v0` | M | 25,841 | 3,165 | +57.1 | +119.1 | +999.7 | +28.6 | passed | proved |
-| `cas_v0` | N | 23,171 | 2,823 | +46.0 | +111.3 | +999.7 | +27.7 | passed | proved |
-| `cas_v1` | M | 16,699 | 1,926 | +140.2 | +117.6 | +1047.0 | +28.0 | passed | proved |
-| `cas_v1` | N | 13,281 | 1,482 | +179.0 | +114.6 | +1064.4 | +29.7 | passed | proved |
-| `cas_scalar` | M and N | 5,008 | 612 | +99.7 | +118.9 | +1020.8 | +27.9 | passed | proved |
-| `cas_sync` | M and N | 163 | 20 | +1660.8 | +131.1 | +1792.3 | +32.1 | passed | proved |
-| `cas_dma_axi` | M | 57 | 3 | +435.5 | +303.6 | +524.4 | +289.1 | passed | proved |
-| `cas_dma_ahb` | N | 948 | 97 | +290.9 | +122.2 | +452.2 | +30.6 | passed | proved |
-| `cas_fetch` (with the ITCM and loop buffer macros) | M | 40,225 | 28,618 | +52.7 | +84.4 | +336.7 | +24.8 | passed | not finished |
-| `cas_fetch` (with the ITCM and loop buffer macros) | N | 40,225 | 28,618 | +52.7 | +84.4 | +336.7 | +24.8 | passed | not finished |
-| `cas_decode` | M | 104,450 | 12,942 | -650.9 | +107.1 | -18.5 | +27.6 | failed (setup) | proved |
-| `cas_decode` | N | 104,193 | 12,785 | -716.7 | +100.8 | -43.7 | +28.5 | failed (setup) | proved |
-| `cas_lsu` | M | 38,889 | 4,526 | +50.8 | +104.3 | +340.2 | +25.2 | passed | proved |
-| `cas_lsu` | N | 38,538 | 4,470 | +23.4 | +106.8 | +337.9 | +24.2 | passed | proved |
-| `cas_mpu` | M and N | 23,687 | 2,938 | -69.5 | +118.4 | +261.7 | +29.1 | failed (setup) | proved |
-| `cas_dma` (with its pool macros) | M | 40,650 | 5,216 | +118.8 | +88.7 | +371.5 | +26.2 | passed | not proved (no answer) |
-| `cas_dma` (with its pool macros) | N | 40,938 | 5,268 | +146.0 | +87.8 | +379.2 | +22.8 | passed | not proved (no answer) |
-| `cas_sys` | M | 8,596 | 937 | +42.7 | +115.4 | +327.2 | +27.4 | passed | proved |
-| `cas_sys` | N | 8,520 | 933 | +40.4 | +109.4 | +323.5 | +28.7 | passed | proved |
+| `cas_dtcm` (with its SRAM macros) | M | 16,745 | 55,831 | -146.4 | +114.8 | +154.2 | +25.1 | failed (setup) | proved |
+| `cas_dtcm` (with its SRAM macros) | N | -- | -- | -- | -- | -- | -- | stopped in routing (-570.2 WC after clock-tree synthesis) | not run |
+| `cas_v0` | M | 31,134 | 3,844 | +7.9 | +108.4 | +144.6 | +27.6 | passed | proved (255 s) |
+| `cas_v0` | N | 27,531 | 3,402 | +12.4 | +109.7 | +154.2 | +27.7 | passed | proved (236 s) |
+| `cas_v1` | M | 15,840 | 1,850 | +233.4 | +121.2 | +392.8 | +27.3 | passed | proved |
+| `cas_v1` | N | 12,048 | 1,383 | +217.7 | +121.9 | +369.2 | +29.9 | passed | proved |
+| `cas_scalar` | M and N | 4,999 | 605 | +83.3 | +120.3 | +169.1 | +27.6 | passed | proved |
+| `cas_sync` | M and N | 163 | 20 | +79.9 | +131.4 | +163.0 | +32.0 | passed | proved |
+| `cas_dma_axi` | M | 57 | 3 | +436.0 | +303.6 | +524.5 | +289.1 | passed | proved |
+| `cas_dma_ahb` | N | 949 | 98 | +20.0 | +121.5 | +62.8 | +29.9 | passed | proved |
+| `cas_fetch` (with the ITCM and loop buffer macros) | M | 39,089 | 28,542 | -49.8 | +114.3 | +2.5 | +27.8 | failed (setup) | not finished |
+| `cas_fetch` (with the ITCM and loop buffer macros) | N | -- | -- | -- | -- | -- | -- | not run | not run |
+| `cas_decode` | M | 98,624 | 12,360 | -61.0 | +105.8 | -25.4 | +26.0 | failed (setup) | not finished |
+| `cas_decode` | N | 98,305 | 12,347 | -77.4 | +113.8 | -39.7 | +26.4 | failed (setup) | not finished |
+| `cas_lsu` | M | 38,625 | 4,495 | -229.8 | +100.6 | -188.5 | +25.7 | failed (setup) | proved |
+| `cas_lsu` | N | 38,571 | 4,472 | -478.5 | +102.6 | -417.7 | +25.3 | failed (setup) | proved |
+| `cas_mpu` | M and N | 21,789 | 2,742 | +6.9 | +118.8 | +105.4 | +28.7 | passed | proved (104 s) |
+| `cas_dma` (with its pool macros) | M | 40,080 | 5,203 | -53.5 | +87.7 | -1.2 | +23.2 | failed (setup) | proved (153 s) |
+| `cas_dma` (with its pool macros) | N | 41,116 | 5,304 | -21.7 | +88.7 | +30.8 | +25.2 | failed (setup) | proved (33 s) |
+| `cas_sys` | M | 8,472 | 912 | -32.3 | +112.5 | +29.5 | +28.4 | failed (setup) | proved |
+| `cas_sys` | N | 8,804 | 935 | -52.7 | +115.9 | -2.2 | +28.8 | failed (setup) | proved |
+
+The routed `cas_dma` and `cas_mpu` were proved from any power-up state once
+their register-bus pages drove the `promise` output, which had been x in
+the RTL and had left the earlier proofs with no answer. The proofs of the
+routed `cas_decode` (both builds) and `cas_fetch` (build M) had not finished
+after about 1,800 s on a loaded machine. Under the earlier uniform budgets
+(40 percent in and out) every unit but `cas_decode` and `cas_mpu` passed, and
+the routed `cas_fetch` was proved in 338 s (build M) and 387 s (build N).
 
 ## Known issues
 
@@ -228,28 +250,34 @@ The known issues are listed below, one line each with its reason.
 - A system slave that never accepts a request keeps the DMA's `pending`
   high. An MPU write then waits, and only a block reset releases the channel,
   as the interface specification (section 4.7) states.
-- Layout at 307.2 MHz is not signed off for the whole design. `cas_decode`
-  misses setup by 650.9 ps (build M) and 716.7 ps (build N) at the slow
-  corner and by 18.5 ps and 43.7 ps at the fast corner, on the path from its
-  input `fb` to its output `fb_ready`, and `cas_mpu` missed setup by 69.5 ps
-  on its lookup from `host.addr_first` to `host.allow`. A path from an input
-  port to an output port gets only the 20 percent of the period that the
-  port budgets leave, and the registered paths of both units meet the clock.
-  A unit-by-unit layout does not time the paths between units, and the
-  synthesis estimate puts the latest path of both builds from the decode
-  unit's operand registers to the fetch line's loop registers.
-- The `cas_mpu` layout figures were taken before the register bus gained its
-  `promise` output, which `cas_mpu`, `cas_dma` and `cas_fetch` leave
-  undriven on their slave ports. The layout of `cas_mpu` on the present RTL,
-  synthesized at high effort, had not finished.
-- The routed `cas_dma` of neither build is proved equal to its RTL. From any
-  power-up state the proof gave no answer (1,711 s in build M, 2,034 s in
-  build N), and the proof from its reset had not finished after 2,700 s and
-  1,500 s. The proofs of the routed `cas_fetch` had not finished after
-  2,400 s (build M) and 2,100 s (build N) either.
-- At synthesis the fetch unit's paths to its loop registers and its queue
-  entries miss the clock by up to 444 ps (build M) and 535 ps (build N) with
-  ideal clocks and wires by fan-out, although the layout estimate meets it.
+- Layout at 307.2 MHz is not signed off. Under the derived port budgets,
+  `cas_v0`, `cas_v1`, `cas_mpu`, `cas_scalar`, `cas_sync` and both bridges
+  pass, and `cas_decode` (-61.0 ps M, -77.4 ps N), `cas_lsu` (-229.8 ps,
+  -478.5 ps), `cas_dtcm` M (-146.4 ps), `cas_sys` (-32.3 ps, -52.7 ps),
+  `cas_fetch` M (-49.8 ps) and `cas_dma` (-53.5 ps, -21.7 ps) miss setup at
+  the slow corner, on paths from an input port to an output port (for
+  example `s_result` to `loop_commit` in `cas_decode`, `dma_rb.req` to
+  `dma_rb.err` in `cas_dma`, `loop_rb.req` to `loop_rb.err` in `cas_fetch`).
+  Every register-to-register path meets the clock. The derivation gives a
+  unit in the middle of a chain no time for its own port buffers and wires,
+  because the whole-build timing has neither, keeps the reset's 40 percent
+  while the outputs it gates are split, and splits a unit shared by the two
+  builds once for both. `cas_dtcm` N and `cas_fetch` N have not been laid
+  out under these budgets, and the routed proofs of `cas_decode` and
+  `cas_fetch` M had not finished. The fetch–decode loop (`fb`,
+  `count_reg`, `count_final`) also needs a register at the align stage.
+- `make budgets-check` fails in both builds on the present RTL. No
+  connection is over the period, but 807 port bits (build M) and 761 (build
+  N) have a split less than 150 ps inside their window. The worst is the
+  operand bus from `cas_decode` to `cas_v0`, whose required time VVACS moved
+  from 2,891 ps to 1,624 ps against a split at 2,393 ps, and in build N ten
+  bits of it that VVACS now times are budgeted as untimed. The budgets were
+  derived on the RTL before VVACS and were not derived again.
+- `cas_fetch` gets different budgets in the two builds, so its two
+  netlists now differ (29,020 and 29,086 cells) and need a layout each.
+- At synthesis the fetch unit's paths to its loop registers and its `pc`
+  miss the clock by up to 438 ps (build M) and 664 ps (build N) with ideal
+  clocks and wires by fan-out, although the layout estimate meets it.
 - The loop overhead target is missed by one cycle in the first-run cases of
   a count of 0 listed above, so `top_loop_sweep_strict` and
   `top_n_loop_sweep_strict` and five grid tests of the fetch bench are known
