@@ -1729,14 +1729,14 @@ File                    Item          Kind   Reason
 8.4 Results
 -----------
 
-The last run of ``make coverage`` (229 tests, every one with a coverage file)
-gave the figures below, with the three exclusions above.
+The report of the last ``.ci/run`` (271 tests, every one with a coverage
+file) gave the figures below, with the three exclusions above.
 
 =======  =====================  =====================
 Unit     Lines                  Branches
 =======  =====================  =====================
 common   19 of 19, 100.0%       10 of 10, 100.0%
-decode   975 of 975, 100.0%     265 of 265, 100.0%
+decode   951 of 963, 98.8%      266 of 266, 100.0%
 dma      702 of 720, 97.5%      270 of 289, 93.4%
 dtcm     131 of 131, 100.0%     44 of 46, 95.7%
 fetch    842 of 847, 99.4%      309 of 310, 99.7%
@@ -1744,11 +1744,13 @@ lsu      208 of 208, 100.0%     106 of 107, 99.1%
 mpu      229 of 229, 100.0%     94 of 94, 100.0%
 scalar   102 of 102, 100.0%     70 of 70, 100.0%
 sys      428 of 431, 99.3%      206 of 209, 98.6%
-vector   364 of 364, 100.0%     188 of 189, 99.5%
-Total    4,000 of 4,026, 99.4%  1,562 of 1,589, 98.3%
+vector   404 of 404, 100.0%     198 of 199, 99.5%
+Total    4,016 of 4,054, 99.1%  1,573 of 1,600, 98.3%
 =======  =====================  =====================
 
-All 288 cover bins were hit. Most of the points left are ``return`` arms of
+The twelve decode lines left are the bodies of the three functions in
+``cas_operands.sv`` that build the wired-port masks, which run only while
+the model is elaborated. All 340 cover bins were hit. Most of the other points left are ``return`` arms of
 functions, which Verilator 5.052 does not count even when they run (the weight
 table of the DMA's build N pick and the AXI burst address function), and the
 saturating arms of the arbiter's wait and age counters. The five fetch lines

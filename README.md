@@ -135,13 +135,18 @@ one at FER 0.01.
 
 `make formal` proves the DTCM wait bound (k-induction), MPU containment, the
 MPU's registered answer to the DMA and the loop-counter sequencing, 18 of 18
-checks. `make mutants-ci` kills all 40 rows of `mutants/table.tsv`. In the
-last full run of `.ci/run`, `make test` passed 222 tests, with the 7 known
-failures listed in `dv/known_failures.txt`, and `make coverage` measured
-99.4 percent of the RTL's lines and 98.3 percent of its branches against a
-90 percent target, with all 288 cover bins hit. The bound checkers of
-`rtl/chk` run in every top-level test. The two tests added after that run,
-`top_debug_edges` and `top_n_debug_edges`, pass when run on their own.
+checks. In the last full run of `.ci/run` (on a clean clone with an empty
+`HOME`), `make test` passed 264 tests, with the 7 known failures listed in
+`dv/known_failures.txt`, and the turbo and Viterbi model checks.
+`make mutants-ci` killed 44 of its 45 live rows, and the 45th, M018, had
+been left behind by a moved line. With the line number followed, M018 was
+killed on its own. `make coverage` first stopped on two waivers whose lines
+had moved. With them followed, the report of that run's data gave 99.1
+percent of the RTL's lines and 98.3 percent of its branches against a 90
+percent target, with all 340 cover bins hit. The bound checkers of `rtl/chk`
+run in every top-level test. `make test` took 1,691 s of that run's 55
+minutes on a machine shared with layout runs, so the run time of `.ci/run`
+alone was not measured.
 
 `make synth` maps build M with the DMA to 231,170 cells (108,427 um2 with the
 SRAM macros) and build N to 226,553 cells (107,746 um2) at the slow corner.
