@@ -1750,7 +1750,8 @@ Total    4,016 of 4,054, 99.1%  1,573 of 1,600, 98.3%
 
 The twelve decode lines left are the bodies of the three functions in
 ``cas_operands.sv`` that build the wired-port masks, which run only while
-the model is elaborated. All 340 cover bins were hit. Most of the other points left are ``return`` arms of
+the model is elaborated. All 340 cover bins were hit. Most of the other
+points left are ``return`` arms of
 functions, which Verilator 5.052 does not count even when they run (the weight
 table of the DMA's build N pick and the AXI burst address function), and the
 saturating arms of the arbiter's wait and age counters. The five fetch lines
