@@ -280,6 +280,15 @@ The known issues are listed below, one line each with its reason.
   derived on the RTL before VVACS and were not derived again.
 - `cas_fetch` gets different budgets in the two builds, so its two
   netlists now differ (29,020 and 29,086 cells) and need a layout each.
+- The `cas_v0` N layout timed ten bits of its operand input that VVACS now
+  uses with an input delay of 0, so its pass is optimistic on those bits,
+  and every layout has ports whose untimed maximum delay of 0 lies below the
+  5 percent minimum.
+- `make gate-test`, `make gate-reset` and `make equiv-synth` ran on the
+  netlists of the RTL before VVACS and were not run on the present RTL.
+- No test checks directly that the two decision halfword stores of the
+  Viterbi kernel merge into one DTCM write. Only the kernel's cycle count
+  and `top_vvacs_timing` would show a split write as a stall.
 - At synthesis the fetch unit's paths to its loop registers and its `pc`
   miss the clock by up to 438 ps (build M) and 664 ps (build N) with ideal
   clocks and wires by fan-out, although the layout estimate meets it.
