@@ -166,8 +166,8 @@ present RTL.
 netlist, once for each SRAM fill seed of `GATE_SEEDS` (1, 2 and 3 by
 default), and `make gate-reset` finds `host_irq`, `halted`, `fault`,
 `fault_addr`, `fault_synd` and every valid and ready of the host port and the
-system master known after a reset from X. Both pass in both builds, `make gate-test` with all three
-fill seeds (netlists of the RTL before VVACS). In `make gate-test` the SRAM
+system master known after a reset from X. Both pass in both builds on the netlists of the present RTL,
+`make gate-test` with all three fill seeds. In `make gate-test` the SRAM
 models start with random words, as SRAM does at power-up, because the fetch
 unit scans a whole two-line ITCM window for a loop of no trips, and unwritten
 words past the program carried X into the fetch PC in the gate-level run.
@@ -284,8 +284,8 @@ The known issues are listed below, one line each with its reason.
   uses with an input delay of 0, so its pass is optimistic on those bits,
   and every layout has ports whose untimed maximum delay of 0 lies below the
   5 percent minimum.
-- `make gate-test`, `make gate-reset` and `make equiv-synth` ran on the
-  netlists of the RTL before VVACS and were not run on the present RTL.
+- `make equiv-synth` ran on the netlists of the RTL before VVACS and was not
+  run on the present RTL.
 - No test checks directly that the two decision halfword stores of the
   Viterbi kernel merge into one DTCM write. Only the kernel's cycle count
   and `top_vvacs_timing` would show a split write as a stall.
