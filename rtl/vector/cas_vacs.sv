@@ -30,7 +30,7 @@ module cas_vacs
   // Stage 1: branch metrics and candidate sums
   // --------------------------------------------------------------------------
   // Old states j = 8r + i and j + 32 lead to new states 2j (u = 0) and 2j + 1.
-  // Both generators' end taps are set, so bm(j, 1) = bm(j + 32, 0) = -bm(j, 0)
+  // All three generators tap both ends, so bm(j, 1) = bm(j + 32, 0) = -bm(j, 0)
   // and bm(j + 32, 1) = bm(j, 0). The eight signed sums of the soft bits are
   // formed first, and each lane picks bm(j, 0) and its negation by the group, so
   // that only one carry chain precedes the candidate adds.
