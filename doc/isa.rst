@@ -138,7 +138,9 @@ A load-store slot writes a load result (two registers for a pair) and a
 post-incremented base. S, V0 and V1 each write one predicate register at most.
 VVACS is the only syllable that writes vector and scalar registers together:
 it reads two vector registers and one scalar register and writes a vector pair
-and one scalar register.
+and one scalar register. VFFT4 uses every vector port of V0: it reads the two
+pairs ``va``, ``va + 1`` and ``vb``, ``vb + 1`` and writes the pair ``vd``,
+``vd + 1``.
 
 3 Predication and tail masks
 ============================
@@ -435,13 +437,15 @@ OP      Name      Operation per enabled lane (``A`` is the accumulator pair name
 0x29    VCMULR    ``vd[2k] = sat16(rnd(ar*br - ai*bi, f4))``, ``vd[2k+1] = sat16(rnd(ar*bi + ai*br, f4))``
 0x30    VEXT      Turbo extrinsic (section 6.5)
 0x31    VVACS     Viterbi add-compare-select (section 6.6)
+0x32    VFFT4     Radix-4 FFT butterfly (section 6.7)
 ======  ========  =====================================================================================
 
 Here ``ar = va[2k]``, ``ai = va[2k+1]``, ``br = vb[2k]``, ``bi = vb[2k+1]``.
 The rounding shift is ``rnd(x, s) = (x + 2^(s-1)) >>> s`` for ``s`` > 0 and
 ``x`` for ``s`` = 0, computed without overflow, so ties round towards plus
 infinity. A MAC form with an odd ``vd``, or VRND with an odd ``va``, is
-illegal. VCMULR and VCMUL use the same mask bit for a lane as the other
+illegal. VMULR and VCMULR write one register and take any ``vd``, even or
+odd. VCMULR and VCMUL use the same mask bit for a lane as the other
 forms: a disabled lane keeps its old value even when its partner is enabled.
 
 6.3 Permutes (V1)
@@ -664,6 +668,117 @@ the scalar destination are 0 and 1. With old metrics 32,760 and 32,740 the
 lower candidate of state 20 wraps to -32,753 (0x800F), the wrapping difference
 ``upper - lower`` is -66, and state 20 keeps -32,753 with a decision of 0.
 
+6.7 Radix-4 FFT butterfly (V0, both builds)
+-------------------------------------------
+
+VFFT4 computes four radix-4 decimation-in-frequency butterflies at once, one
+for each complex element of a vector register. A complex sample is a lane
+pair as in section 6.2: lane ``2k`` holds the real part and lane ``2k + 1``
+the imaginary part of element *k* (k = 0 to 3).
+
+**Operands.** Butterfly *k* takes its four inputs from element *k* of four
+registers, two even-odd pairs:
+
+=========  ===================  ===================
+Input      Register             Element
+=========  ===================  ===================
+``x0``     ``va``               *k*
+``x1``     ``va + 1``           *k*
+``x2``     ``vb``               *k*
+``x3``     ``vb + 1``           *k*
+=========  ===================  ===================
+
+**Operation.** With all sums exact (each part of ``a0`` to ``b1`` fits 17
+bits and each part of an output 18 bits),
+
+* ``a0 = x0 + x2``, ``a1 = x0 - x2``, ``b0 = x1 + x3``, ``b1 = x1 - x3``,
+* ``y0 = a0 + b0``, ``y2 = a0 - b0``, ``y1 = a1 + R(b1)``, ``y3 = a1 - R(b1)``,
+
+where ``R`` multiplies by ``-j`` in the forward direction and by ``+j`` in the
+inverse direction. For ``b1 = (br, bi)`` the forward ``R(b1)`` is ``(bi, -br)``
+and the inverse ``R(b1)`` is ``(-bi, br)``. Each real and imaginary part ``z``
+of an output is written as ``sat16(rnd(z, s))``, with ``rnd`` of section 6.2
+(ties towards plus infinity) computed without overflow. An output part lies in
+-131,072..131,070, and the rounding add needs 19 bits.
+
+The half bit selects which two outputs the syllable writes:
+
+=====  ====================  ====================
+Half   ``vd`` element *k*    ``vd + 1`` element *k*
+=====  ====================  ====================
+0      ``y0``                ``y1``
+1      ``y2``                ``y3``
+=====  ====================  ====================
+
+Two VFFT4 with the same sources and halves 0 and 1 therefore make four whole
+butterflies.
+
+**Mask and sticky flag.** VFFT4 is predicated. Bit *i* of the effective lane
+mask (section 3) enables lane *i* of both ``vd`` and ``vd + 1``, and a
+disabled lane keeps its old value in both registers. STICKY.VALU is set when
+``sat16`` clamps a part that the syllable writes on an enabled lane. The two
+outputs of the other half are not written and never set the flag.
+
+**Encoding.** VFFT4 uses the V format with the fields below.
+
+=========  ======  ==============================================================
+Bits       Field   Use
+=========  ======  ==============================================================
+21:17      vd      Even register of the destination pair ``vd``, ``vd + 1``
+16:12      va      Even register of the pair ``x0``, ``x1``
+11:7       vb      Even register of the pair ``x2``, ``x3``
+6          f4[3]   Half: 0 writes ``y0`` and ``y1``, 1 writes ``y2`` and ``y3``
+5          f4[2]   Direction: 0 forward (``-j``), 1 inverse (``+j``)
+4:3        f4[1:0] Rounding shift ``s``, 0 to 3
+2:0        pred    Lane predicate
+=========  ======  ==============================================================
+
+A VFFT4 with an odd ``vd``, ``va`` or ``vb`` is illegal. All four sources are
+register reads for the interlocks and bypass, and the destination pair is two
+writes (rule 4 of section 2.2). Every read precedes the writes, so the
+destination pair may overlap the sources of the same syllable.
+
+**Programming rules.** The second VFFT4 of a butterfly reads its sources after
+the first has written, so the first half must write a pair that is disjoint
+from the sources of the second. For example ``VFFT4 v0, v0, v2`` with half 0
+followed by half 1 on the same sources reads the new ``v0`` and ``v1`` as
+``x0`` and ``x1``, which is not a butterfly. A radix-2 butterfly is VFFT4 half
+0 with zero registers as ``x1`` and ``x3``: it writes ``x0 + x2`` and
+``x0 - x2`` with the rounding above, and its destination must leave the zero
+registers intact for the next use.
+
+**Scaling.** A shift of 2 keeps every output part within 16 bits, but not the
+modulus of an output, which can reach 32,767 times the square root of 2. A
+twiddle product off the axes then turns that modulus into one part and
+saturates VCMULR. A shift of 3 bounds the modulus of every output by
+``4 * 32,768 * sqrt(2) / 8``, about 23,170, and a shift of 2 on inputs of that
+modulus keeps the bound. Section 10.4 gives the shifts of the 128-point
+kernels and their total scaling.
+
+**Worked example.** Take element *k* = 0, the forward direction and half 1,
+with ``x0 = (100, 200)``, ``x1 = (10, 20)``, ``x2 = (30, 40)`` and
+``x3 = (1, 2)``. Then ``a0 = (130, 240)``, ``a1 = (70, 160)``,
+``b0 = (11, 22)``, ``b1 = (9, 18)`` and ``R(b1) = (18, -9)``, so the outputs
+are those listed below.
+
+======  ==============  ==============  ============
+Output  Exact           s = 1           Written
+======  ==============  ==============  ============
+y0      (141, 262)      (71, 131)       no (half 0)
+y1      (88, 151)       (44, 76)        no (half 0)
+y2      (119, 218)      (60, 109)       ``vd``
+y3      (52, 169)       (26, 85)        ``vd + 1``
+======  ==============  ==============  ============
+
+For a saturating case take every element with ``x0 = (32767, 32767)``,
+``x1 = (-32767, 32767)``, ``x2 = (-32767, -32767)`` and
+``x3 = (32767, -32767)``, forward. Then ``a0 = b0 = (0, 0)``,
+``a1 = (65534, 65534)``, ``R(b1) = (65534, 65534)``, ``y0 = y2 = y3 = (0, 0)``
+and ``y1 = (131068, 131068)``. At ``s`` = 2 the parts of ``y1`` round to
+``(131068 + 2) >>> 2 = 32767`` with no saturation. At ``s`` = 1 they saturate
+to 32,767: half 0 sets STICKY.VALU on every enabled lane pair, and half 1,
+which writes zeros, does not set it.
+
 7 Hardware loops
 ================
 
@@ -726,7 +841,7 @@ Bit    Name      Set by
 =====  ========  ===========================================================
 0      SCALAR    ADDS, SUBS, ADDH2S, ADDPK
 1      MAC       VMAC, VMSU, VCMUL to VCMACJ, VRND, VMULR, VCMULR (VMUL never)
-2      VALU      VADDS, VSUBS, VABS, VNEG, VSHLS in either vector slot
+2      VALU      VADDS, VSUBS, VABS, VNEG, VSHLS in either vector slot, VFFT4
 3      PACK      VPACK8 to VUNPK4
 4      TURBO     VACSF, VACSB, VEXT
 =====  ========  ===========================================================
@@ -912,6 +1027,7 @@ Scalar ALU, CSRR, PGET, predicate logic, post-increment    1
 MUL, MULH, MULHU                                           2
 Vector ALU, MAC, permute, pack, turbo, vector compares     2
 VVACS (metrics and decisions)                              2
+VFFT4                                                      2
 Loads (DTCM and control registers)                         4
 =========================================================  =======
 

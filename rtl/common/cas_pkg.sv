@@ -329,6 +329,7 @@ package cas_pkg;
   localparam logic [5:0] V0_CMULR = 6'h29;
   localparam logic [5:0] V0_EXT   = 6'h30;
   localparam logic [5:0] V0_VACS  = 6'h31;
+  localparam logic [5:0] V0_FFT4  = 6'h32;
 
   // V1 permutes, soft bits and ACS
   localparam logic [5:0] V1_ILV   = 6'h20;
