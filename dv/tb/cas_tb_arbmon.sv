@@ -1,5 +1,5 @@
 // ============================================================================
-// cas_tb_arbmon.sv : DTCM requester waits and bank cycles
+// cas_tb_arbmon.sv : DTCM requester waits, bank cycles and LS grants
 // ============================================================================
 `timescale 1ns / 1ps
 
@@ -46,6 +46,9 @@ module cas_tb_arbmon
   int                                                    wait_now    [REQUESTERS];
   int                                                    cycles_now  [REQUESTERS];
   logic                                                  entered_q;
+  longint                                                entries_q;
+  longint                                                stamp_q     [REQUESTERS];
+  longint                                                stamp_now   [REQUESTERS];
   logic [      BANK_W-1:0]                               dma_bank;
   logic [            31:0]                               dma_addr;
 
@@ -55,6 +58,7 @@ module cas_tb_arbmon
       fresh[r]      = live[r] && req[r] && !waiting_q[r];
       wait_now[r]   = waiting_q[r] ? wait_q[r] : 0;
       cycles_now[r] = 0;
+      stamp_now[r]  = waiting_q[r] ? stamp_q[r] : entries_q;
       for (int b = 0; b < DTCM_BANKS; b++) begin
         partial[r][b] = 1'b0;
         for (int h = 0; h < BE_W / HALF_BYTES; h++) begin
@@ -78,6 +82,8 @@ module cas_tb_arbmon
   // Waits and bank cycles
   // --------------------------------------------------------------------------
   // A request granted in the cycle it is first presented waited 0 cycles.
+  // An LS grant carries the count of EX3 entries before its request was first
+  // presented, which is the same for both slots of one bundle.
   cas_tb_pkg::cas_arb_record record;
 
   initial record = cas_tb_pkg::cas_arb_record::get();
@@ -87,9 +93,11 @@ module cas_tb_arbmon
       waiting_q <= '0;
       held_q    <= '0;
       entered_q <= 1'b0;
+      entries_q <= 0;
       foreach (wait_q[r]) wait_q[r] <= 0;
     end else begin
       entered_q <= ls_enter && !core_rst;
+      if (ls_enter && !core_rst) entries_q <= entries_q + 1;
       for (int b = 0; b < DTCM_BANKS; b++) begin
         held_q[b] <= 1'b0;
         for (int r = 0; r < REQUESTERS; r++) begin
@@ -102,10 +110,19 @@ module cas_tb_arbmon
           if (gnt[r] === 1'b1) begin
             record.note_grant(r, cycles_now[r], $countones(bank_sel[r]) > MAX_BANKS);
             if (r == REQ_DMA) record.note_dma(dma_addr, int'(dma_chan), cycles_now[r]);
+            if ((r == REQ_LS0 || r == REQ_LS1) && record.ls_logging) begin
+              for (int b = 0; b < DTCM_BANKS; b++) begin
+                if (bank_sel[r][b])
+                  record.note_ls(r, stamp_now[r], wait_now[r],
+                                 DTCM_BASE + 32'({row[r][b], BANK_W'(b), 3'b000}), rd[r][b],
+                                 be[r][b], wdata[r][b]);
+              end
+            end
           end
         end
         waiting_q[r] <= live[r] && req[r] && !gnt[r];
         wait_q[r]    <= wait_now[r] + 1;
+        stamp_q[r]   <= stamp_now[r];
       end
     end
   end

@@ -5,6 +5,17 @@
 // ----------------------------------------------------------------------------
 // Figures of the arbiter monitor
 // ----------------------------------------------------------------------------
+// One bank of a granted LS request, with the EX3 entry of its bundle
+typedef struct {
+  int          port;
+  longint      bundle;
+  int          wait_cycles;
+  logic [31:0] addr;
+  logic        rd;
+  logic [7:0]  be;
+  logic [63:0] wdata;
+} cas_ls_bank_t;
+
 // The monitor module writes one shared record, and the tests read it. Totals
 // run from time 0, so a test takes its own snapshots around a window.
 class cas_arb_record;
@@ -22,6 +33,10 @@ class cas_arb_record;
   longint      unowned_cycles;
   longint      disagreements;
   logic [31:0] first_disagreement;
+
+  // LS grants, kept only while a test asks for them
+  bit           ls_logging;
+  cas_ls_bank_t ls_log        [$];
 
   // DTCM ranges that belong to one channel
   logic [31:0] range_base    [$];
@@ -68,6 +83,19 @@ class cas_arb_record;
     grants[requester]++;
     bank_cycles[requester] += cycles;
     if (wide) wide_grants[requester]++;
+  endfunction
+
+  function void note_ls(int port, longint bundle, int wait_cycles, logic [31:0] addr, logic rd,
+                        logic [7:0] be, logic [63:0] wdata);
+    cas_ls_bank_t entry;
+    entry.port        = port;
+    entry.bundle      = bundle;
+    entry.wait_cycles = wait_cycles;
+    entry.addr        = addr;
+    entry.rd          = rd;
+    entry.be          = be;
+    entry.wdata       = wdata;
+    ls_log.push_back(entry);
   endfunction
 
   function void note_dma(logic [31:0] addr, int channel, int cycles);

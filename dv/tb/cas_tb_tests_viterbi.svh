@@ -1,5 +1,5 @@
 // ============================================================================
-// cas_tb_tests_viterbi.svh : Viterbi add-compare-select scenarios
+// cas_tb_tests_viterbi.svh : VVACS and decision store scenarios
 // ============================================================================
 class cas_viterbi_tests extends cas_debug_tests;
   localparam logic [31:0] SOFT_AREA = 32'h3000;
@@ -8,6 +8,49 @@ class cas_viterbi_tests extends cas_debug_tests;
   localparam logic [31:0] VECTOR_AREA = 32'h4000;
   localparam logic [31:0] SCALAR_AREA = 32'h4400;
   localparam logic [31:0] STORE_AREA = 32'h4800;
+  localparam logic [31:0] MERGE_AREA = 32'h5000;
+  localparam logic [31:0] MERGE_DECISIONS = 32'h5400;
+  localparam logic [31:0] MERGE_END = 32'h5800;
+  localparam logic [31:0] NEIGHBOUR_AREA = 32'h5800;
+  localparam int MERGE_CASES = 80;
+  localparam int MERGE_STEPS = 8;
+
+  typedef enum {
+    PAIR_LOW_HIGH,
+    PAIR_HIGH_LOW,
+    PAIR_SAME_HALF,
+    PAIR_BANK_WORD,
+    PAIR_OTHER_BANK,
+    PAIR_OTHER_ROW,
+    PAIR_BYTE_HALF,
+    PAIR_WORD_HALF,
+    PAIR_LOAD_STORE,
+    PAIR_STORE_LOAD
+  } pair_e;
+
+  typedef struct {
+    string       name;
+    bit          store;
+    int          size;
+    logic [31:0] addr;
+    logic [31:0] value;
+  } access_t;
+
+  // One expected LS request inside the merge area
+  typedef struct {
+    int          port;
+    logic [31:0] addr;
+    logic [7:0]  be;
+    logic [63:0] data;
+    bit          store_only;
+    bit          data_known;
+    bit          model_data;
+  } merge_req_t;
+
+  merge_req_t merge_expect [$];
+  string      merge_names  [$];
+  int         merge_counts [$];
+  int         merge_merged;
 
   function new(cas_env env, int seed);
     super.new(env, seed);
@@ -583,6 +626,331 @@ class cas_viterbi_tests extends cas_debug_tests;
   endtask
 
   // --------------------------------------------------------------------------
+  // Same-bundle stores at the DTCM arbiter
+  // --------------------------------------------------------------------------
+  function logic [7:0] access_lanes(access_t access);
+    return 8'(((1 << access.size) - 1) << access.addr[2:0]);
+  endfunction
+
+  function logic [63:0] access_data(access_t access, logic [63:0] data);
+    for (int index = 0; index < access.size; index++)
+      data[8*(int'(access.addr[2:0])+index)+:8] = access.value[8*index+:8];
+    return data;
+  endfunction
+
+  function bit in_merge_area(logic [31:0] addr);
+    return addr >= MERGE_AREA && addr < MERGE_END;
+  endfunction
+
+  // Expected requests of one bundle. LS0 and LS1 on one bank word with a
+  // store among them make one request on LS0, with LS1's bytes over LS0's.
+  // Only requests inside the merge area are kept.
+  function void expect_bundle(string name, access_t slot0, access_t slot1, bit data_known,
+                              bit model_data = 0);
+    merge_req_t requests[$];
+    merge_req_t request;
+    access_t slots[2] = '{slot0, slot1};
+    int count = 0;
+    if (slot0.addr[31:3] == slot1.addr[31:3] && (slot0.store || slot1.store)) begin
+      request = '{port: 0, addr: {slot0.addr[31:3], 3'b000}, be: 0, data: 0,
+                  store_only: slot0.store && slot1.store, data_known: data_known,
+                  model_data: model_data};
+      foreach (slots[port]) begin
+        if (slots[port].store) begin
+          request.be |= access_lanes(slots[port]);
+          request.data = access_data(slots[port], request.data);
+        end
+      end
+      requests.push_back(request);
+      merge_merged++;
+    end else begin
+      foreach (slots[port]) begin
+        request = '{port: port, addr: {slots[port].addr[31:3], 3'b000}, be: 0, data: 0,
+                    store_only: slots[port].store, data_known: data_known,
+                    model_data: model_data};
+        if (slots[port].store) begin
+          request.be   = access_lanes(slots[port]);
+          request.data = access_data(slots[port], 64'd0);
+        end
+        requests.push_back(request);
+      end
+    end
+
+    foreach (requests[index]) begin
+      if (in_merge_area(requests[index].addr)) begin
+        merge_expect.push_back(requests[index]);
+        count++;
+      end
+    end
+    if (count > 0) begin
+      merge_names.push_back(name);
+      merge_counts.push_back(count);
+    end
+  endfunction
+
+  function access_t pick_access(string name, bit store, int size, logic [31:0] addr);
+    access_t access;
+    access.name  = name;
+    access.store = store;
+    access.size  = size;
+    access.addr  = addr;
+    access.value = gen.next();
+    return access;
+  endfunction
+
+  // Addresses of one case. A bank word is picked in the first kilobyte of
+  // the merge area.
+  function void pick_pair(pair_e kind, output access_t slot0, output access_t slot1);
+    logic [31:0] word = MERGE_AREA + 32'(8 * gen.range(0, 127));
+    logic [31:0] half = word + 32'(4 * gen.range(0, 1));
+    logic [31:0] other;
+    int bank = int'(word[5:3]);
+    int row = int'((word - MERGE_AREA) >> 6);
+    case (kind)
+      PAIR_LOW_HIGH: begin
+        slot0 = pick_access("SH", 1, 2, half);
+        slot1 = pick_access("SH", 1, 2, half + 32'd2);
+      end
+      PAIR_HIGH_LOW: begin
+        slot0 = pick_access("SH", 1, 2, half + 32'd2);
+        slot1 = pick_access("SH", 1, 2, half);
+      end
+      PAIR_SAME_HALF: begin
+        other = word + 32'(2 * gen.range(0, 3));
+        slot0 = pick_access("SH", 1, 2, other);
+        slot1 = pick_access("SH", 1, 2, other);
+      end
+      PAIR_BANK_WORD: begin
+        slot0 = pick_access("SH", 1, 2, word + 32'(2 * gen.range(0, 1)));
+        slot1 = pick_access("SH", 1, 2, word + 32'd4 + 32'(2 * gen.range(0, 1)));
+      end
+      PAIR_OTHER_BANK: begin
+        other = MERGE_AREA + 32'(64 * gen.range(0, 15)) + 32'(8 * ((bank + gen.range(1, 7)) % 8));
+        slot0 = pick_access("SH", 1, 2, word + 32'(2 * gen.range(0, 3)));
+        slot1 = pick_access("SH", 1, 2, other + 32'(2 * gen.range(0, 3)));
+      end
+      PAIR_OTHER_ROW: begin
+        other = MERGE_AREA + 32'(64 * ((row + gen.range(1, 15)) % 16)) + 32'(8 * bank);
+        slot0 = pick_access("SH", 1, 2, word + 32'(2 * gen.range(0, 3)));
+        slot1 = pick_access("SH", 1, 2, other + 32'(2 * gen.range(0, 3)));
+      end
+      PAIR_BYTE_HALF: begin
+        slot0 = pick_access("SB", 1, 1, half + 32'(gen.range(0, 3)));
+        slot1 = pick_access("SH", 1, 2, half + 32'(2 * gen.range(0, 1)));
+      end
+      PAIR_WORD_HALF: begin
+        slot0 = pick_access("SW", 1, 4, half);
+        slot1 = pick_access("SH", 1, 2, half + 32'(2 * gen.range(0, 1)));
+      end
+      PAIR_LOAD_STORE: begin
+        slot0 = pick_access("LH", 0, 2, half + 32'(2 * gen.range(0, 1)));
+        slot1 = pick_access("SH", 1, 2, half + 32'(2 * gen.range(0, 1)));
+      end
+      default: begin
+        slot0 = pick_access("SH", 1, 2, half + 32'(2 * gen.range(0, 1)));
+        slot1 = pick_access("LW", 0, 4, half);
+      end
+    endcase
+
+    // Mixed sizes also in the other slot order
+    if ((kind == PAIR_BYTE_HALF || kind == PAIR_WORD_HALF || kind == PAIR_BANK_WORD) &&
+        gen.chance(50)) begin
+      access_t swap = slot0;
+      slot0 = slot1;
+      slot1 = swap;
+    end
+  endfunction
+
+  function pair_e pick_kind();
+    int draw = gen.range(0, 99);
+    if (draw < 25) return PAIR_LOW_HIGH;
+    if (draw < 50) return PAIR_HIGH_LOW;
+    return pair_e'(gen.range(int'(PAIR_SAME_HALF), int'(PAIR_STORE_LOAD)));
+  endfunction
+
+  // A store and a load outside the merge area, on r17 and r18
+  function void neighbour_bundle(cas_prog prog);
+    prog.add(cas_enc::i("ADDI", 19, 19, 1));
+    prog.add(cas_enc::m_imm("SW", 19, 17, 1));
+    prog.add(cas_enc::m_imm("LW", 20, 18, 1));
+    prog.stop();
+  endfunction
+
+  // Four cases a batch. Case k uses r(1+4k) and r(2+4k) as the bases of LS0
+  // and LS1 and r(3+4k) and r(4+4k) as their data or load destinations.
+  function void merge_pairs(cas_prog prog, string run_name, int cases, bit neighbours);
+    int imm[4] = '{0, 1, -1, 2};
+    for (int first = 0; first < cases; first += 4) begin
+      access_t slot0[4];
+      access_t slot1[4];
+      pair_e kinds[4];
+      for (int k = 0; k < 4; k++) begin
+        kinds[k] = pick_kind();
+        pick_pair(kinds[k], slot0[k], slot1[k]);
+        prog.li(1 + 4 * k, slot0[k].addr);
+        prog.li(2 + 4 * k, slot1[k].addr);
+        if (slot0[k].store) prog.li(3 + 4 * k, slot0[k].value);
+        if (slot1[k].store) prog.li(4 + 4 * k, slot1[k].value);
+      end
+
+      for (int k = 0; k < 4; k++) begin
+        if (neighbours && gen.chance(50)) neighbour_bundle(prog);
+        if (gen.chance(30)) prog.add(cas_enc::i("ADDI", 21, 21, 1));
+        prog.add(cas_enc::m_imm(slot0[k].name, 3 + 4 * k, 1 + 4 * k, imm[gen.range(0, 3)]));
+        prog.add(cas_enc::m_imm(slot1[k].name, 4 + 4 * k, 2 + 4 * k, imm[gen.range(0, 3)]));
+        prog.stop();
+        expect_bundle($sformatf("%s case %0d (%s, %s %08h in LS0, %s %08h in LS1)", run_name,
+                                first + k, kinds[k].name(), slot0[k].name, slot0[k].addr,
+                                slot1[k].name, slot1[k].addr), slot0[k], slot1[k], 1);
+      end
+      if (neighbours && gen.chance(50)) neighbour_bundle(prog);
+    end
+  endfunction
+
+  // Decision stores of kernel_step. Bundle 1 stores groups 2 and 3 of the
+  // step before and bundle 3 groups 0 and 1, each pair the halves of a word.
+  function void merge_kernel(cas_prog prog, string run_name);
+    int stores = 2 * MERGE_STEPS - 1;
+    kernel_pointers(prog, MERGE_DECISIONS);
+    prog.one(cas_enc::m_imm("LW", 11, 5, 1));
+    for (int step = 0; step < MERGE_STEPS; step++) begin
+      kernel_step(prog, (step % 2) ? 8 : 0, (step % 2) ? 0 : 8, (step % 2) ? 12 : 11,
+                  (step % 2) ? 11 : 12, step == 0);
+    end
+    for (int index = 0; index < stores; index++) begin
+      logic [31:0] addr = MERGE_DECISIONS + 32'(4 * index);
+      expect_bundle($sformatf("%s kernel decision store %0d (SH %08h in LS0, SH %08h in LS1)",
+                              run_name, index, addr, addr + 32'd2),
+                    pick_access("SH", 1, 2, addr), pick_access("SH", 1, 2, addr + 32'd2), 0, 1);
+    end
+  endfunction
+
+  function string describe(cas_ls_bank_t seen[$]);
+    string text = "";
+    foreach (seen[index])
+      text = {text, $sformatf(" [LS%0d %08h rd %0b be %02h data %016h]", seen[index].port,
+                              seen[index].addr, seen[index].rd, seen[index].be,
+                              seen[index].wdata)};
+    return text == "" ? " none" : text;
+  endfunction
+
+  // The LS grants of the merge area, one window a bundle, against the
+  // expected requests in program order
+  function void check_merge(string run_name, bit loaded);
+    cas_arb_record record = cas_arb_record::get();
+    cas_ls_bank_t seen[$];
+    int next = 0;
+    int first = 0;
+    int windows = 0;
+    int waited = 0;
+    foreach (record.ls_log[index]) begin
+      if (in_merge_area(record.ls_log[index].addr)) begin
+        seen.push_back(record.ls_log[index]);
+        if (record.ls_log[index].wait_cycles > 0) waited++;
+      end
+    end
+
+    foreach (merge_counts[bundle]) begin
+      cas_ls_bank_t window[$];
+      if (next < seen.size()) begin
+        longint entry = seen[next].bundle;
+        while (next < seen.size() && seen[next].bundle == entry) window.push_back(seen[next++]);
+        windows++;
+      end
+      if (window.size() == 2 && window[0].port > window[1].port) begin
+        cas_ls_bank_t later = window[0];
+        window[0] = window[1];
+        window[1] = later;
+      end
+
+      env.checks++;
+      if (window.size() != merge_counts[bundle]) begin
+        env.error($sformatf("%s: %0d requests, expected %0d:%s", merge_names[bundle],
+                            window.size(), merge_counts[bundle], describe(window)));
+      end else begin
+        foreach (window[index]) begin
+          merge_req_t want = merge_expect[first+index];
+          logic [63:0] data = want.data;
+          bit bad = 0;
+          if (want.model_data) begin
+            data = {env.model.get_dtcm_word(want.addr + 32'd4), env.model.get_dtcm_word(want.addr)};
+          end
+          bad |= window[index].port != want.port || window[index].addr != want.addr;
+          if (want.store_only) bad |= window[index].rd !== 1'b0 || window[index].be !== want.be;
+          if (want.store_only && (want.data_known || want.model_data)) begin
+            for (int lane = 0; lane < 8; lane++)
+              if (want.be[lane]) bad |= window[index].wdata[8*lane+:8] !== data[8*lane+:8];
+          end
+          if (bad) begin
+            cas_ls_bank_t one[$];
+            one.push_back(window[index]);
+            env.error($sformatf("%s: request %0d is%s, expected LS%0d %08h be %02h data %016h",
+                                merge_names[bundle], index, describe(one), want.port, want.addr,
+                                want.be, data));
+          end
+        end
+      end
+      first += merge_counts[bundle];
+    end
+
+    env.checks++;
+    if (next != seen.size()) begin
+      cas_ls_bank_t rest[$];
+      for (int index = next; index < seen.size(); index++) rest.push_back(seen[index]);
+      env.error($sformatf("%s: %0d LS requests in the merge area after the last bundle:%s",
+                          run_name, rest.size(), describe(rest)));
+    end
+    $display("%s: %0d bundles, %0d merged, %0d LS requests in %0d windows, %0d of them waited",
+             run_name, merge_counts.size(), merge_merged, seen.size(), windows, waited);
+
+    env.checks++;
+    if (loaded && waited == 0)
+      env.error($sformatf("%s: no request in the merge area waited", run_name));
+  endfunction
+
+  task automatic merge_run(string run_name, bit loaded);
+    cas_prog prog = frame();
+    cas_arb_record record = cas_arb_record::get();
+    bit reached;
+    merge_expect.delete();
+    merge_names.delete();
+    merge_counts.delete();
+    merge_merged = 0;
+
+    prime(prog);
+    prog.li(17, NEIGHBOUR_AREA);
+    prog.li(18, NEIGHBOUR_AREA + 32'h200);
+    merge_pairs(prog, {run_name, " alone"}, MERGE_CASES / 2, 0);
+    merge_pairs(prog, {run_name, " with neighbours"}, MERGE_CASES / 2, 1);
+    merge_kernel(prog, run_name);
+    finish(prog);
+
+    record.ls_log.delete();
+    record.ls_logging = 1;
+    if (loaded) begin
+      run_under_load(prog, HOST_AREA, 64, 0, 400000, reached);
+    end else begin
+      env.load_program(prog);
+      env.run(prog, 400000, reached);
+    end
+    record.ls_logging = 0;
+    if (!reached) return;
+    env.sb.drain();
+    check_merge(run_name, loaded);
+    if (loaded) judge_waits(run_name, 0);
+    env.compare_state();
+  endtask
+
+  task automatic store_merge();
+    logic [31:0] words[$];
+    random_vectors();
+    for (int index = 0; index < MERGE_STEPS + 4; index++) words.push_back(random_soft());
+    env.load_data(SOFT_AREA, words);
+    merge_run("quiet", 0);
+    merge_run("host load", 1);
+  endtask
+
+  // --------------------------------------------------------------------------
   // Dispatch
   // --------------------------------------------------------------------------
   virtual task automatic run_test(string name, output bit known);
@@ -595,6 +963,7 @@ class cas_viterbi_tests extends cas_debug_tests;
       "vvacs_ls": vvacs_ls();
       "vvacs_illegal": vvacs_illegal();
       "vvacs_timing": vvacs_timing();
+      "store_merge": store_merge();
       "vvacs_random": vvacs_random();
       "vvacs_random_irq": vvacs_random_irq();
       default: super.run_test(name, known);
