@@ -43,7 +43,8 @@ File                                   Contents
 ``dv/tb/cas_tb_tests_mem.svh``         Scenarios of the memory path, the MPU and the register
                                        bus, with the host load and the arbiter watch
 ``dv/tb/cas_tb_tests_arb.svh``         Record of the arbiter monitor, read by the tests
-``dv/tb/cas_tb_arbmon.sv``             Arbiter monitor: waits, bank cycles and port rules
+``dv/tb/cas_tb_arbmon.sv``             Arbiter monitor: waits, bank cycles, port rules and the
+                                       log of LS grants
 ``dv/tb/cas_tb_tests_loop.svh``        Loop overhead sweep and loop-buffer tag scenarios, timed
                                        from the commit trace
 ``dv/tb/cas_tb_tests_irq.svh``         Interrupt scenarios
@@ -218,6 +219,13 @@ stage (``s2_chan_q`` in ``cas_dma_tcm``) is read because the DTCM interface
 does not carry it. A test may give each channel DTCM ranges of its own, and the
 monitor then assigns every DMA bank cycle to the channel that owns its address
 and counts the grants where the probed channel differs.
+
+While a test asks for it, the monitor also logs every granted LS request bank
+by bank, with its address, ``rd``, ``be``, ``wdata`` and wait. Each entry
+carries the number of EX3 entries counted before the request was first
+presented. Both slots of a bundle present their requests in the cycle after
+the bundle enters EX3, so this number tells the requests of one bundle from
+those of the next.
 
 1.6 Bound checkers
 ------------------
@@ -1040,7 +1048,57 @@ vvacs_timing            Eight steps of the kernel schedule of the ISA must take 
                         vector dependency on the ``vb`` field would stall
 vvacs_random            ``random`` with the VVACS sequence in 20 percent of the bundles
 vvacs_random_irq        ``random_irq`` with the VVACS sequence in 15 percent of the bundles
+store_merge             80 bundles of two load-store syllables at ``0x5000``, then eight
+                        steps of the kernel schedule storing decisions at ``0x5400``. Each
+                        bundle's DTCM requests must follow the merge rule of the memory
+                        path. The program runs once alone and once under the host load of
+                        section 1.4
 ======================  =====================================================================
+
+In ``store_merge`` the pairs are drawn at random bank words. Half of them are
+SH to the two halves of one word, in both slot orders. The others are SH to
+one halfword, SH to the two words of one bank word, SH to two banks and to two
+rows of one bank, SB or SW beside SH, and LH or LW beside SH. In the second
+half of the pairs, bundles that store and load outside the area are placed
+between them. The testbench applies the rule of the Microarchitecture
+(section Memory path) to each bundle. Two accesses on one bank word with a
+store among them must reach the arbiter as exactly one request on LS0, and
+any other pair as one request a slot. A request of stores only must have
+``rd`` clear, byte enables on exactly the stored bytes and LS1's data over
+LS0's. The two halves of one word must therefore arrive as one write with a
+whole 32-bit half enabled, which needs no read-modify-write. Two halfwords in
+the two words of one bank word are one request under this rule, and it is a
+read-modify-write. The data of the kernel's decision stores is taken from the
+reference model's DTCM after the run. For a load beside a store only the port
+and the bank word are checked, because the specification does not say how a
+merged read and write is encoded. The requests of each bundle are read from
+the monitor's log (section 1.5), and the state compare of section 1 checks
+the memory contents.
+
+The test was run once against each of the deliberate test bugs below. Each
+is a one-line change of ``cas_lsu.sv`` applied to a copy of the RTL, and none
+is part of the design. The counts are bundles whose requests differed in
+number from the rule, over both runs of the test.
+
+=======================================  ============  ==============================================
+Deliberate test bug                      Build M, N    Seen
+=======================================  ============  ==============================================
+LS1 presents its own request beside the  Failed        The bound checkers and the monitor's port rules
+merged one (row M022 of the mutant                     stop the run first. With them let through
+table)                                                 (``+verilator+error+limit``, build M only),
+                                                       116 bundles
+No merge at all                          Failed        168 bundles in each build, 30 of them decision
+                                                       stores of the kernel, and wrong register
+                                                       values in the scoreboard
+Merge only for a load beside a store     Failed        151 and 146 bundles, 30 of them decision stores
+                                                       of the kernel, and 12 and 15 DTCM words that
+                                                       differ from the model
+=======================================  ============  ==============================================
+
+The last bug, which splits every pair of stores, also failed ``ls_modes``
+(wrong register values in the scoreboard) and ``vvacs_timing`` (55 cycles for
+33 bundles) in build M. These runs used ``dv/run_tests.py --root`` on the
+copy.
 
 The covergroups below are sampled from the model's commit records like those
 of section 4.
@@ -1366,6 +1424,11 @@ goes to the specification's owner before it is called a design fault.
    execute, not the fall-through address. No test places a WFI there.
 #. A WFI single-stepped or interrupted by a debug halt does not wait again
    after the resume.
+#. A DTCM request that only writes has ``rd`` clear. Two halfwords in the two
+   32-bit words of one bank word share a bank word, so the merge rule of the
+   Microarchitecture (section Memory path) makes them one request, although
+   the ISA specification (section Viterbi decode kernel) speaks only of the
+   two halves of one word.
 
 7 Status
 ========
@@ -1537,6 +1600,12 @@ The following limits of the bench are known:
   checked.
 * The sweep bodies hold no load, branch or dependent vector operation, so its
   figures hold for bodies free of data hazards only.
+* In ``store_merge`` the host load met few of the requests in the merge area
+  (9 of 105 requests waited in build M and 12 of 109 in build N,
+  ``dv/run_tests.py --only top_store_merge top_n_store_merge``). No DMA
+  traffic runs beside it, and vector stores are not paired with scalar ones.
+* For a load merged with a store, ``store_merge`` checks only that one request
+  on LS0 covers the bank word. Its ``rd`` and ``be`` are not judged.
 
 * The interface specification gives a request one to three banks, but a
   merged LS0 request can span more (43 grants in ``top_dtcm_load``). The
