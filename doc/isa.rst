@@ -721,17 +721,17 @@ outputs of the other half are not written and never set the flag.
 
 **Encoding.** VFFT4 uses the V format with the fields below.
 
-=========  ======  ==============================================================
-Bits       Field   Use
-=========  ======  ==============================================================
-21:17      vd      Even register of the destination pair ``vd``, ``vd + 1``
-16:12      va      Even register of the pair ``x0``, ``x1``
-11:7       vb      Even register of the pair ``x2``, ``x3``
-6          f4[3]   Half: 0 writes ``y0`` and ``y1``, 1 writes ``y2`` and ``y3``
-5          f4[2]   Direction: 0 forward (``-j``), 1 inverse (``+j``)
-4:3        f4[1:0] Rounding shift ``s``, 0 to 3
-2:0        pred    Lane predicate
-=========  ======  ==============================================================
+=========  =======  =============================================================
+Bits       Field    Use
+=========  =======  =============================================================
+21:17      vd       Even register of the destination pair ``vd``, ``vd + 1``
+16:12      va       Even register of the pair ``x0``, ``x1``
+11:7       vb       Even register of the pair ``x2``, ``x3``
+6          f4[3]    Half: 0 writes ``y0`` and ``y1``, 1 writes ``y2`` and ``y3``
+5          f4[2]    Direction: 0 forward (``-j``), 1 inverse (``+j``)
+4:3        f4[1:0]  Rounding shift ``s``, 0 to 3
+2:0        pred     Lane predicate
+=========  =======  =============================================================
 
 A VFFT4 with an odd ``vd``, ``va`` or ``vb`` is illegal. All four sources are
 register reads for the interlocks and bypass, and the destination pair is two
