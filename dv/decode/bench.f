@@ -1,6 +1,7 @@
 // top: tb_decode
 rtl/common/cas_pkg.sv
 rtl/decode/cas_decode_pkg.sv
+rtl/vector/cas_vector_pkg.sv
 rtl/decode/cas_dec_s.sv
 rtl/decode/cas_dec_ls.sv
 rtl/decode/cas_dec_v.sv

@@ -2,6 +2,7 @@
 -GBUILD_M=0
 rtl/common/cas_pkg.sv
 rtl/decode/cas_decode_pkg.sv
+rtl/vector/cas_vector_pkg.sv
 rtl/decode/cas_dec_s.sv
 rtl/decode/cas_dec_ls.sv
 rtl/decode/cas_dec_v.sv

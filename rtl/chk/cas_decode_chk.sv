@@ -4,6 +4,13 @@
 module cas_decode_chk
   import cas_pkg::*;
   import cas_decode_pkg::*;
+  import cas_vector_pkg::opcode;
+  import cas_vector_pkg::VD_LSB;
+  import cas_vector_pkg::VA_LSB;
+  import cas_vector_pkg::VB_LSB;
+  import cas_vector_pkg::F4_LSB;
+  import cas_vector_pkg::F4_W;
+  import cas_vector_pkg::PRED_LSB;
 (
     input logic                                clk,
     input logic                                rst_in,
@@ -207,28 +214,27 @@ module cas_decode_chk
   // VVACS reads va, va + 4 and the scalar vb and writes the pair vd, vd + 1 and
   // r16 + f4, all named by its record, and it is the only V0 syllable that
   // writes a scalar and a vector register together.
-  localparam int VACS_OPC_LSB = 22;
   localparam int VACS_DECISIONS = 2 * LANES;
+  localparam int REG_FIELD_W = 5;
+  localparam int PRED_FIELD_W = 3;
 
-  logic       ex1_vacs;
-  logic       ex2_vacs;
-  logic [4:0] ex1_vd;
-  logic [4:0] ex1_va;
-  logic [4:0] ex1_vb;
-  logic [3:0] ex1_f4;
-  logic [2:0] ex1_group;
-  logic       v0_pair_and_scalar;
+  logic                    ex1_vacs;
+  logic                    ex2_vacs;
+  logic [ REG_FIELD_W-1:0] ex1_vd;
+  logic [ REG_FIELD_W-1:0] ex1_va;
+  logic [ REG_FIELD_W-1:0] ex1_vb;
+  logic [        F4_W-1:0] ex1_f4;
+  logic [PRED_FIELD_W-1:0] ex1_group;
+  logic                    v0_pair_and_scalar;
 
   always_comb begin
-    ex1_vacs = ex1.valid && ex1.slot[SLOT_V0].present &&
-        ex1.slot[SLOT_V0].op[VACS_OPC_LSB+:6] == V0_VACS;
-    ex2_vacs = ex2.valid && ex2.slot[SLOT_V0].present &&
-        ex2.slot[SLOT_V0].op[VACS_OPC_LSB+:6] == V0_VACS;
-    ex1_vd = ex1.slot[SLOT_V0].op[21:17];
-    ex1_va = ex1.slot[SLOT_V0].op[16:12];
-    ex1_vb = ex1.slot[SLOT_V0].op[11:7];
-    ex1_f4 = ex1.slot[SLOT_V0].op[6:3];
-    ex1_group = ex1.slot[SLOT_V0].op[2:0];
+    ex1_vacs = ex1.valid && ex1.slot[SLOT_V0].present && opcode(ex1.slot[SLOT_V0].op) == V0_VACS;
+    ex2_vacs = ex2.valid && ex2.slot[SLOT_V0].present && opcode(ex2.slot[SLOT_V0].op) == V0_VACS;
+    ex1_vd = ex1.slot[SLOT_V0].op[VD_LSB+:REG_FIELD_W];
+    ex1_va = ex1.slot[SLOT_V0].op[VA_LSB+:REG_FIELD_W];
+    ex1_vb = ex1.slot[SLOT_V0].op[VB_LSB+:REG_FIELD_W];
+    ex1_f4 = ex1.slot[SLOT_V0].op[F4_LSB+:F4_W];
+    ex1_group = ex1.slot[SLOT_V0].op[PRED_LSB+:PRED_FIELD_W];
     v0_pair_and_scalar = s_write[SW_V0].we && (v_write[VW_V0].we || v_write[VW_V0_HI].we);
   end
 
