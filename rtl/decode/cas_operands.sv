@@ -172,7 +172,15 @@ module cas_operands
   localparam int VRF_SLOT_READS = 9;
   localparam int PRF_SLOT_READS = 6;
 
-  localparam read_map_t SRF_MAP[SRF_SLOT_READS] = '{
+  // The tables share one length so that one function reads them all. Entries past a table's own
+  // count name no slot.
+  localparam int MAP_LEN = SRF_SLOT_READS;
+  localparam int MAP_PORTS = VR_PORTS;
+  localparam read_map_t NO_READ = '{SLOTS, 0};
+
+  typedef read_map_t read_table_t[MAP_LEN];
+
+  localparam read_table_t SRF_MAP = '{
       '{SLOT_S, 0},
       '{SLOT_S, 1},
       '{SLOT_LS0, 0},
@@ -186,7 +194,7 @@ module cas_operands
   };
 
   // Read VRF_DBG is the LS0 port while the core runs
-  localparam read_map_t VRF_MAP[VRF_SLOT_READS] = '{
+  localparam read_table_t VRF_MAP = '{
       '{SLOT_V0, 0},
       '{SLOT_V0, 1},
       '{SLOT_V0, 2},
@@ -195,42 +203,41 @@ module cas_operands
       '{SLOT_V1, 1},
       '{SLOT_V1, 2},
       '{SLOT_LS0, 0},
-      '{SLOT_LS1, 0}
+      '{SLOT_LS1, 0},
+      NO_READ
   };
 
-  localparam read_map_t PRF_MAP[PRF_SLOT_READS] = '{
+  localparam read_table_t PRF_MAP = '{
       '{SLOT_S, 0},
       '{SLOT_S, 1},
       '{SLOT_LS0, 0},
       '{SLOT_LS1, 0},
       '{SLOT_V0, 0},
-      '{SLOT_V1, 0}
+      '{SLOT_V1, 0},
+      NO_READ,
+      NO_READ,
+      NO_READ,
+      NO_READ
   };
 
-  function automatic logic [SLOTS-1:0][SR_PORTS-1:0] s_wired_map();
-    s_wired_map = '0;
-    for (int r = 0; r < SRF_SLOT_READS; r++) begin
-      s_wired_map[SRF_MAP[r].slot][SRF_MAP[r].port] = 1'b1;
+  // Bit slot * ports + port, which is element [slot][port] of a packed slot-by-port array
+  function automatic logic [SLOTS*MAP_PORTS-1:0] wired_mask(input read_table_t map,
+                                                            input int ports);
+    wired_mask = '0;
+    for (int r = 0; r < MAP_LEN; r++) begin
+      if (map[r].slot < SLOTS) wired_mask[map[r].slot*ports+map[r].port] = 1'b1;
     end
   endfunction
 
-  function automatic logic [SLOTS-1:0][VR_PORTS-1:0] v_wired_map();
-    v_wired_map = '0;
-    for (int r = 0; r < VRF_SLOT_READS; r++) begin
-      v_wired_map[VRF_MAP[r].slot][VRF_MAP[r].port] = 1'b1;
-    end
-  endfunction
-
-  function automatic logic [SLOTS-1:0][PR_PORTS-1:0] p_wired_map();
-    p_wired_map = '0;
-    for (int r = 0; r < PRF_SLOT_READS; r++) begin
-      p_wired_map[PRF_MAP[r].slot][PRF_MAP[r].port] = 1'b1;
-    end
-  endfunction
-
-  localparam logic [SLOTS-1:0][SR_PORTS-1:0] S_WIRED = s_wired_map();
-  localparam logic [SLOTS-1:0][VR_PORTS-1:0] V_WIRED = v_wired_map();
-  localparam logic [SLOTS-1:0][PR_PORTS-1:0] P_WIRED = p_wired_map();
+  localparam logic [SLOTS-1:0][SR_PORTS-1:0] S_WIRED = (SLOTS * SR_PORTS)'(wired_mask(
+      SRF_MAP, SR_PORTS
+  ));
+  localparam logic [SLOTS-1:0][VR_PORTS-1:0] V_WIRED = (SLOTS * VR_PORTS)'(wired_mask(
+      VRF_MAP, VR_PORTS
+  ));
+  localparam logic [SLOTS-1:0][PR_PORTS-1:0] P_WIRED = (SLOTS * PR_PORTS)'(wired_mask(
+      PRF_MAP, PR_PORTS
+  ));
 
   logic [SLOTS-1:0][SR_PORTS-1:0][ XLEN-1:0] de_s_data;
   logic [SLOTS-1:0][VR_PORTS-1:0][ VLEN-1:0] de_v_data;
