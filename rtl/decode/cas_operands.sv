@@ -207,6 +207,11 @@ module cas_operands
       NO_READ
   };
 
+  // The debug port borrows a read that DE leaves free while the core is halted
+  if (VRF_MAP[VRF_DBG].slot != SLOT_LS0 || VRF_MAP[VRF_DBG].port != 0) begin : g_dbg_read_check
+    $fatal(1, "VRF_DBG must name the LS0 read of VRF_MAP");
+  end
+
   localparam read_table_t PRF_MAP = '{
       '{SLOT_S, 0},
       '{SLOT_S, 1},
