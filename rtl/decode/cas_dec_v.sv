@@ -36,6 +36,7 @@ module cas_dec_v
   logic read_d;
   logic merge_d;
   logic acc_pair;
+  logic keep_pair;
   logic write_v;
   logic write_pair;
   logic write_r;
@@ -47,6 +48,8 @@ module cas_dec_v
   logic [4:0] rs_addr;
   logic [4:0] vb_addr;
   logic [4:0] rd_addr;
+  logic [4:0] d_addr;
+  logic [4:0] d1_addr;
 
   always_comb begin
     known      = 1'b1;
@@ -55,6 +58,7 @@ module cas_dec_v
     read_d     = 1'b1;
     merge_d    = 1'b0;
     acc_pair   = 1'b0;
+    keep_pair  = 1'b0;
     write_v    = 1'b1;
     write_pair = 1'b0;
     write_r    = 1'b0;
@@ -66,6 +70,8 @@ module cas_dec_v
     rs_addr    = f_va;
     vb_addr    = f_vb;
     rd_addr    = f_vd;
+    d_addr     = f_vd;
+    d1_addr    = f_vd | 5'd1;
 
     case (opcode)
       // Vector ALU, both slots
@@ -154,6 +160,18 @@ module cas_dec_v
               read_pred  = 1'b0;
               mbz_ok     = !f_vd[0] && (f_va < 5'(VACS_VA_LIMIT)) && !f_pred[VACS_PRED_MBZ];
             end
+            // VFFT4 takes x1 and x3 on the read ports of the accumulator pair. The pipe keeps
+            // the disabled lanes of vd and vd + 1 from reads of its own.
+            V0_FFT4: begin
+              read_b     = 1'b1;
+              acc_pair   = 1'b1;
+              d_addr     = f_va | 5'd1;
+              d1_addr    = f_vb | 5'd1;
+              keep_pair  = 1'b1;
+              write_pair = 1'b1;
+              sat        = 1'b1;
+              mbz_ok     = !f_vd[0] && !f_va[0] && !f_vb[0];
+            end
             default: known = 1'b0;
           endcase
         end else begin
@@ -213,9 +231,10 @@ module cas_dec_v
     dec.vr_addr[1] = vb_addr;
     dec.vr_en[2]   = read_d;
     dec.vd_merge   = merge_d;
-    dec.vr_addr[2] = f_vd;
+    dec.vr_addr[2] = d_addr;
     dec.vr_en[3]   = acc_pair;
-    dec.vr_addr[3] = f_vd | 5'd1;
+    dec.vr_addr[3] = d1_addr;
+    dec.keep_pair  = keep_pair;
 
     dec.sr_en[0]   = read_rs;
     dec.sr_addr[0] = rs_addr;

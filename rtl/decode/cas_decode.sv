@@ -59,6 +59,7 @@ module cas_decode
   logic     [   SLOTS-1:0][SR_PORTS-1:0][ XLEN-1:0] s_opnd;
   logic     [   SLOTS-1:0][VR_PORTS-1:0][ VLEN-1:0] v_opnd;
   logic     [   SLOTS-1:0][PR_PORTS-1:0][LANES-1:0] p_opnd;
+  logic     [         1:0][    VLEN-1:0]            v0_kept;
   sw_port_t [         2:0]                          s_ex2;
   pw_port_t                                         p_ex2;
   sw_port_t [SW_PORTS-1:0]                          s_write;
@@ -95,6 +96,7 @@ module cas_decode
       .s_opnd     (s_opnd),
       .v_opnd     (v_opnd),
       .p_opnd     (p_opnd),
+      .v0_kept    (v0_kept),
       .count_value(count_value),
       .count_final(count_final),
       .dbg_s_rdata(dbg_s_rdata),
@@ -117,6 +119,7 @@ module cas_decode
       .s_opnd       (s_opnd),
       .v_opnd       (v_opnd),
       .p_opnd       (p_opnd),
+      .v0_kept      (v0_kept),
       .s_ex2        (s_ex2),
       .p_ex2        (p_ex2),
       .s_write      (s_write),

@@ -83,6 +83,7 @@ package cas_decode_pkg;
     logic                     sticky_w;
     logic                     sticky_r;
     logic                     vd_merge;
+    logic                     keep_pair;
   } slot_dec_t;
 
   // --------------------------------------------------------------------------

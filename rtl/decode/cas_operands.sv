@@ -33,6 +33,7 @@ module cas_operands
     output logic     [          SLOTS-1:0][SR_PORTS-1:0][ XLEN-1:0] s_opnd,
     output logic     [          SLOTS-1:0][VR_PORTS-1:0][ VLEN-1:0] v_opnd,
     output logic     [          SLOTS-1:0][PR_PORTS-1:0][LANES-1:0] p_opnd,
+    output logic     [                1:0][    VLEN-1:0]            v0_kept,
     output logic     [               31:0]                          count_value,
     output logic                                                    count_final,
     output logic     [           XLEN-1:0]                          dbg_s_rdata,
@@ -70,11 +71,13 @@ module cas_operands
   // Register files
   // ==========================================================================
   localparam int SRF_READS = 12;
-  localparam int VRF_READS = 9;
+  localparam int VRF_READS = 11;
   localparam int PRF_READS = 7;
   localparam int SRF_DBG = 10;
   localparam int SRF_COUNT = 11;
   localparam int VRF_DBG = 7;
+  localparam int VRF_KEEP = 9;
+  localparam int VRF_KEEP_HI = 10;
   localparam int PRF_DBG = 6;
 
   logic [SRF_READS-1:0][      4:0] srf_raddr;
@@ -264,6 +267,8 @@ module cas_operands
     end
     // The debug port borrows the LS0 read while the core is halted
     if (dbg_access) vrf_raddr[VRF_DBG] = dbg_idx;
+    vrf_raddr[VRF_KEEP] = ex1.slot[SLOT_V0].vw_addr;
+    vrf_raddr[VRF_KEEP_HI] = ex1.slot[SLOT_V0].vw_addr | 5'd1;
 
     de_p_data = '0;
     for (int r = 0; r < PRF_SLOT_READS; r++) begin
@@ -345,6 +350,16 @@ module cas_operands
       .v_opnd(v_opnd),
       .p_opnd(p_opnd)
   );
+
+  // ==========================================================================
+  // Destination pair of a VFFT4 in EX1
+  // ==========================================================================
+  // VFFT4 needs every V0 port for its sources, so the lanes it keeps are read here. The read is
+  // taken in EX1 straight from the register file, which already holds every write made before
+  // the op leaves EX1, so it needs no bypass and no interlock. The pipe merges the write made at
+  // the edge the op leaves EX1.
+  assign v0_kept[0] = vrf_rdata[VRF_KEEP];
+  assign v0_kept[1] = vrf_rdata[VRF_KEEP_HI];
 
   // ==========================================================================
   // Register count read by fetch
