@@ -283,4 +283,72 @@ module cas_decode_chk
   assert property (@(posedge clk) disable iff (rst) v0_pair_and_scalar |-> ex2_vacs && ex2_commit)
   else $error("V0 wrote a scalar and a vector register outside a committed VVACS");
 
+  // --------------------------------------------------------------------------
+  // VFFT4
+  // --------------------------------------------------------------------------
+  // VFFT4 reads x0 to x3 on the four V0 ports and the predicate, and writes the pair vd, vd + 1.
+  // Its disabled lanes come from the keep reads, so it is neither a merge op nor a reader of vd.
+  localparam int FFT4_PORT_X0 = 0;
+  localparam int FFT4_PORT_X2 = 1;
+  localparam int FFT4_PORT_X1 = 2;
+  localparam int FFT4_PORT_X3 = 3;
+
+  logic ex1_fft4;
+  logic ex2_fft4;
+
+  always_comb begin
+    ex1_fft4 = ex1.valid && ex1.slot[SLOT_V0].present && opcode(ex1.slot[SLOT_V0].op) == V0_FFT4;
+    ex2_fft4 = ex2.valid && ex2.slot[SLOT_V0].present && opcode(ex2.slot[SLOT_V0].op) == V0_FFT4;
+  end
+
+  a_fft4_legal_form :
+  assert property (@(posedge clk) disable iff (rst)
+      ex1_fft4 |-> !ex1_vd[0] && !ex1_va[0] && !ex1_vb[0])
+  else $error("VFFT4 at %h with an odd register reached EX1", ex1.pc);
+
+  a_fft4_sources :
+  assert property (@(posedge clk) disable iff (rst)
+      ex1_fft4 |-> ex1.slot[SLOT_V0].vr_en == '1 &&
+      ex1.slot[SLOT_V0].vr_addr[FFT4_PORT_X0] == ex1_va &&
+      ex1.slot[SLOT_V0].vr_addr[FFT4_PORT_X1] == (ex1_va | 5'd1) &&
+      ex1.slot[SLOT_V0].vr_addr[FFT4_PORT_X2] == ex1_vb &&
+      ex1.slot[SLOT_V0].vr_addr[FFT4_PORT_X3] == (ex1_vb | 5'd1) &&
+      ex1.slot[SLOT_V0].pr_en[0] && ex1.slot[SLOT_V0].pr_addr[0] == ex1_group &&
+      ex1.slot[SLOT_V0].sr_en == '0)
+  else $error("VFFT4 at %h without its four vector sources and its predicate", ex1.pc);
+
+  a_fft4_destinations :
+  assert property (@(posedge clk) disable iff (rst)
+      ex1_fft4 |-> ex1.slot[SLOT_V0].vw_en && ex1.slot[SLOT_V0].vw_pair &&
+      ex1.slot[SLOT_V0].vw_addr == ex1_vd && ex1.slot[SLOT_V0].keep_pair &&
+      !ex1.slot[SLOT_V0].vd_merge && !ex1.slot[SLOT_V0].sw_en && !ex1.slot[SLOT_V0].pw_en)
+  else $error("VFFT4 at %h without its destination pair", ex1.pc);
+
+  a_fft4_sticky_writer :
+  assert property (@(posedge clk) disable iff (rst)
+      ex1_fft4 |-> ex1.slot[SLOT_V0].sticky_w && !ex1.slot[SLOT_V0].sticky_r)
+  else $error("VFFT4 at %h is not marked as a sticky writer", ex1.pc);
+
+  a_keep_pair_only_fft4 :
+  assert property (@(posedge clk) disable iff (rst)
+      ex1.valid && ex1.slot[SLOT_V0].keep_pair |-> ex1_fft4)
+  else $error("keep of a destination pair outside VFFT4 at %h", ex1.pc);
+
+  a_keep_pair_not_v1 :
+  assert property (@(posedge clk) disable iff (rst) ex1.valid |-> !ex1.slot[SLOT_V1].keep_pair)
+  else $error("keep of a destination pair in V1 at %h", ex1.pc);
+
+  a_fft4_commit_writes :
+  assert property (@(posedge clk) disable iff (rst)
+      ex2_fft4 && ex2_commit |->
+      v_write[VW_V0].we && v_write[VW_V0].addr == ex2.slot[SLOT_V0].vw_addr &&
+      v_write[VW_V0_HI].we && v_write[VW_V0_HI].addr == (ex2.slot[SLOT_V0].vw_addr | 5'd1) &&
+      !s_write[SW_V0].we)
+  else $error("VFFT4 at %h committed without both writes of its pair", ex2.pc);
+
+  a_fft4_write_at_commit :
+  assert property (@(posedge clk) disable iff (rst)
+      ex2_fft4 && !ex2_commit && !dbg_access |-> !v_write[VW_V0].we && !v_write[VW_V0_HI].we)
+  else $error("VFFT4 at %h wrote a register without committing", ex2.pc);
+
 endmodule
