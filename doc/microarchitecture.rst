@@ -185,6 +185,70 @@ all at the commit edge, so a fault or an interrupt in EX2 drops the three
 writes together. A VVACS with an odd ``vd``, a ``va`` of 28 or more, or bit 2
 of the pred field set makes its bundle illegal.
 
+2.7 VFFT4 operands and kept lanes
+---------------------------------
+
+Decode gives VFFT4 four vector reads, one predicate read and a vector pair
+write at ``vd``, and marks it as a STICKY writer. The four sources take every
+V0 read port in the order below, and the slot finds them in the ``issue``
+fields that the table names.
+
+======  ============  =======  ===============
+Port    Register      Input    Issue field
+======  ============  =======  ===============
+0       ``va``        x0       ``issue.va``
+1       ``vb``        x2       ``issue.vb``
+2       ``va + 1``    x1       ``issue.vd``
+3       ``vb + 1``    x3       ``issue.vd1``
+======  ============  =======  ===============
+
+All four are sources for the scoreboard and the bypass like those of any
+other syllable, so a VFFT4 issues two cycles after a vector producer of one of
+them and four cycles after a load. An odd ``vd``, ``va`` or ``vb`` makes the
+bundle illegal.
+
+The unit returns every lane of both outputs, and because no V0 read port is
+left for the old destination, the pipe keeps the disabled lanes of ``vd`` and
+``vd + 1`` itself. Two more read ports of the vector register file, which now
+has 11, are addressed from the destination of the V0 syllable in EX1. They
+read the register file as it stands in the last cycle of EX1, which holds
+every write made before the op leaves EX1, so these reads need no bypass and
+the destination pair is not a source for the scoreboard. The write made at
+the edge where the op leaves EX1 is taken from the write ports in place of
+the read, by the compare that serves the merge operations of section 2.3 and
+a second compare for ``vd + 1``. Both values and the lane mask sent to the
+unit are registered with the op, and at commit the disabled lanes of the two
+writes take the registered values. A load in flight to ``vd`` or ``vd + 1``
+holds the VFFT4 in DE through the check of destinations against pending
+loads, as for every vector write.
+
+The kept lanes are exact in the cases below.
+
+* When the bundle just before writes ``vd`` or ``vd + 1`` in any slot, that
+  write lands at the edge where the VFFT4 leaves EX1 and is taken from the
+  write port. The VFFT4 issues in the next cycle after the writer.
+* A write made while the VFFT4 waits in DE or EX1 is in the register file
+  when EX1 reads it.
+* A load write-back to the pair lands, at the latest, at the edge where the
+  VFFT4 enters EX1.
+* The mask is the predicate ANDed with the tail mask of the bundle, as sent to
+  the unit, so p0 writes every lane outside the tail of a masked loop trip.
+* A destination that overlaps the sources is read before the op's own
+  commit, so every read precedes the writes.
+
+The changes leave the DE paths as they were. The scoreboard and the operand
+bypass see VFFT4 only through the read and write fields that every syllable
+has, and no compare was added to them. EX1 gains the two register file read
+multiplexers, addressed from the EX1 record, and five address compares for
+``vd + 1``. Their results reach only the keep registers. In the V0 keep
+select, the register file read enters as the input taken when no write port
+hits, so the path from the V0 result through the write port to the keep
+register has one select after the AND-OR of the write ports, the same depth
+as the register file write, whose hold select follows the same AND-OR. At
+commit the ``vd + 1`` write gains the lane select that the ``vd`` write
+already has, with its select lines from flops. Neither the decode unit nor
+the pipe has been synthesized with these changes.
+
 3 Fetch
 =======
 
