@@ -17,6 +17,7 @@ package cas_decode_tb_gen_pkg;
     int                 p_mul           = 15;
     int                 p_wfi           = 0;
     int                 p_vacs          = 0;
+    int                 p_fft           = 0;
     bit                 use_mem         = 1;
     bit                 use_vec         = 1;
     int                 unit_count      = 60;
@@ -158,6 +159,13 @@ package cas_decode_tb_gen_pkg;
         v_used[vd+1] = 1;
         s_used[16+f4] = 1;
         return enc_v(cls, V0_VACS, vd, rnd(0, 11), any_src(), f4, rnd(0, 3));
+      end
+      // VFFT4 on even pairs, its destination free to overlap its sources
+      if (!v1 && p_fft > 0 && chance(p_fft)) begin
+        do vd = 2 * rnd(0, 7); while (v_used[vd] || v_used[vd+1]);
+        v_used[vd]   = 1;
+        v_used[vd+1] = 1;
+        return enc_fft4(vd, 2 * rnd(0, 7), 2 * rnd(0, 7), rnd(0, 15), rnd(0, 7));
       end
       pick = rnd(0, 9);
       case (pick)
@@ -590,9 +598,101 @@ package cas_decode_tb_gen_pkg;
     endfunction
 
     // ------------------------------------------------------------------------
+    // VFFT4 program with issue distances
+    // ------------------------------------------------------------------------
+    function automatic logic [31:0] enc_fft4(int vd, int va, int vb, int f4, int pred);
+      return enc_v(CLS_V0, V0_FFT4, vd, va, vb, f4, pred);
+    endfunction
+
+    function automatic void fft_program();
+      int unsigned at;
+
+      // Samples in v0 to v23, each lane its own value
+      emit('{enc_u(S_MOVI, R_PTR0, 16'h0400)});
+      for (int i = 0; i < 24; i++) begin
+        emit('{enc_u(S_MOVI, 9, rnd(0, 131071))});
+        emit('{enc_v(CLS_V0, V_BCAST, 24, 9, 0, 0, 0), enc_m(LS_VLD, i, R_PTR0, 0, 1, 0)});
+        emit('{enc_v(CLS_V1, V_ADD, i, i, 24, 0, 0)});
+      end
+      emit('{enc_u(S_MOVI, R_PTR0, 16'h0400)});
+      repeat (3) emit('{enc_r(S_NOP, 0, 0, 0)});
+
+      // Each of the four sources
+      pair_case("x0 from V1 ALU", '{enc_v(CLS_V1, V_ADD, 4, 20, 21, 0, 0)},
+                '{enc_fft4(10, 4, 6, 1, 0)}, 2);
+      pair_case("x1 from V1 ALU", '{enc_v(CLS_V1, V_ADD, 5, 20, 21, 0, 0)},
+                '{enc_fft4(12, 4, 6, 2, 1)}, 2);
+      pair_case("x2 from V0 ALU", '{enc_v(CLS_V0, V_SUB, 6, 22, 23, 0, 0)},
+                '{enc_fft4(14, 4, 6, 3, 2)}, 2);
+      pair_case("x3 from V1 ALU", '{enc_v(CLS_V1, V_ADD, 7, 20, 22, 0, 0)},
+                '{enc_fft4(16, 4, 6, 8, 3)}, 2);
+      pair_case("x1 from VMUL pair", '{enc_v(CLS_V0, 6'h20, 4, 20, 21, 0, 0)},
+                '{enc_fft4(18, 4, 6, 9, 4)}, 2);
+      pair_case("x3 from VLD", '{enc_m(LS_VLD, 7, R_PTR0, 0, 0, 0)},
+                '{enc_fft4(10, 4, 6, 10, 5)}, 4);
+      pair_case("x2 from VLD", '{enc_m(LS_VLD, 6, R_PTR0, 0, 0, 0)},
+                '{enc_fft4(12, 4, 6, 11, 6)}, 4);
+      repeat (3) emit('{enc_r(S_NOP, 0, 0, 0)});
+
+      // Destination pair written by the bundle just before: lanes kept without a wait
+      pair_case("vd from V1 ALU", '{enc_v(CLS_V1, V_ADD, 10, 20, 21, 0, 0)},
+                '{enc_fft4(10, 2, 6, 4, 1)}, 1);
+      pair_case("vd + 1 from V1 ALU", '{enc_v(CLS_V1, V_SUB, 11, 20, 21, 0, 0)},
+                '{enc_fft4(10, 2, 6, 12, 2)}, 1);
+      pair_case("pair from VMUL", '{enc_v(CLS_V0, 6'h20, 12, 20, 21, 0, 0)},
+                '{enc_fft4(12, 2, 6, 5, 3)}, 1);
+      pair_case("pair from VFFT4", '{enc_fft4(14, 2, 6, 0, 5)}, '{enc_fft4(14, 0, 8, 13, 6)}, 1);
+      pair_case("vd from VLD", '{enc_m(LS_VLD, 16, R_PTR0, 0, 0, 7)},
+                '{enc_fft4(16, 2, 6, 1, 7)}, 4);
+      pair_case("vd + 1 from VLD", '{enc_m(LS_VLD, 17, R_PTR0, 0, 0, 3)},
+                '{enc_fft4(16, 2, 6, 6, 4)}, 4);
+      gap_name.push_back("vd from VLD, one bundle between");
+      gap_from.push_back(addr);
+      emit('{enc_m(LS_VLD, 18, R_PTR0, 0, 0, 0)});
+      emit('{enc_r(S_NOP, 0, 0, 0)});
+      gap_to.push_back(addr);
+      emit('{enc_fft4(18, 2, 6, 7, 1)});
+      gap_cycles.push_back(4);
+      repeat (3) emit('{enc_r(S_NOP, 0, 0, 0)});
+
+      // Writes at both edges around EX1: vd two bundles ahead, vd + 1 one bundle ahead
+      emit('{enc_v(CLS_V1, V_ADD, 20, 3, 5, 0, 0)});
+      emit('{enc_v(CLS_V1, V_SUB, 21, 3, 5, 0, 0), enc_r(S_ADD, 9, 1, 2)});
+      emit('{enc_fft4(20, 8, 12, 2, 2)});
+      emit('{enc_v(CLS_V0, V_ADD, 20, 3, 5, 0, 0), enc_v(CLS_V1, V_SUB, 21, 3, 5, 0, 0)});
+      emit('{enc_r(S_NOP, 0, 0, 0)});
+      emit('{enc_fft4(20, 8, 12, 3, 3)});
+      repeat (3) emit('{enc_r(S_NOP, 0, 0, 0)});
+
+      // Destination overlapping the sources, and p0
+      emit('{enc_fft4(2, 2, 6, 1, 1)});
+      emit('{enc_fft4(6, 2, 6, 9, 2)});
+      emit('{enc_fft4(8, 8, 8, 4, 3)});
+      emit('{enc_fft4(10, 2, 6, 0, 0)});
+      emit('{enc_fft4(2, 2, 2, 14, 0)});
+      repeat (3) emit('{enc_r(S_NOP, 0, 0, 0)});
+
+      // Masked tail of an element loop, its destination written in the bundle before
+      at = addr;
+      emit('{'0});
+      emit('{enc_v(CLS_V1, V_ADD, 22, 22, 3, 0, 0), enc_v(CLS_V0, V_ADD, 13, 13, 5, 0, 0)});
+      emit('{enc_fft4(22, 12, 4, 5, 0)});
+      imem[at[31:2]] = enc_li(0, 1, 13, int'(addr - at) / 4) | 32'h8000_0000;
+      repeat (3) emit('{enc_r(S_NOP, 0, 0, 0)});
+
+      // Bundle rule 4 and the illegal forms
+      illegal_case('{enc_fft4(10, 2, 6, 0, 0), enc_v(CLS_V1, V_ADD, 11, 3, 4, 0, 0)});
+      illegal_case('{enc_fft4(10, 2, 6, 0, 0), enc_m(LS_VLD, 10, R_PTR0, 0, 0, 0)});
+      illegal_case('{enc_fft4(11, 2, 6, 0, 0)});
+      illegal_case('{enc_fft4(10, 3, 6, 0, 0)});
+      illegal_case('{enc_fft4(10, 2, 7, 0, 0)});
+      emit('{enc_fft4(10, 2, 6, 15, 1), enc_v(CLS_V1, V_ADD, 12, 10, 11, 0, 0)});
+    endfunction
+
+    // ------------------------------------------------------------------------
     // Whole program
     // ------------------------------------------------------------------------
-    function automatic void build(bit vvacs = 0);
+    function automatic void build(bit vvacs = 0, bit fft = 0);
       foreach (imem[i]) imem[i] = 32'h8000_0000;
       addr = START_PC;
       emit('{enc_u(S_MOVI, R_EPCA, 16'h5000)});
@@ -606,7 +706,8 @@ package cas_decode_tb_gen_pkg;
       for (int i = 1; i < 8; i++) emit('{enc_p(S_PMOV, i, 0, 0) | (32'(rnd(1, 16)) << 12)});
 
       if (vvacs) vvacs_program();
-      for (int u = 0; u < unit_count && addr < TVEC - 32'h400 && !vvacs; u++) begin
+      if (fft) fft_program();
+      for (int u = 0; u < unit_count && addr < TVEC - 32'h400 && !vvacs && !fft; u++) begin
         int pick;
         pick = rnd(0, 99);
         if (u % 8 == 7) begin

@@ -114,6 +114,55 @@ package cas_decode_tb_pkg;
   endfunction
 
   // --------------------------------------------------------------------------
+  // VFFT4 arithmetic, from the butterfly equations
+  // --------------------------------------------------------------------------
+  // Both outputs of the selected half on every lane, and per lane whether sat16 clamped it.
+  // The mask is applied by the caller.
+  function automatic void fft4_ref(input logic [127:0] x0, input logic [127:0] x1,
+                                   input logic [127:0] x2, input logic [127:0] x3,
+                                   input logic [3:0] f4, output logic [127:0] out_lo,
+                                   output logic [127:0] out_hi, output logic [7:0] clamp);
+    bit inverse;
+    bit half;
+    int shift;
+    half    = f4[3];
+    inverse = f4[2];
+    shift   = int'(f4[1:0]);
+    clamp   = '0;
+    for (int k = 0; k < 4; k++) begin
+      int a0[2], a1[2], b0[2], b1[2], rot[2], y_lo[2], y_hi[2];
+      for (int part = 0; part < 2; part++) begin
+        int p0, p1, p2, p3;
+        p0 = int'($signed(x0[32*k+16*part+:16]));
+        p1 = int'($signed(x1[32*k+16*part+:16]));
+        p2 = int'($signed(x2[32*k+16*part+:16]));
+        p3 = int'($signed(x3[32*k+16*part+:16]));
+        a0[part] = p0 + p2;
+        a1[part] = p0 - p2;
+        b0[part] = p1 + p3;
+        b1[part] = p1 - p3;
+      end
+      // -j takes (br, bi) to (bi, -br), and +j to (-bi, br)
+      rot[0] = inverse ? -b1[1] : b1[1];
+      rot[1] = inverse ? b1[0] : -b1[0];
+      for (int part = 0; part < 2; part++) begin
+        y_lo[part] = half ? a0[part] - b0[part] : a0[part] + b0[part];
+        y_hi[part] = half ? a1[part] - rot[part] : a1[part] + rot[part];
+      end
+      for (int part = 0; part < 2; part++) begin
+        int lane_index;
+        int lo, hi;
+        lane_index = 2 * k + part;
+        lo = (shift == 0) ? y_lo[part] : (y_lo[part] + (1 << (shift - 1))) >>> shift;
+        hi = (shift == 0) ? y_hi[part] : (y_hi[part] + (1 << (shift - 1))) >>> shift;
+        if (lo > 32767 || lo < -32768 || hi > 32767 || hi < -32768) clamp[lane_index] = 1'b1;
+        out_lo[16*lane_index+:16] = (lo > 32767) ? 16'h7FFF : (lo < -32768) ? 16'h8000 : 16'(lo);
+        out_hi[16*lane_index+:16] = (hi > 32767) ? 16'h7FFF : (hi < -32768) ? 16'h8000 : 16'(hi);
+      end
+    end
+  endfunction
+
+  // --------------------------------------------------------------------------
   // Reference model
   // --------------------------------------------------------------------------
   typedef struct {
@@ -305,6 +354,7 @@ package cas_decode_tb_pkg;
             6'h26: return s[30:28] == 3'd3 && !s[6];
             6'h30: return s[30:28] == 3'd2 && build_m;
             V0_VACS: return s[30:28] == 3'd2 && !s[17] && s[16:12] < 28 && !s[2];
+            V0_FFT4: return s[30:28] == 3'd2 && !s[17] && !s[12] && !s[7];
             default: return 0;
           endcase
         end
@@ -346,6 +396,9 @@ package cas_decode_tb_pkg;
           if (op == V_CMPEQ) bits_p[s[19:17]] = 1;
           else if (op == V_RADD || op == 6'h26 && s[30:28] == 3'd3) bits_s[s[21:17]] = 1;
           else if (op == 6'h20 && s[30:28] == 3'd2) begin
+            bits_v[s[21:17]] = 1;
+            bits_v[s[21:17]|5'd1] = 1;
+          end else if (op == V0_FFT4 && s[30:28] == 3'd2) begin
             bits_v[s[21:17]] = 1;
             bits_v[s[21:17]|5'd1] = 1;
           end else if (op == V0_VACS && s[30:28] == 3'd2) begin
@@ -835,6 +888,21 @@ package cas_decode_tb_pkg;
             nv[vdn|1] = out1;
             nr[16+vs[6:3]] = decisions;
             add_sw(16 + vs[6:3], decisions);
+          end
+          V0_FFT4: begin
+            // Lane i of both destinations follows mask bit i, and the flag only enabled lanes
+            logic [127:0] y_lo, y_hi;
+            logic [7:0] clamp;
+            fft4_ref(va, v[vs[16:12]|5'd1], vb, v[vs[11:7]|5'd1], vs[6:3], y_lo, y_hi, clamp);
+            for (int i = 0; i < 8; i++) begin
+              if (m[i]) begin
+                out[16*i+:16]  = y_lo[16*i+:16];
+                out1[16*i+:16] = y_hi[16*i+:16];
+              end
+            end
+            nv[vdn]   = out;
+            nv[vdn|1] = out1;
+            if ((clamp & m) != 0) nsticky[STK_VALU] = 1;
           end
           default: begin
             // VEXTR

@@ -495,6 +495,8 @@ module tb_decode #(
   int                 interrupts;
   int                 waits;
   int                 vacs_commits;
+  int                 fft_commits;
+  int                 fft_masked;
   bit                 was_waiting;
   bit                 was_offered;
   cause_e             last_cause;
@@ -538,6 +540,11 @@ module tb_decode #(
     if (!rst && model != null) begin
       cycles++;
       if (u_dut.u_pipe.u_commit.mask_miss) mask_misses++;
+      if (u_dut.u_pipe.ex2_commit && u_dut.u_pipe.ex2_q.slot[cas_decode_pkg::SLOT_V0].present &&
+          u_dut.u_pipe.ex2_q.slot[cas_decode_pkg::SLOT_V0].op[27:22] == V0_FFT4) begin
+        fft_commits++;
+        if (u_dut.u_pipe.keep_mask_q[0] != '1) fft_masked++;
+      end
       if (redirect) redirects++;
 
       // A wait ends only on an offered interrupt or a halt
@@ -853,6 +860,7 @@ module tb_decode #(
     void'($value$plusargs("units=%d", gen.unit_count));
     void'($value$plusargs("fault_kind=%d", gen.fault_kind));
     void'($value$plusargs("vacs=%d", gen.p_vacs));
+    void'($value$plusargs("fft=%d", gen.p_fft));
     case (test)
       "scalar": begin
         gen.use_mem  = 0;
@@ -894,7 +902,7 @@ module tb_decode #(
         nest_mode      = 1;
       end
       // Issue distances are exact only with fetch never empty and no hold
-      "vvacs": begin
+      "vvacs", "vfft4": begin
         p_bubble  = 0;
         p_mispred = 0;
         p_hold    = 0;
@@ -905,7 +913,7 @@ module tb_decode #(
     endcase
     gen.user_mode = !priv_reset;
     gen.build_n   = !BUILD_M;
-    gen.build(test == "vvacs");
+    gen.build(test == "vvacs", test == "vfft4");
     if ($test$plusargs("dump")) begin
       for (int a = START_PC / 4; a < gen.end_pc / 4 + 2; a++) $display("%h: %h", a * 4, imem[a]);
     end
@@ -988,14 +996,16 @@ module tb_decode #(
         fail($sformatf("halt cause %0d, expected BREAK", halt_cause));
       if (halt_pc != gen.end_pc) fail($sformatf("halted at %h, expected %h", halt_pc, gen.end_pc));
       compare_state();
-      if (test == "vvacs") check_gaps();
+      if (test == "vvacs" || test == "vfft4") check_gaps();
     end
 
     $display("test %s: %0d commits, %0d traps, %0d cycles, %0d redirects, %0d mask refetches",
              test, commits, traps, cycles, redirects, mask_misses);
     $display("loop count forwards %0d, %0d interrupts, %0d waits, %0d VVACS", count_forwards,
              interrupts, waits, vacs_commits);
+    $display("%0d VFFT4, %0d of them with disabled lanes", fft_commits, fft_masked);
     if ((test == "vvacs" || gen.p_vacs > 0) && vacs_commits == 0) fail("no VVACS committed");
+    if ((test == "vfft4" || gen.p_fft > 0) && fft_masked == 0) fail("no VFFT4 with disabled lanes");
     if (test == "loop" && count_forwards == 0) fail("no LOOPR count was forwarded");
     if ((test == "irq" || test == "debug_irq") && interrupts == 0) fail("no interrupt was taken");
     if (test == "wfi" && waits == 0) fail("no wait for interrupt was entered");

@@ -66,6 +66,13 @@ module tb_decode_vslot
       cas_decode_tb_pkg::vacs_ref(held.va, held.vb, held.rs, int'(held.op[1:0]), result.vd,
                                   result.vd1, result.rd);
     end
+    // Every lane of both outputs, as the unit returns them: the pipe keeps the disabled lanes
+    if (!IS_V1 && opcode == V0_FFT4) begin
+      logic [7:0] clamp;
+      cas_decode_tb_pkg::fft4_ref(held.va, held.vd, held.vb, held.vd1, held.op[6:3], result.vd,
+                                  result.vd1, clamp);
+      flag = |(clamp & held.mask);
+    end
     if (IS_V1 && opcode == 6'h26) begin
       result.rd = {{16{held.va[16*held.op[5:3]+15]}}, held.va[16*held.op[5:3]+:16]};
     end
