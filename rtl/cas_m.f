@@ -36,6 +36,7 @@ rtl/vector/cas_vpack.sv
 rtl/vector/cas_turbo_acs.sv
 rtl/vector/cas_turbo_ext.sv
 rtl/vector/cas_vacs.sv
+rtl/vector/cas_vfft.sv
 rtl/vector/cas_v0.sv
 rtl/vector/cas_v1.sv
 rtl/lsu/cas_lsu_pkg.sv

@@ -21,6 +21,11 @@ package cas_vector_pkg;
   localparam int IMM10_LSB = 7;
   localparam int IMM10_W = 10;
 
+  // VFFT4 use of f4
+  localparam int FFT_S_W = 2;
+  localparam int FFT_INVERSE_BIT = F4_LSB + 2;
+  localparam int FFT_HALF_BIT = F4_LSB + 3;
+
   // --------------------------------------------------------------------------
   // Lanes
   // --------------------------------------------------------------------------
