@@ -1,5 +1,5 @@
 // ============================================================================
-// cas_v0.sv : V0 slot with ALU, MAC, turbo extrinsic and Viterbi ACS
+// cas_v0.sv : V0 slot with ALU, MAC, turbo, Viterbi and FFT
 // ============================================================================
 module cas_v0
   import cas_pkg::*;
@@ -25,6 +25,7 @@ module cas_v0
     if (opc inside {[V0_MUL : V0_CMULR]}) unit = V0_UNIT_MAC;
     else if (BUILD_M && opc == V0_EXT) unit = V0_UNIT_EXT;
     else if (opc == V0_VACS) unit = V0_UNIT_VACS;
+    else if (opc == V0_FFT4) unit = V0_UNIT_FFT;
     else unit = V0_UNIT_ALU;
   end
 
@@ -39,6 +40,7 @@ module cas_v0
   v_result_t mac_result;
   v_result_t ext_result;
   v_result_t vacs_result;
+  v_result_t fft_result;
 
   cas_valu u_valu (
       .clk   (clk),
@@ -76,6 +78,14 @@ module cas_v0
       .result(vacs_result)
   );
 
+  cas_vfft u_vfft (
+      .clk   (clk),
+      .en    (en),
+      .sel   (unit == V0_UNIT_FFT),
+      .issue (issue),
+      .result(fft_result)
+  );
+
   // --------------------------------------------------------------------------
   // Result mux
   // --------------------------------------------------------------------------
@@ -84,6 +94,7 @@ module cas_v0
       V0_UNIT_MAC:  result = mac_result;
       V0_UNIT_EXT:  result = ext_result;
       V0_UNIT_VACS: result = vacs_result;
+      V0_UNIT_FFT:  result = fft_result;
       default:      result = alu_result;
     endcase
   end

@@ -43,11 +43,12 @@ package cas_vector_pkg;
   // --------------------------------------------------------------------------
   // Units behind the slot result mux
   // --------------------------------------------------------------------------
-  typedef enum logic [1:0] {
-    V0_UNIT_ALU  = 2'd0,
-    V0_UNIT_MAC  = 2'd1,
-    V0_UNIT_EXT  = 2'd2,
-    V0_UNIT_VACS = 2'd3
+  typedef enum logic [2:0] {
+    V0_UNIT_ALU  = 3'd0,
+    V0_UNIT_MAC  = 3'd1,
+    V0_UNIT_EXT  = 3'd2,
+    V0_UNIT_VACS = 3'd3,
+    V0_UNIT_FFT  = 3'd4
   } v0_unit_e;
 
   typedef enum logic [1:0] {
