@@ -430,6 +430,54 @@ package cas_vector_ref_pkg;
     endfunction
 
     // ------------------------------------------------------------------------
+    // Radix-4 FFT butterfly, section 6.7
+    // ------------------------------------------------------------------------
+    // The slot returns every lane of both destinations and the pipe merges the
+    // disabled lanes, so only the flag follows the mask here.
+    static function expect_t fft4(v_issue_t issue);
+      expect_t e;
+      int half = field(issue.op, 6, 6);
+      int inverse = field(issue.op, 5, 5);
+      int s = field(issue.op, 4, 3);
+      longint x0[2], x1[2], x2[2], x3[2], a0[2], a1[2], b0[2], b1[2], rb1[2];
+      longint y[4][2], r;
+      bit clipped;
+      e = '{default: '0};
+      e.has_vd = 1;
+      e.has_vd1 = 1;
+      for (int k = 0; k < 4; k++) begin
+        for (int p = 0; p < 2; p++) begin
+          x0[p] = get16(issue.va, 2 * k + p);
+          x1[p] = get16(issue.vd, 2 * k + p);
+          x2[p] = get16(issue.vb, 2 * k + p);
+          x3[p] = get16(issue.vd1, 2 * k + p);
+          a0[p] = x0[p] + x2[p];
+          a1[p] = x0[p] - x2[p];
+          b0[p] = x1[p] + x3[p];
+          b1[p] = x1[p] - x3[p];
+        end
+        if (inverse == 0) rb1 = '{b1[1], -b1[0]};
+        else rb1 = '{-b1[1], b1[0]};
+        for (int p = 0; p < 2; p++) begin
+          y[0][p] = a0[p] + b0[p];
+          y[1][p] = a1[p] + rb1[p];
+          y[2][p] = a0[p] - b0[p];
+          y[3][p] = a1[p] - rb1[p];
+        end
+        for (int p = 0; p < 2; p++) begin
+          for (int out = 0; out < 2; out++) begin
+            clipped = 0;
+            r = sat16(rnd(y[2*half+out][p], s), clipped);
+            if (out == 0) e.vd[16*(2*k+p)+:16] = r[15:0];
+            else e.vd1[16*(2*k+p)+:16] = r[15:0];
+            if (clipped && issue.mask[2*k+p]) e.sat[STK_VALU] = 1;
+          end
+        end
+      end
+      return e;
+    endfunction
+
+    // ------------------------------------------------------------------------
     // Slot dispatch
     // ------------------------------------------------------------------------
     static function expect_t execute(int slot, v_issue_t issue);
@@ -437,6 +485,7 @@ package cas_vector_ref_pkg;
       if (opc <= 'h18) return alu(issue);
       if (slot == 0) begin
         if (opc == 'h30) return ext(issue);
+        if (opc == 'h32) return fft4(issue);
         return mac(issue);
       end
       if (opc <= 'h29) return perm(issue);

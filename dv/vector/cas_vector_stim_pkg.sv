@@ -31,6 +31,7 @@ package cas_vector_stim_pkg;
         v1_ops.push_back(opc);
       end
       v0_ops.push_back('h30);
+      v0_ops.push_back('h32);
       for (int opc = 'h30; opc <= 'h35; opc++) v1_ops.push_back(opc);
       v1_ops.push_back('h38);
       v1_ops.push_back('h39);
@@ -105,13 +106,37 @@ package cas_vector_stim_pkg;
         va &= ~1;
         vb = 0;
       end
-      if (opc inside {'h0B, 'h0C, 'h0D, 'h0E} || (slot == 0 && opc inside {['h27 : 'h30]}) ||
+      if (slot == 0 && opc == 'h32) begin
+        vd &= ~1;
+        va &= ~1;
+        vb &= ~1;
+      end
+      if (opc inside {'h0B, 'h0C, 'h0D, 'h0E} || (slot == 0 && opc inside {['h27 : 'h30], 'h32}) ||
           (slot == 1 && opc inside {['h30 : 'h35]}))
         f4 = below(16);
       if (slot == 1 && opc inside {['h20 : 'h23]}) f4 = below(2);
       if (slot == 1 && opc inside {['h24 : 'h27]}) f4 = below(8);
       if (slot == 1 && opc inside {['h33 : 'h35]}) vb = below(2);
       return encode(opc, vd, va, vb, f4, pred);
+    endfunction
+
+    // Full-scale butterfly inputs with random signs and small offsets, so that
+    // the output parts sit near the 16-bit limits of every shift
+    function void near_saturation(ref v_issue_t issue);
+      logic [15:0] value;
+      for (int i = 0; i < LANES; i++) begin
+        for (int input_index = 0; input_index < 4; input_index++) begin
+          value = 16'(32767 - int'(below(8)));
+          if (below(2) == 0) value = -value;
+          if (below(16) == 0) value = 16'h8000;
+          case (input_index)
+            0: issue.va[16*i+:16] = value;
+            1: issue.vd[16*i+:16] = value;
+            2: issue.vb[16*i+:16] = value;
+            default: issue.vd1[16*i+:16] = value;
+          endcase
+        end
+      end
     endfunction
 
     function v_issue_t random_issue(int slot, int opc);
@@ -131,6 +156,11 @@ package cas_vector_stim_pkg;
       if (slot == 0 && opc == 'h27) begin
         issue.va = accumulator_value();
         issue.vb = accumulator_value();
+      end
+      if (slot == 0 && opc == 'h32) begin
+        issue.vd  = vector_value(profile);
+        issue.vd1 = vector_value(below(4));
+        if (below(4) == 0) near_saturation(issue);
       end
       if (slot == 1 && opc == 'h28 && below(2) == 0) begin
         for (int i = 0; i < LANES; i++) issue.vb[16*i+:16] = 16'(below(8));

@@ -301,6 +301,101 @@ module tb_vector;
     end
   endfunction
 
+  // Every sign pattern of full-scale butterfly inputs, so that each output
+  // part meets -131072 and 131070 at every shift, direction and half
+  function automatic void add_fft_limits();
+    v_issue_t issue_out;
+    logic [15:0] limit[2] = '{16'h8000, 16'h7FFF};
+    for (int f4 = 0; f4 < 16; f4++) begin
+      for (int group = 0; group < 64; group++) begin
+        issue_out = base_issue(0, 'h32);
+        issue_out.op = with_f4(issue_out.op, f4);
+        for (int k = 0; k < 4; k++) begin
+          int pattern = 4 * group + k;
+          for (int p = 0; p < 2; p++) begin
+            issue_out.va[16*(2*k+p)+:16]  = limit[(pattern>>(4*p))&1];
+            issue_out.vd[16*(2*k+p)+:16]  = limit[(pattern>>(4*p+1))&1];
+            issue_out.vb[16*(2*k+p)+:16]  = limit[(pattern>>(4*p+2))&1];
+            issue_out.vd1[16*(2*k+p)+:16] = limit[(pattern>>(4*p+3))&1];
+          end
+        end
+        if (group % 2 == 1) issue_out.mask = stim.predicate_value() & stim.tail_value();
+        directed[0].push_back(issue_out);
+      end
+    end
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // VFFT4 examples of the ISA
+  // --------------------------------------------------------------------------
+  // The expected values are typed from the text, so that the reference model
+  // is checked as well as the slot.
+  typedef logic signed [15:0] part_t;
+
+  function automatic logic [VLEN-1:0] elements(part_t re, part_t im);
+    logic [VLEN-1:0] v;
+    for (int k = 0; k < 4; k++) v[32*k+:32] = {im, re};
+    return v;
+  endfunction
+
+  function automatic v_issue_t fft_issue(int f4, logic [LANES-1:0] mask, logic [VLEN-1:0] x0,
+                                         logic [VLEN-1:0] x1, logic [VLEN-1:0] x2,
+                                         logic [VLEN-1:0] x3);
+    v_issue_t issue_out = base_issue(0, 'h32);
+    issue_out.op   = with_f4(issue_out.op, f4);
+    issue_out.mask = mask;
+    issue_out.va   = x0;
+    issue_out.vd   = x1;
+    issue_out.vb   = x2;
+    issue_out.vd1  = x3;
+    return issue_out;
+  endfunction
+
+  task automatic check_example(string name, v_issue_t example, logic [VLEN-1:0] vd,
+                               logic [VLEN-1:0] vd1, bit sat);
+    step(example, stim.random_for_slot(1), 1'b1);
+    checks++;
+    for (int build = 0; build < 2; build++) begin
+      v_result_t got = (build == 0) ? result_m[0] : result_n[0];
+      if (got.vd !== vd || got.vd1 !== vd1 || got.sat[STK_VALU] !== sat) begin
+        errors++;
+        $display("[ERROR] %s build %s: got vd %h vd1 %h sat %b", name, (build == 0) ? "M" : "N",
+                 got.vd, got.vd1, got.sat[STK_VALU]);
+        $display("        exp vd %h vd1 %h sat %b", vd, vd1, sat);
+      end
+    end
+  endtask
+
+  task automatic run_fft_examples();
+    logic [VLEN-1:0] x0, x1, x2, x3;
+
+    // Worked example, forward, s = 1
+    x0 = elements(100, 200);
+    x1 = elements(10, 20);
+    x2 = elements(30, 40);
+    x3 = elements(1, 2);
+    check_example("worked example half 1", fft_issue(4'b1001, '1, x0, x1, x2, x3), elements(60, 109
+                  ), elements(26, 85), 1'b0);
+    check_example("worked example half 0", fft_issue(4'b0001, '1, x0, x1, x2, x3), elements(71, 131
+                  ), elements(44, 76), 1'b0);
+
+    // Saturating case, forward
+    x0 = elements(32767, 32767);
+    x1 = elements(-32767, 32767);
+    x2 = elements(-32767, -32767);
+    x3 = elements(32767, -32767);
+    check_example("saturating case s 2", fft_issue(4'b0010, '1, x0, x1, x2, x3), elements(0, 0),
+                  elements(32767, 32767), 1'b0);
+    check_example("saturating case s 1", fft_issue(4'b0001, '1, x0, x1, x2, x3), elements(0, 0),
+                  elements(32767, 32767), 1'b1);
+    check_example("saturating case half 1", fft_issue(4'b1001, '1, x0, x1, x2, x3), elements(0, 0),
+                  elements(0, 0), 1'b0);
+    check_example("saturating case masked", fft_issue(4'b0001, '0, x0, x1, x2, x3), elements(0, 0),
+                  elements(32767, 32767), 1'b0);
+    check_example("saturating case one lane", fft_issue(4'b0001, 8'h40, x0, x1, x2, x3), elements(
+                  0, 0), elements(32767, 32767), 1'b1);
+  endtask
+
   // --------------------------------------------------------------------------
   // Tests
   // --------------------------------------------------------------------------
@@ -310,6 +405,8 @@ module tb_vector;
     add_rounding_ties();
     add_soft_bits();
     add_turbo_limits();
+    add_fft_limits();
+    run_fft_examples();
     $display("directed: %0d V0 and %0d V1 cases", directed[0].size(), directed[1].size());
     while (directed[0].size() > 0 || directed[1].size() > 0) begin
       v_issue_t next[2];
