@@ -170,6 +170,7 @@ class cas_isa_table;
     add("VCMULR", 3'd2, 6'h29, FMT_V);
     add("VEXT", 3'd2, 6'h30, FMT_V, 1);
     add("VVACS", 3'd2, 6'h31, FMT_V);
+    add("VFFT4", 3'd2, 6'h32, FMT_V);
 
     // V1 permutes, soft bits and ACS
     add("VILV", 3'd3, 6'h20, FMT_V);
@@ -356,6 +357,12 @@ class cas_enc;
   // VVACS: scalar destination r16 to r31 in f4, group in the pred field
   static function logic [31:0] vvacs(int vd, int va, int rs, int rdec, int group);
     return v(0, "VVACS", vd, va, rs, rdec - 16, group);
+  endfunction
+
+  // VFFT4: half in f4[3], inverse direction in f4[2], shift in f4[1:0]
+  static function logic [31:0] vfft4(int vd, int va, int vb, int half, int inverse, int shift,
+                                     int pred = 0);
+    return v(0, "VFFT4", vd, va, vb, {1'(half), 1'(inverse), 2'(shift)}, pred);
   endfunction
 
   static function logic [31:0] vmovi(int slot, int vd, int imm10, int pred = 0);

@@ -57,6 +57,11 @@ class cas_commit;
   bit                     vvacs_wrap15;
   bit                     vvacs_wrap16;
   bit                     vvacs_compare_wrap;
+  bit                     fft;
+  logic            [ 3:0] fft_form;
+  logic            [ 7:0] fft_mask;
+  logic            [ 7:0] fft_clamp;
+  logic            [ 7:0] fft_clamp_disabled;
 
   function string describe();
     string text;
@@ -174,7 +179,7 @@ class cas_isa_model;
   int            bundles;
   string         warnings    [    $];
 
-  // Cover facts of the VVACS in the bundle being executed
+  // Cover facts of the VVACS or VFFT4 in the bundle being executed
   cas_commit     vvacs_facts;
 
   // Trellis of the constituent code
@@ -493,6 +498,12 @@ class cas_isa_model;
       return;
     end
     if (v0) begin
+      if (name == "VFFT4") begin
+        if (d.vd[0] || d.va[0] || d.vb[0]) d.legal = 0;
+        d.vwrites[d.vd] = 1;
+        d.vwrites[(d.vd+1)%32] = 1;
+        return;
+      end
       if (name == "VVACS") begin
         if (d.vd[0] || d.va >= 5'd28 || d.pred[2]) d.legal = 0;
         d.vwrites[d.vd] = 1;
@@ -1124,6 +1135,11 @@ class cas_isa_model;
     rec.vvacs_wrap15       = vvacs_facts.vvacs_wrap15;
     rec.vvacs_wrap16       = vvacs_facts.vvacs_wrap16;
     rec.vvacs_compare_wrap = vvacs_facts.vvacs_compare_wrap;
+    rec.fft                = vvacs_facts.fft;
+    rec.fft_form           = vvacs_facts.fft_form;
+    rec.fft_mask           = vvacs_facts.fft_mask;
+    rec.fft_clamp          = vvacs_facts.fft_clamp;
+    rec.fft_clamp_disabled = vvacs_facts.fft_clamp_disabled;
 
     // Stores, LS0 first so that LS1 bytes win
     for (int slot = 0; slot < 2; slot++) begin
@@ -1648,6 +1664,87 @@ class cas_isa_model;
   endfunction
 
   // --------------------------------------------------------------------------
+  // Radix-4 FFT butterfly
+  // --------------------------------------------------------------------------
+  // Clamps are recorded for all four outputs, so that cover points can tell
+  // a clamp of the unwritten half or of a disabled lane from a flagged one.
+  function void vfft4(dec_t d, logic [7:0] mask, ref reg_write_t vw_list[$],
+                      ref logic [4:0] flags);
+    int half = int'(d.f4[3]);
+    bit inverse = d.f4[2];
+    int shift = int'(d.f4[1:0]);
+    logic [127:0] x[4];
+    logic [127:0] written[2];
+    reg_write_t entry;
+    x[0] = v[d.va];
+    x[1] = v[(d.va+1)%32];
+    x[2] = v[d.vb];
+    x[3] = v[(d.vb+1)%32];
+    written[0] = v[d.vd];
+    written[1] = v[(d.vd+1)%32];
+    vvacs_facts.fft                = 1;
+    vvacs_facts.fft_form           = d.f4;
+    vvacs_facts.fft_mask           = mask;
+    vvacs_facts.fft_clamp          = '0;
+    vvacs_facts.fft_clamp_disabled = '0;
+
+    for (int k = 0; k < 4; k++) begin
+      longint xr[4];
+      longint xi[4];
+      longint yr[4];
+      longint yi[4];
+      longint a0r, a0i, a1r, a1i, b0r, b0i, b1r, b1i, rr, ri;
+      foreach (x[n]) begin
+        xr[n] = lane(x[n], 2 * k);
+        xi[n] = lane(x[n], 2 * k + 1);
+      end
+      a0r = xr[0] + xr[2];
+      a0i = xi[0] + xi[2];
+      a1r = xr[0] - xr[2];
+      a1i = xi[0] - xi[2];
+      b0r = xr[1] + xr[3];
+      b0i = xi[1] + xi[3];
+      b1r = xr[1] - xr[3];
+      b1i = xi[1] - xi[3];
+
+      // Forward multiplies b1 by -j, inverse by +j
+      rr = inverse ? -b1i : b1i;
+      ri = inverse ? b1r : -b1r;
+
+      yr[0] = a0r + b0r;
+      yi[0] = a0i + b0i;
+      yr[1] = a1r + rr;
+      yi[1] = a1i + ri;
+      yr[2] = a0r - b0r;
+      yi[2] = a0i - b0i;
+      yr[3] = a1r - rr;
+      yi[3] = a1i - ri;
+
+      for (int output_index = 0; output_index < 4; output_index++) begin
+        for (int part = 0; part < 2; part++) begin
+          int lane_index = 2 * k + part;
+          bit clamp = 0;
+          longint z = sat(rnd(part ? yi[output_index] : yr[output_index], shift), 16, clamp);
+          if (clamp && mask[lane_index]) vvacs_facts.fft_clamp[2*output_index+part] = 1;
+          if (clamp && !mask[lane_index])
+            vvacs_facts.fft_clamp_disabled[2*output_index+part] = 1;
+          if (output_index / 2 != half || !mask[lane_index]) continue;
+          written[output_index%2][16*lane_index+:16] = 16'(z);
+          if (clamp) flags[cas_pkg::STK_VALU] = 1;
+        end
+      end
+    end
+
+    entry.any_value = 0;
+    entry.addr      = d.vd;
+    entry.data      = written[0];
+    vw_list.push_back(entry);
+    entry.addr = (d.vd + 1) % 32;
+    entry.data = written[1];
+    vw_list.push_back(entry);
+  endfunction
+
+  // --------------------------------------------------------------------------
   // Vector slots
   // --------------------------------------------------------------------------
   function void exec_vector(dec_t d, logic [7:0] tmask, ref reg_write_t sw_list[$],
@@ -1837,6 +1934,11 @@ class cas_isa_model;
     // Viterbi add-compare-select, with no mask and no flag
     if (name == "VVACS") begin
       vvacs(d, sw_list, vw_list);
+      return;
+    end
+
+    if (name == "VFFT4") begin
+      vfft4(d, mask, vw_list, flags);
       return;
     end
 

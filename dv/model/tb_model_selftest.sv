@@ -748,6 +748,265 @@ module tb_model_selftest;
   endtask
 
   // --------------------------------------------------------------------------
+  // Radix-4 FFT butterfly
+  // --------------------------------------------------------------------------
+  // Output m as the four-point DFT sum of x[n] times (-j)^(mn), or (+j)^(mn)
+  // for the inverse, with rounding by a real floor. Written apart from the
+  // model's butterfly form on purpose.
+  function automatic logic [15:0] dft_part(logic [127:0] x[4], int k, int m, bit inverse,
+                                           bit imaginary, int shift, ref bit clamp);
+    longint re = 0;
+    longint im = 0;
+    longint z;
+    for (int n = 0; n < 4; n++) begin
+      longint xr = longint'($signed(x[n][32*k+:16]));
+      longint xi = longint'($signed(x[n][32*k+16+:16]));
+      int power = (m * n * (inverse ? 1 : 3)) % 4;
+      case (power)
+        0: begin
+          re += xr;
+          im += xi;
+        end
+        1: begin
+          re -= xi;
+          im += xr;
+        end
+        2: begin
+          re -= xr;
+          im -= xi;
+        end
+        default: begin
+          re += xi;
+          im -= xr;
+        end
+      endcase
+    end
+    z = imaginary ? im : re;
+    if (shift > 0) z = longint'($floor(real'(z) / real'(longint'(1) <<< shift) + 0.5));
+    if (z > 32767) begin
+      clamp = 1;
+      z = 32767;
+    end else if (z < -32768) begin
+      clamp = 1;
+      z = -32768;
+    end
+    return 16'(z);
+  endfunction
+
+  // A new model holding one syllable
+  function automatic void load_one(logic [31:0] word, bit build_m = 1);
+    cas_prog prog = new();
+    prog.one(word);
+    prog.label("end");
+    prog.one(cas_enc::j("J", 0));
+    prog.finish();
+    model = new(build_m);
+    model.load_program(prog);
+  endfunction
+
+  task automatic check_fft();
+    cas_prog   prog;
+    cas_commit rec;
+    logic [127:0] worst[4];
+    logic [127:0] x[4];
+
+    // Worked example of the ISA in element 0, half 1, s = 1, both directions
+    for (int inverse = 0; inverse < 2; inverse++) begin
+      load_one(cas_enc::vfft4(10, 2, 4, 1, inverse, 1));
+      model.v[2] = lanes(100, 200, 0, 0, 0, 0, 0, 0);
+      model.v[3] = lanes(10, 20, 0, 0, 0, 0, 0, 0);
+      model.v[4] = lanes(30, 40, 0, 0, 0, 0, 0, 0);
+      model.v[5] = lanes(1, 2, 0, 0, 0, 0, 0, 0);
+      rec = model.step();
+      if (!inverse) begin
+        expect_value("worked example, y2", model.v[10], lanes(60, 109, 0, 0, 0, 0, 0, 0));
+        expect_value("worked example, y3", model.v[11], lanes(26, 85, 0, 0, 0, 0, 0, 0));
+      end else begin
+        // R(b1) = (-18, 9), so y1 and y3 trade places: y3 = (88, 151)
+        expect_value("worked example inverse, y2", model.v[10], lanes(60, 109, 0, 0, 0, 0, 0, 0));
+        expect_value("worked example inverse, y3", model.v[11], lanes(44, 76, 0, 0, 0, 0, 0, 0));
+      end
+      expect_value("worked example, two writes", rec.vw.size(), 2);
+      expect_value("worked example, no flag", model.sticky, 5'd0);
+    end
+    load_one(cas_enc::vfft4(10, 2, 4, 0, 0, 0));
+    model.v[2] = lanes(100, 200, 0, 0, 0, 0, 0, 0);
+    model.v[3] = lanes(10, 20, 0, 0, 0, 0, 0, 0);
+    model.v[4] = lanes(30, 40, 0, 0, 0, 0, 0, 0);
+    model.v[5] = lanes(1, 2, 0, 0, 0, 0, 0, 0);
+    rec = model.step();
+    expect_value("worked example exact, y0", model.v[10], lanes(141, 262, 0, 0, 0, 0, 0, 0));
+    expect_value("worked example exact, y1", model.v[11], lanes(88, 151, 0, 0, 0, 0, 0, 0));
+
+    // Saturating case of the ISA in every element
+    worst[0] = {4{16'sd32767, 16'sd32767}};
+    worst[1] = {4{16'sd32767, -16'sd32767}};
+    worst[2] = {4{-16'sd32767, -16'sd32767}};
+    worst[3] = {4{-16'sd32767, 16'sd32767}};
+    prog = new();
+    prog.one(cas_enc::vfft4(10, 2, 4, 0, 0, 2));
+    prog.one(cas_enc::vfft4(12, 2, 4, 1, 0, 1));
+    prog.one(cas_enc::csrr(20, cas_pkg::CSR_STICKY));
+    prog.one(cas_enc::vfft4(14, 2, 4, 0, 0, 1));
+    prog.label("end");
+    prog.one(cas_enc::j("J", 0));
+    prog.finish();
+    model = new(0);
+    model.load_program(prog);
+    foreach (worst[n]) model.v[2+n] = worst[n];
+    rec = model.step();
+    expect_value("saturating case s = 2, y0", model.v[10], '0);
+    expect_value("saturating case s = 2, y1", model.v[11], {8{16'sd32767}});
+    expect_value("saturating case s = 2, no flag", model.sticky, 5'd0);
+    rec = model.step();
+    expect_value("saturating case s = 1 half 1, y2", model.v[12], '0);
+    expect_value("saturating case s = 1 half 1, y3", model.v[13], '0);
+    expect_value("saturating case, y1 would clamp", rec.fft_clamp, 8'b0000_1100);
+    rec = model.step();
+    expect_value("saturating case s = 1 half 1, no flag", model.r[20], 32'd0);
+    rec = model.step();
+    expect_value("saturating case s = 1 half 0, y1", model.v[15], {8{16'sd32767}});
+    expect_value("saturating case s = 1 half 0, flag", model.sticky, 5'b00100);
+
+    // Extreme sums: -131,072 at s = 2 rounds to -32,768 with no clamp, and
+    // 131,070 rounds to 32,768 and clamps
+    load_one(cas_enc::vfft4(10, 2, 4, 0, 0, 2));
+    model.v[2] = lanes(-32768, -32768, 32767, 0, 0, 0, 0, 0);
+    model.v[3] = lanes(-32768, -32768, 0, 32767, 0, 0, 0, 0);
+    model.v[4] = lanes(-32768, -32768, -32768, 0, 0, 0, 0, 0);
+    model.v[5] = lanes(-32768, -32768, 0, -32768, 0, 0, 0, 0);
+    rec = model.step();
+    expect_value("sum -131072 at s = 2", model.v[10][31:0], {-16'sd32768, -16'sd32768});
+    expect_value("sum 131070 at s = 2", model.v[11][47:32], 16'sd32767);
+    expect_value("sum 131070 at s = 2 clamps", model.sticky, 5'b00100);
+
+    // Predicate p1 = 0x96 keeps the disabled lanes of both registers
+    load_one(cas_enc::vfft4(10, 2, 4, 1, 0, 3, 1));
+    foreach (worst[n]) model.v[2+n] = worst[n];
+    model.v[10] = lanes(1, 2, 3, 4, 5, 6, 7, 8);
+    model.v[11] = lanes(-1, -2, -3, -4, -5, -6, -7, -8);
+    model.p[1]  = 8'h96;
+    rec = model.step();
+    for (int i = 0; i < 8; i++) begin
+      bit on = (8'h96 >> i) & 1;
+      expect_value($sformatf("predicated vd lane %0d", i), model.v[10][16*i+:16],
+                   on ? 16'd0 : 16'(i + 1));
+      expect_value($sformatf("predicated vd + 1 lane %0d", i), model.v[11][16*i+:16],
+                   on ? 16'd0 : 16'(-(i + 1)));
+    end
+
+    // In-place pair: half 1 after half 0 on v0 reads the new v0 and v1
+    prog = new();
+    prog.one(cas_enc::vfft4(0, 0, 2, 0, 0, 0));
+    prog.one(cas_enc::vfft4(4, 0, 2, 1, 0, 0));
+    prog.label("end");
+    prog.one(cas_enc::j("J", 0));
+    prog.finish();
+    model = new(1);
+    model.load_program(prog);
+    model.v[0] = lanes(1, 0, 0, 0, 0, 0, 0, 0);
+    model.v[1] = '0;
+    model.v[2] = '0;
+    model.v[3] = '0;
+    rec = model.step();
+    rec = model.step();
+    expect_value("in-place pair, y0", model.v[0], lanes(1, 0, 0, 0, 0, 0, 0, 0));
+    expect_value("in-place pair, y1", model.v[1], lanes(1, 0, 0, 0, 0, 0, 0, 0));
+    expect_value("in-place pair, y2 from the new sources", model.v[4], '0);
+    expect_value("in-place pair, y3 from the new sources", model.v[5], lanes(1, 1, 0, 0, 0, 0, 0, 0));
+
+    // Random operands against the DFT form
+    for (int trial = 0; trial < 400; trial++) begin
+      int half = $urandom_range(0, 1);
+      int inverse = $urandom_range(0, 1);
+      int shift = $urandom_range(0, 3);
+      int pred = $urandom_range(0, 7);
+      logic [7:0] mask = (pred == 0) ? 8'hFF : 8'($urandom());
+      logic [127:0] old[2];
+      bit flag = 0;
+      load_one(cas_enc::vfft4(20, 8, 12, half, inverse, shift, pred), trial % 2);
+      foreach (x[n]) begin
+        for (int i = 0; i < 8; i++) begin
+          case ($urandom_range(0, 5))
+            0:       x[n][16*i+:16] = 16'sd32767;
+            1:       x[n][16*i+:16] = -16'sd32768;
+            2:       x[n][16*i+:16] = 16'(32767 - $urandom_range(0, 300));
+            3:       x[n][16*i+:16] = 16'(-32768 + $urandom_range(0, 300));
+            default: x[n][16*i+:16] = 16'($urandom());
+          endcase
+        end
+      end
+      model.v[8]  = x[0];
+      model.v[9]  = x[1];
+      model.v[12] = x[2];
+      model.v[13] = x[3];
+      old[0]      = {$urandom(), $urandom(), $urandom(), $urandom()};
+      old[1]      = {$urandom(), $urandom(), $urandom(), $urandom()};
+      model.v[20] = old[0];
+      model.v[21] = old[1];
+      if (pred != 0) model.p[pred] = mask;
+      rec = model.step();
+      for (int target = 0; target < 2; target++) begin
+        logic [127:0] expected = old[target];
+        for (int k = 0; k < 4; k++) begin
+          for (int part = 0; part < 2; part++) begin
+            bit clamp = 0;
+            logic [15:0] value = dft_part(x, k, 2 * half + target, inverse, part, shift, clamp);
+            if (!mask[2*k+part]) continue;
+            expected[16*(2*k+part)+:16] = value;
+            if (clamp) flag = 1;
+          end
+        end
+        expect_value($sformatf("trial %0d, half %0d inverse %0d shift %0d, register %0d", trial,
+                               half, inverse, shift, target), model.v[20+target], expected);
+      end
+      expect_value($sformatf("trial %0d, STICKY.VALU", trial), model.sticky, flag ? 5'b00100 : 5'd0);
+    end
+
+    // Illegal forms and write conflicts in both builds
+    begin
+      logic [31:0] cases[$][$] = '{
+          '{cas_enc::vfft4(11, 2, 4, 0, 0, 0)},
+          '{cas_enc::vfft4(10, 3, 4, 1, 0, 1)},
+          '{cas_enc::vfft4(10, 2, 5, 0, 1, 2)},
+          '{cas_enc::vfft4(31, 31, 31, 1, 1, 3)},
+          '{cas_enc::vfft4(10, 2, 4, 0, 0, 0), cas_enc::v1("VMOV", 10, 1, 0)},
+          '{cas_enc::vfft4(10, 2, 4, 0, 0, 0), cas_enc::v1("VMOV", 11, 1, 0)},
+          '{cas_enc::vfft4(10, 2, 4, 0, 0, 0), cas_enc::m_imm("VLD", 11, 1, 0)}
+      };
+      foreach (cases[index]) begin
+        for (int build = 0; build < 2; build++) begin
+          prog = new();
+          foreach (cases[index][word]) prog.add(cases[index][word]);
+          prog.stop();
+          prog.label("end");
+          prog.one(cas_enc::j("J", 0));
+          prog.finish();
+          model = new(build);
+          model.load_program(prog);
+          rec = model.step();
+          expect_value($sformatf("VFFT4 illegal case %0d, build %0d", index, build),
+                       {rec.trap, rec.commit, 5'(rec.cause)}, {1'b1, 1'b0, 5'd1});
+        end
+      end
+    end
+
+    // Legal neighbours: sources beside a V1 write of a source, build N
+    prog = new();
+    prog.add(cas_enc::vfft4(2, 2, 4, 1, 1, 3));
+    prog.add(cas_enc::v1("VMOV", 4, 2, 0));
+    prog.stop();
+    prog.label("end");
+    prog.one(cas_enc::j("J", 0));
+    prog.finish();
+    model = new(0);
+    model.load_program(prog);
+    rec = model.step();
+    expect_value("VFFT4 beside a write of its source commits in build N", {rec.trap, rec.commit},
+                 2'b01);
+  endtask
+
+  // --------------------------------------------------------------------------
   // Random programs through the model alone
   // --------------------------------------------------------------------------
   task automatic check_random();
@@ -815,6 +1074,7 @@ module tb_model_selftest;
     check_pack();
     check_turbo();
     check_viterbi();
+    check_fft();
     check_loops();
     check_traps();
     check_irq();
