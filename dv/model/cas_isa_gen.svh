@@ -45,6 +45,11 @@ class cas_gen;
   int                 loop_share                  = 6;
   int                 viterbi_share               = 2;
 
+  // VFFT4 stays out of the stream while both are 0, so that the seeds of the
+  // older tests keep their programs
+  int                 fft_share                   = 0;
+  int                 fft_edge_share              = 0;
+
   // MPU enabled by the prologue with regions that grant every access made
   bit                 mpu_random;
 
@@ -370,11 +375,14 @@ class cas_gen;
     string perms[$] = '{"VILV", "VDILV", "VCILV", "VCDILV", "VROT", "VSPLAT", "VPERM", "VREV"};
     string packs[$] = '{"VPACK8", "VPACK6", "VPACK4"};
     string unpacks[$] = '{"VUNPK8", "VUNPK6", "VUNPK4"};
-    int choice = range(0, 99);
-    int pred = pred_field();
+    int choice;
+    int pred;
     int vd;
     string name;
 
+    if (slot == 0 && fft_share > 0 && chance(fft_share)) return fft_syllable(vwrites);
+    choice = range(0, 99);
+    pred   = pred_field();
     if (choice < 22) begin
       name = valu[range(0, valu.size()-1)];
       vd   = v_dest(vwrites);
@@ -471,6 +479,59 @@ class cas_gen;
     endcase
     if (va < 0 || va > 27) va = range(0, 27);
     return cas_enc::vvacs(vd, va, s_source(), rdec, range(0, 3));
+  endfunction
+
+  // VFFT4 with its pairs often taken from recent destinations, and now and
+  // then overlapping its own destination
+  function int even_source();
+    return v_source() & ~1;
+  endfunction
+
+  function logic [31:0] fft_syllable(ref logic [31:0] vwrites);
+    int vd = v_dest(vwrites, 1);
+    int va = even_source();
+    int vb = even_source();
+    if (vd < 0) return cas_enc::nop();
+    v_history.push_front(vd + 1);
+    if (v_history.size() > HISTORY) void'(v_history.pop_back());
+    if (chance(15)) va = vd;
+    else if (chance(15)) vb = vd;
+    return cas_enc::vfft4(vd, va, vb, range(0, 1), range(0, 1), range(0, 3), pred_field());
+  endfunction
+
+  // Sources moved to full scale by a saturating shift, one part moved a
+  // little below it, then both halves and a twiddle product of one output
+  function void fft_edge_bundles();
+    int va = 2 * range(0, 15);
+    int vb = chance(20) ? va : 2 * range(0, 15);
+    int temp = (va + 2 + 2 * range(0, 12)) % 32;
+    int first = 2 * range(0, 15);
+    int second = 2 * range(0, 15);
+    int direction = range(0, 1);
+    int shift = range(0, 3);
+    while (temp == vb || temp == vb + 1) temp = (temp + 2) % 32;
+    prog.add(cas_enc::v0("VSHLS", va, va, 0, 15));
+    prog.add(cas_enc::v1("VSHLS", va + 1, va + 1, 0, 15));
+    prog.stop();
+    if (vb != va) begin
+      prog.add(cas_enc::v0("VSHLS", vb, vb, 0, 15));
+      prog.add(cas_enc::v1("VSHLS", vb + 1, vb + 1, 0, 15));
+      prog.stop();
+    end
+    if (chance(50)) begin
+      int part = chance(50) ? va + range(0, 1) : vb + range(0, 1);
+      prog.one(cas_enc::u("MOVI", R_SCRATCH, range(-300, 300)));
+      prog.one(cas_enc::v0("VBCAST", temp, R_SCRATCH, 0));
+      prog.one(cas_enc::v1("VADDS", part, part, temp));
+    end
+    prog.one(cas_enc::vfft4(first, va, vb, 0, direction, shift, pred_field()));
+    prog.one(cas_enc::vfft4(second, va, vb, 1, chance(80) ? direction : 1 - direction, shift,
+                            pred_field()));
+    if (chance(50)) prog.one(cas_enc::v0("VCMULR", range(0, 31), first + 1, temp, 15, pred_field()));
+    v_history.push_front(first + 1);
+    v_history.push_front(second);
+    while (v_history.size() > HISTORY) void'(v_history.pop_back());
+    bundle_done();
   endfunction
 
   // Old metrics moved next to 2^15 or 2^16, then one or two VVACS on them
@@ -706,6 +767,7 @@ class cas_gen;
     int kind = range(0, 13);
     logic [31:0] words[$];
     planned_traps++;
+    if (fft_share > 0 && chance(30)) kind = 20;
     case (kind)
       0:  words = '{cas_enc::r("ADD", 10, 11, 12), cas_enc::r("SUB", 13, 11, 12)};
       1:  words = '{cas_enc::r("ADD", 10, 11, 12), cas_enc::v0("VRADD", 10, 1, 0)};
@@ -737,6 +799,24 @@ class cas_gen;
           2:       words.push_back(cas_enc::i("ADDI", rdec, s_source(), 1));
           default: words.push_back(cas_enc::m_imm("LW", rdec, 4, 0));
         endcase
+      end
+      20: begin
+        // VFFT4 with an odd register, or beside another write of its pair
+        int vd = 2 * range(0, 15);
+        int va = 2 * range(0, 15);
+        int vb = 2 * range(0, 15);
+        case (range(0, 4))
+          0: vd++;
+          1: va++;
+          2: vb++;
+          default: ;
+        endcase
+        words.push_back(cas_enc::vfft4(vd, va, vb, range(0, 1), range(0, 1), range(0, 3),
+                                       range(0, 7)));
+        if (!vd[0] && !va[0] && !vb[0]) begin
+          if (chance(50)) words.push_back(cas_enc::v1("VMOV", vd + range(0, 1), v_source(), 0));
+          else words.push_back(cas_enc::m_imm("VLD", vd + range(0, 1), 1, 0));
+        end
       end
       default: begin
         if (!build_m) words = '{cas_enc::v1("VACSF", 3, 1, 10)};
@@ -1047,6 +1127,10 @@ class cas_gen;
                    viterbi_share) begin
         flush_labels();
         vvacs_wrap_bundles();
+      end else if (choice < 3 + illegal_share + fault_share + branch_share + loop_share +
+                   viterbi_share + fft_edge_share) begin
+        flush_labels();
+        fft_edge_bundles();
       end else begin
         random_bundle();
       end
@@ -1117,6 +1201,10 @@ class cas_gen;
                    viterbi_share) begin
         flush_labels();
         vvacs_wrap_bundles();
+      end else if (choice < illegal_share + fault_share + branch_share + loop_share +
+                   viterbi_share + fft_edge_share) begin
+        flush_labels();
+        fft_edge_bundles();
       end else begin
         random_bundle();
       end

@@ -1066,6 +1066,46 @@ module tb_model_selftest;
     end
   endtask
 
+  // Random programs with VFFT4 in both builds
+  task automatic check_random_fft();
+    int planned = 0;
+    int traps = 0;
+    int committed = 0;
+    int clamped = 0;
+    for (int seed = 1; seed <= RANDOM_PROGRAMS / 2; seed++) begin
+      cas_gen    gen = new(1000 + seed, seed % 2);
+      cas_prog   prog;
+      cas_commit rec;
+      gen.fft_share      = 30;
+      gen.fft_edge_share = 8;
+      prog               = gen.program_random(60);
+      model              = new(seed % 2);
+      model.load_program(prog);
+      gen.init_dtcm(model);
+      while (model.pc != prog.addr_of("end") && !model.stopped && model.bundles < 5000) begin
+        rec = model.step();
+        if (rec.trap) traps++;
+        if (rec.commit && rec.fft) committed++;
+        if (rec.commit && rec.fft && rec.fft_clamp != 0) clamped++;
+      end
+      planned += gen.planned_traps;
+      checks++;
+      if (model.pc != prog.addr_of("end") || model.warnings.size() != 0) begin
+        errors++;
+        $display("[ERROR] random VFFT4 program %0d: pc %08h after %0d bundles", seed, model.pc,
+                 model.bundles);
+      end
+    end
+    $display("random VFFT4 programs: %0d VFFT4 committed, %0d clamping, %0d traps of %0d planned",
+             committed, clamped, traps, planned);
+    expect_value("random VFFT4 programs, traps as planned", traps, planned);
+    checks++;
+    if (committed < 100 || clamped == 0) begin
+      errors++;
+      $display("[ERROR] random VFFT4 programs: too few VFFT4 or none clamping");
+    end
+  endtask
+
   initial begin
     check_trellis();
     check_scalar();
@@ -1079,6 +1119,7 @@ module tb_model_selftest;
     check_traps();
     check_irq();
     check_random();
+    check_random_fft();
     $display("model self-test: %0d checks, %0d errors", checks, errors);
     if (errors == 0) $display("TEST PASSED");
     else $fatal(1, "TEST FAILED: %0d of %0d checks", errors, checks);
