@@ -56,6 +56,25 @@ MUTANTS = [
      "read_pred  = 1'b0;", "read_pred  = 1'b1;"),
     ("vacs_no_pair_rule", "rtl/decode/cas_dec_v.sv",
      "write_pair = 1'b1;\n              write_r", "write_pair = 1'b0;\n              write_r"),
+    ("fft4_ports_swapped", "rtl/decode/cas_dec_v.sv",
+     "d_addr     = f_va | 5'd1;\n              d1_addr    = f_vb | 5'd1;",
+     "d_addr     = f_vb | 5'd1;\n              d1_addr    = f_va | 5'd1;"),
+    ("fft4_x3_not_read", "rtl/decode/cas_dec_v.sv",
+     "acc_pair   = 1'b1;\n              d_addr", "acc_pair   = 1'b0;\n              d_addr"),
+    ("fft4_odd_vb_legal", "rtl/decode/cas_dec_v.sv",
+     "mbz_ok     = !f_vd[0] && !f_va[0] && !f_vb[0];", "mbz_ok     = !f_vd[0] && !f_va[0];"),
+    ("fft4_no_sticky_wait", "rtl/decode/cas_dec_v.sv",
+     "sat        = 1'b1;\n              mbz_ok     = !f_vd[0] && !f_va[0]",
+     "sat        = 1'b0;\n              mbz_ok     = !f_vd[0] && !f_va[0]"),
+    ("fft4_no_hi_keep", "rtl/decode/cas_pipe.sv",
+     "keep_hi_valid_q <= ex1_q.slot[SLOT_V0].keep_pair;", "keep_hi_valid_q <= 1'b0;"),
+    ("fft4_keep_misses_write", "rtl/decode/cas_pipe.sv",
+     "if (!keep_hit[0]) keep_data[0] = v0_kept[0];", "keep_data[0] = v0_kept[0];"),
+    ("fft4_hi_keep_misses_write", "rtl/decode/cas_pipe.sv",
+     "if (!hi_hit) keep_hi_data = v0_kept[1];", "keep_hi_data = v0_kept[1];"),
+    ("fft4_hi_keep_reads_vd", "rtl/decode/cas_operands.sv",
+     "vrf_raddr[VRF_KEEP_HI] = ex1.slot[SLOT_V0].vw_addr | 5'd1;",
+     "vrf_raddr[VRF_KEEP_HI] = ex1.slot[SLOT_V0].vw_addr;"),
 ]
 
 TESTS = [
@@ -65,6 +84,8 @@ TESTS = [
     ("debug", []),
     ("scalar", []),
     ("vvacs", []),
+    ("vfft4", []),
+    ("loop", ["+units=300", "+fft=40", "+hold=5", "+stall=5"]),
 ]
 
 FLAGS = ["--binary", "--timing", "--assert", "--x-assign", "unique", "--x-initial", "unique",
