@@ -245,19 +245,13 @@ module cas_pipe
   logic [VSLOTS-1:0]            keep_valid_q;
   logic [VSLOTS-1:0][ VLEN-1:0] keep_data_q;
   logic [VSLOTS-1:0][LANES-1:0] keep_mask_q;
-  logic [  VLEN-1:0]            keep_hi_data;
-  logic                         keep_hi_valid_q;
-  logic [  VLEN-1:0]            keep_hi_data_q;
 
   assign ex1_mask[0] = v0_issue.mask;
   assign ex1_mask[1] = v1_mask;
 
   // The register file write of this edge that the op in EX1 has not seen. A merge op writes the
-  // register it reads on port 2, so the destination names it for both kinds of op. A VFFT4 keeps
-  // lanes of both registers of its pair, and without a write at this edge they come from the
-  // keep reads, which enter the same select as one more input.
+  // register it reads on port 2, so the destination names it for both kinds of op.
   always_comb begin
-    logic hi_hit;
     for (int k = 0; k < VSLOTS; k++) begin
       keep_hit[k]  = 1'b0;
       keep_data[k] = '0;
@@ -268,40 +262,70 @@ module cas_pipe
         end
       end
     end
-
-    hi_hit = 1'b0;
-    keep_hi_data = '0;
-    for (int w = 0; w < VW_PORTS; w++) begin
-      if (v_write[w].we && v_write[w].addr == (ex1_q.slot[SLOT_V0].vw_addr | 5'd1)) begin
-        hi_hit = 1'b1;
-        keep_hi_data = v_write[w].data;
-      end
-    end
-
-    if (!keep_hit[0]) keep_data[0] = v0_kept[0];
-    if (!hi_hit) keep_hi_data = v0_kept[1];
   end
 
   always_ff @(posedge clk) begin
     if (rst || flush) begin
-      keep_valid_q    <= '0;
-      keep_hi_valid_q <= 1'b0;
+      keep_valid_q <= '0;
     end else if (ex1_adv) begin
       for (int k = 0; k < VSLOTS; k++) begin
         keep_valid_q[k] <= keep_hit[k] && ex1_q.slot[SLOT_V0+k].vd_merge;
       end
-      if (ex1_q.slot[SLOT_V0].keep_pair) keep_valid_q[0] <= 1'b1;
-      keep_hi_valid_q <= ex1_q.slot[SLOT_V0].keep_pair;
     end
   end
 
   always_ff @(posedge clk) begin
     if (ex1_adv) begin
-      keep_data_q    <= keep_data;
-      keep_mask_q    <= ex1_mask;
-      keep_hi_data_q <= keep_hi_data;
+      keep_data_q <= keep_data;
+      keep_mask_q <= ex1_mask;
     end
   end
+
+  // --------------------------------------------------------------------------
+  // Destination pair kept by VFFT4
+  // --------------------------------------------------------------------------
+  // The keep reads and the write of the edge are registered apart and chosen in EX2 from flops,
+  // to keep a select off the path from the slot results into the keep registers.
+  logic [VLEN-1:0]           keep_hi_data;
+  logic                      keep_hi_hit;
+  logic                      keep_pair_q;
+  logic [     1:0]           keep_pair_hit_q;
+  logic [VLEN-1:0]           keep_hi_data_q;
+  logic [     1:0][VLEN-1:0] keep_read_q;
+  logic                      v0_keep;
+  logic [VLEN-1:0]           v0_kept_lo;
+  logic [VLEN-1:0]           v0_kept_hi;
+
+  always_comb begin
+    keep_hi_hit  = 1'b0;
+    keep_hi_data = '0;
+    for (int w = 0; w < VW_PORTS; w++) begin
+      if (v_write[w].we && v_write[w].addr == (ex1_q.slot[SLOT_V0].vw_addr | 5'd1)) begin
+        keep_hi_hit  = 1'b1;
+        keep_hi_data = v_write[w].data;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst || flush) begin
+      keep_pair_q <= 1'b0;
+    end else if (ex1_adv) begin
+      keep_pair_q <= ex1_q.slot[SLOT_V0].keep_pair;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ex1_adv) begin
+      keep_pair_hit_q <= {keep_hi_hit, keep_hit[0]};
+      keep_hi_data_q  <= keep_hi_data;
+      keep_read_q     <= v0_kept;
+    end
+  end
+
+  assign v0_keep    = keep_valid_q[0] || keep_pair_q;
+  assign v0_kept_lo = (keep_pair_q && !keep_pair_hit_q[0]) ? keep_read_q[0] : keep_data_q[0];
+  assign v0_kept_hi = keep_pair_hit_q[1] ? keep_hi_data_q : keep_read_q[1];
 
   function automatic logic [VLEN-1:0] keep_lanes(logic [VLEN-1:0] result, logic [VLEN-1:0] kept,
                                                  logic [LANES-1:0] mask);
@@ -436,8 +460,8 @@ module cas_pipe
     v_write = '0;
     v_write[VW_V0].we = ex2_commit && ex2_q.slot[SLOT_V0].vw_en;
     v_write[VW_V0].addr = ex2_q.slot[SLOT_V0].vw_addr;
-    v_write[VW_V0].data = keep_valid_q[0] ?
-        keep_lanes(v0_result.vd, keep_data_q[0], keep_mask_q[0]) : v0_result.vd;
+    v_write[VW_V0].data = v0_keep ?
+        keep_lanes(v0_result.vd, v0_kept_lo, keep_mask_q[0]) : v0_result.vd;
     if (dbg_write && dbg_reg.cls == DBG_REG_VECTOR) begin
       v_write[VW_V0].we   = 1'b1;
       v_write[VW_V0].addr = dbg_reg.idx;
@@ -445,8 +469,8 @@ module cas_pipe
     end
     v_write[VW_V0_HI].we = ex2_commit && ex2_q.slot[SLOT_V0].vw_en && ex2_q.slot[SLOT_V0].vw_pair;
     v_write[VW_V0_HI].addr = ex2_q.slot[SLOT_V0].vw_addr | 5'd1;
-    v_write[VW_V0_HI].data = keep_hi_valid_q ?
-        keep_lanes(v0_result.vd1, keep_hi_data_q, keep_mask_q[0]) : v0_result.vd1;
+    v_write[VW_V0_HI].data = keep_pair_q ?
+        keep_lanes(v0_result.vd1, v0_kept_hi, keep_mask_q[0]) : v0_result.vd1;
     v_write[VW_V1].we = ex2_commit && ex2_q.slot[SLOT_V1].vw_en;
     v_write[VW_V1].addr = ex2_q.slot[SLOT_V1].vw_addr;
     v_write[VW_V1].data = keep_valid_q[1] ?
