@@ -232,7 +232,8 @@ The kept lanes are exact in the cases below.
 * A load write-back to the pair lands, at the latest, at the edge where the
   VFFT4 enters EX1.
 * The mask is the predicate ANDed with the tail mask of the bundle, as sent to
-  the unit, so p0 writes every lane outside the tail of a masked loop trip.
+  the unit, so a VFFT4 on p0 in a masked loop trip keeps the lanes past the
+  tail.
 * A destination that overlaps the sources is read before the op's own
   commit, so every read precedes the writes.
 
@@ -240,14 +241,22 @@ The changes leave the DE paths as they were. The scoreboard and the operand
 bypass see VFFT4 only through the read and write fields that every syllable
 has, and no compare was added to them. EX1 gains the two register file read
 multiplexers, addressed from the EX1 record, and five address compares for
-``vd + 1``. Their results reach only the keep registers. In the V0 keep
-select, the register file read enters as the input taken when no write port
-hits, so the path from the V0 result through the write port to the keep
-register has one select after the AND-OR of the write ports, the same depth
-as the register file write, whose hold select follows the same AND-OR. At
-commit the ``vd + 1`` write gains the lane select that the ``vd`` write
-already has, with its select lines from flops. Neither the decode unit nor
-the pipe has been synthesized with these changes.
+``vd + 1``. The keep reads and the writes of the edge are registered apart,
+and the value kept for each register is chosen in EX2 between these flops.
+The path from a slot result through a write port into a keep register
+therefore has no new select, and the lane select between the V0 result and
+the kept value keeps its select lines and its kept input on flops. The
+``vd + 1`` write gains the same lane select that the ``vd`` write already
+has.
+
+Synthesized alone (``make synth FLOW_TOP=cas_decode FLOW_BUILD=m``), the
+decode unit of build M is estimated to miss the 3.255 ns clock by 87 ps, on a
+path from the scalar result port to the loop count port that these changes
+do not touch. Built the same way without VFFT4, it misses by 90 ps on a path
+from EX2 to the loop commit port. VFFT4 adds 7 percent to the area and 397
+registers. Before repair the run with VFFT4 puts the V0 result into the
+vector register file 177 ps late, against 85 ps without VFFT4, because the
+lane select picked there drives all 38 loads of the write data.
 
 3 Fetch
 =======
