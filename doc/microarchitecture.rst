@@ -30,7 +30,8 @@ MPU and the system unit. ``cas_core`` groups the pipeline.
        logic
    * - ``cas_v0``
      - V0 slot: ``cas_valu``, ``cas_vmac``, the extrinsic half of the turbo
-       butterfly and the Viterbi add-compare-select ``cas_vacs``
+       butterfly, the Viterbi add-compare-select ``cas_vacs`` and the radix-4
+       FFT butterfly ``cas_vfft``
    * - ``cas_v1``
      - V1 slot: ``cas_valu``, ``cas_vperm``, ``cas_vpack`` and the ACS half of
        the turbo butterfly
@@ -248,6 +249,53 @@ as the register file write, whose hold select follows the same AND-OR. At
 commit the ``vd + 1`` write gains the lane select that the ``vd`` write
 already has, with its select lines from flops. Neither the decode unit nor
 the pipe has been synthesized with these changes.
+
+2.8 Radix-4 FFT butterfly
+-------------------------
+
+``cas_vfft`` computes VFFT4 in V0 of both builds, beside the MAC and VVACS
+and with the same two-stage latency, and accepts one VFFT4 every cycle. The
+V0 unit code is three bits wide, and the butterfly is unit 4 of the result
+mux.
+
+In EX1 the unit forms ``a0``, ``a1``, ``b0`` and ``b1`` of every lane as exact
+17-bit sums and differences. The rotation ``R`` swaps the two lanes of an
+element, which is wiring, and negates one part. Both outputs of a half are
+then a sum or a difference of two terms, so the term to be subtracted is
+inverted in EX1 and its increment is registered as a carry. The carry is the
+half bit for ``vd`` and ``half ^ inverse ^ i[0]`` for lane ``i`` of
+``vd + 1``. In EX2 only the two outputs of the selected half are formed. The
+two terms, the carry and the rounding bias ``2^(s-1)`` are added in one
+19-bit carry chain, so the output add and the rounding add are not in series.
+The sum is shifted right arithmetically by ``s`` and saturated to 16 bits.
+
+The widths of the datapath are listed below.
+
+=====  =================================================  ======
+Stage  Work                                               Bits
+=====  =================================================  ======
+EX1    ``a0``, ``a1``, ``b0``, ``b1`` of every lane       17
+EX1    Rotation swap and inversion of the subtrahend      17
+EX2    Output add with carry and rounding bias            19
+EX2    Arithmetic shift by ``s`` and saturation           16
+=====  =================================================  ======
+
+The unit returns every lane of both destinations, and the pipe keeps their
+disabled lanes (section 2.7, which also gives the order of the four read
+ports). The saturation of the two written parts of a lane is masked by its
+enable bit before it sets STICKY.VALU, and the outputs of the other half are
+never formed.
+
+In the whole build M (``make synth FLOW_BUILD=m``), which meets the 3.255 ns
+clock with 101 ps to spare by the estimate of the layout, no register of the
+butterfly is among the 2,000 worst endpoints, the last of which has a slack
+of -28 ps before repair, and none of their worst paths starts in it.
+Synthesized alone with the port budgets of ``cas_v0`` (``make synth
+FLOW_TOP=cas_v0 FLOW_BUILD=m``), the latest path of the butterfly runs from
+``issue.vd1`` into its EX1 registers and meets the clock with 13 ps to spare.
+The budgets of ``issue.vd`` and ``issue.vd1`` date from the time when these
+ports fed only registers and leave the unit 0.3 to 1.0 ns of the period, so
+this figure is set by the budgets rather than by the unit.
 
 3 Fetch
 =======
