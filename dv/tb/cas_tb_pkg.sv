@@ -20,5 +20,6 @@ package cas_tb_pkg;
   `include "cas_tb_tests_arb.svh"
   `include "cas_tb_tests_debug.svh"
   `include "cas_tb_tests_viterbi.svh"
+  `include "cas_tb_tests_fft.svh"
 
 endpackage
