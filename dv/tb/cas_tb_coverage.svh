@@ -61,6 +61,36 @@ class cas_coverage;
   bit          scalar_by_vvacs[32];
   bit          vector_by_vvacs[32];
 
+  // VFFT4 facts
+  localparam int FFT_VA = 0;
+  localparam int FFT_VA_ODD = 1;
+  localparam int FFT_VB = 2;
+  localparam int FFT_VB_ODD = 3;
+  localparam int FFT_DEST = 4;
+  localparam int MASK_NONE = 0;
+  localparam int MASK_PREDICATE = 1;
+  localparam int MASK_TAIL = 2;
+  localparam int MASK_BOTH = 3;
+  localparam int MASK_ALL = 4;
+  localparam int HIDDEN_OTHER_HALF = 0;
+  localparam int HIDDEN_DISABLED = 1;
+  localparam int FFT_ODD_VD = 0;
+  localparam int FFT_ODD_VA = 1;
+  localparam int FFT_ODD_VB = 2;
+  localparam int FFT_CONFLICT = 3;
+
+  int fft_half;
+  int fft_inverse;
+  int fft_shift;
+  int fft_masking;
+  int fft_part;
+  int fft_hidden;
+  int fft_source;
+  int fft_distance;
+  bit fft_producer;
+  int fft_form;
+  bit vector_by_fft[32];
+
   // The simulator does not take ignored values out of an array bin, so the
   // array bins below list the reachable values and the ignore bins only name
   // the rest. The first load-store syllable of a bundle always goes to LS0,
@@ -169,6 +199,67 @@ class cas_coverage;
     }
   endgroup
 
+  // VFFT4. A clamp counts only on a written part of an enabled lane, and
+  // the hidden bins take clamps that must not set STICKY.
+  covergroup fft_cg;
+    cp_half: coverpoint fft_half {bins half[] = {0, 1};}
+    cp_direction: coverpoint fft_inverse {bins forward = {0}; bins inverse = {1};}
+    cp_shift: coverpoint fft_shift {bins shift[] = {[0 : 3]};}
+    cp_masking: coverpoint fft_masking {
+      bins none = {MASK_NONE};
+      bins predicate = {MASK_PREDICATE};
+      bins tail = {MASK_TAIL};
+      bins both = {MASK_BOTH};
+      bins all_lanes = {MASK_ALL};
+    }
+    x_form: cross cp_half, cp_direction, cp_shift;
+  endgroup
+
+  covergroup fft_clamp_cg;
+    cp_part: coverpoint fft_part {
+      bins y0_real = {0};
+      bins y0_imaginary = {1};
+      bins y1_real = {2};
+      bins y1_imaginary = {3};
+      bins y2_real = {4};
+      bins y2_imaginary = {5};
+      bins y3_real = {6};
+      bins y3_imaginary = {7};
+    }
+  endgroup
+
+  covergroup fft_hidden_cg;
+    cp_hidden: coverpoint fft_hidden {
+      bins other_half = {HIDDEN_OTHER_HALF};
+      bins disabled_lane = {HIDDEN_DISABLED};
+    }
+  endgroup
+
+  covergroup fft_source_cg;
+    cp_source: coverpoint fft_source {
+      bins va = {FFT_VA};
+      bins va_odd = {FFT_VA_ODD};
+      bins vb = {FFT_VB};
+      bins vb_odd = {FFT_VB_ODD};
+      bins destination = {FFT_DEST};
+    }
+    cp_distance: coverpoint fft_distance {bins near[] = {[1 : 3]}; bins more = {[4 : 1000000]};}
+    cp_producer: coverpoint fft_producer;
+    x_source_distance: cross cp_source, cp_distance;
+    x_source_producer: cross cp_source, cp_producer {
+      ignore_bins destination = binsof (cp_source) intersect {FFT_DEST};
+    }
+  endgroup
+
+  covergroup fft_illegal_cg;
+    cp_form: coverpoint fft_form {
+      bins odd_vd = {FFT_ODD_VD};
+      bins odd_va = {FFT_ODD_VA};
+      bins odd_vb = {FFT_ODD_VB};
+      bins conflict = {FFT_CONFLICT};
+    }
+  endgroup
+
   covergroup nest_fault_cg;
     cp_nest_fault: coverpoint cause {bins nest_fault = {10};}
   endgroup
@@ -185,6 +276,11 @@ class cas_coverage;
     vvacs_cg         = new();
     vvacs_source_cg  = new();
     vvacs_illegal_cg = new();
+    fft_cg           = new();
+    fft_clamp_cg     = new();
+    fft_hidden_cg    = new();
+    fft_source_cg    = new();
+    fft_illegal_cg   = new();
     foreach (scalar_written[index]) begin
       scalar_written[index] = -1000;
       vector_written[index] = -1000;
@@ -229,6 +325,55 @@ class cas_coverage;
 
   static function bit is_vvacs(logic [31:0] word);
     return word[30:28] == 3'd2 && word[27:22] == 6'h31;
+  endfunction
+
+  static function bit is_fft(logic [31:0] word);
+    return word[30:28] == 3'd2 && word[27:22] == 6'h32;
+  endfunction
+
+  // The destination distance counts from the last write of either register
+  function void fft_read(int kind, int index);
+    int written = vector_written[index];
+    fft_source   = kind;
+    fft_producer = vector_by_fft[index];
+    if (kind == FFT_DEST && vector_written[(index+1)%32] > written)
+      written = vector_written[(index+1)%32];
+    fft_distance = bundle_index - written;
+    if (fft_distance > 0 && fft_distance < 1000) fft_source_cg.sample();
+  endfunction
+
+  function void sample_fft(cas_commit rec, logic [31:0] word);
+    int half = int'(rec.fft_form[3]);
+    logic [7:0] tail = rec.tail_mask;
+    fft_half    = half;
+    fft_inverse = int'(rec.fft_form[2]);
+    fft_shift   = int'(rec.fft_form[1:0]);
+    if (rec.fft_mask == 8'h00) fft_masking = MASK_ALL;
+    else if (rec.fft_mask == 8'hFF) fft_masking = MASK_NONE;
+    else if (tail == 8'hFF) fft_masking = MASK_PREDICATE;
+    else if (rec.fft_mask == tail) fft_masking = MASK_TAIL;
+    else fft_masking = MASK_BOTH;
+    fft_cg.sample();
+    for (int index = 0; index < 8; index++) begin
+      bit written = (index / 4 == half);
+      if (rec.fft_clamp[index] && written) begin
+        fft_part = index;
+        fft_clamp_cg.sample();
+      end
+      if (rec.fft_clamp[index] && !written) begin
+        fft_hidden = HIDDEN_OTHER_HALF;
+        fft_hidden_cg.sample();
+      end
+      if (rec.fft_clamp_disabled[index] && written) begin
+        fft_hidden = HIDDEN_DISABLED;
+        fft_hidden_cg.sample();
+      end
+    end
+    fft_read(FFT_VA, int'(word[16:12]));
+    fft_read(FFT_VA_ODD, int'(word[16:12]) + 1);
+    fft_read(FFT_VB, int'(word[11:7]));
+    fft_read(FFT_VB_ODD, int'(word[11:7]) + 1);
+    fft_read(FFT_DEST, int'(word[21:17]));
   endfunction
 
   function void sample (cas_commit rec);
@@ -285,6 +430,10 @@ class cas_coverage;
           end
           source(int'(word[16:12]), 1);
           source(int'(word[11:7]), 1);
+          if (is_fft(word) && !word[12] && !word[7]) begin
+            source(int'(word[16:12]) + 1, 1);
+            source(int'(word[11:7]) + 1, 1);
+          end
         end
         default: ;
       endcase
@@ -301,7 +450,19 @@ class cas_coverage;
       vvacs_masked_tail  = (rec.tail_mask != 8'hFF);
       vvacs_cg.sample();
     end
+    if (rec.commit && rec.fft) begin
+      foreach (rec.words[index]) if (is_fft(rec.words[index])) sample_fft(rec, rec.words[index]);
+    end
     if (rec.trap && rec.cause == cas_pkg::CAUSE_ILLEGAL) begin
+      foreach (rec.words[index]) begin
+        logic [31:0] word = rec.words[index];
+        if (!is_fft(word)) continue;
+        if (word[17]) fft_form = FFT_ODD_VD;
+        else if (word[12]) fft_form = FFT_ODD_VA;
+        else if (word[7]) fft_form = FFT_ODD_VB;
+        else fft_form = FFT_CONFLICT;
+        fft_illegal_cg.sample();
+      end
       foreach (rec.words[index]) begin
         logic [31:0] word = rec.words[index];
         if (!is_vvacs(word)) continue;
@@ -321,6 +482,13 @@ class cas_coverage;
       foreach (rec.vw[index]) begin
         vector_written[rec.vw[index].addr]  = bundle_index;
         vector_by_vvacs[rec.vw[index].addr] = 0;
+        vector_by_fft[rec.vw[index].addr]   = 0;
+      end
+      foreach (rec.words[index]) begin
+        logic [31:0] word = rec.words[index];
+        if (!is_fft(word)) continue;
+        vector_by_fft[word[21:17]]           = 1;
+        vector_by_fft[int'(word[21:17]) + 1] = 1;
       end
       foreach (rec.words[index]) begin
         logic [31:0] word = rec.words[index];
