@@ -33,6 +33,7 @@ module cas_operands
     output logic     [          SLOTS-1:0][SR_PORTS-1:0][ XLEN-1:0] s_opnd,
     output logic     [          SLOTS-1:0][VR_PORTS-1:0][ VLEN-1:0] v_opnd,
     output logic     [          SLOTS-1:0][PR_PORTS-1:0][LANES-1:0] p_opnd,
+    output logic     [                1:0][    VLEN-1:0]            v0_kept,
     output logic     [               31:0]                          count_value,
     output logic                                                    count_final,
     output logic     [           XLEN-1:0]                          dbg_s_rdata,
@@ -70,11 +71,13 @@ module cas_operands
   // Register files
   // ==========================================================================
   localparam int SRF_READS = 12;
-  localparam int VRF_READS = 9;
+  localparam int VRF_READS = 11;
   localparam int PRF_READS = 7;
   localparam int SRF_DBG = 10;
   localparam int SRF_COUNT = 11;
   localparam int VRF_DBG = 7;
+  localparam int VRF_KEEP = 9;
+  localparam int VRF_KEEP_HI = 10;
   localparam int PRF_DBG = 6;
 
   logic [SRF_READS-1:0][      4:0] srf_raddr;
@@ -172,7 +175,15 @@ module cas_operands
   localparam int VRF_SLOT_READS = 9;
   localparam int PRF_SLOT_READS = 6;
 
-  localparam read_map_t SRF_MAP[SRF_SLOT_READS] = '{
+  // The tables share one length so that one function reads them all. Entries past a table's own
+  // count name no slot.
+  localparam int MAP_LEN = SRF_SLOT_READS;
+  localparam int MAP_PORTS = VR_PORTS;
+  localparam read_map_t NO_READ = '{SLOTS, 0};
+
+  typedef read_map_t read_table_t[MAP_LEN];
+
+  localparam read_table_t SRF_MAP = '{
       '{SLOT_S, 0},
       '{SLOT_S, 1},
       '{SLOT_LS0, 0},
@@ -186,7 +197,7 @@ module cas_operands
   };
 
   // Read VRF_DBG is the LS0 port while the core runs
-  localparam read_map_t VRF_MAP[VRF_SLOT_READS] = '{
+  localparam read_table_t VRF_MAP = '{
       '{SLOT_V0, 0},
       '{SLOT_V0, 1},
       '{SLOT_V0, 2},
@@ -195,42 +206,46 @@ module cas_operands
       '{SLOT_V1, 1},
       '{SLOT_V1, 2},
       '{SLOT_LS0, 0},
-      '{SLOT_LS1, 0}
+      '{SLOT_LS1, 0},
+      NO_READ
   };
 
-  localparam read_map_t PRF_MAP[PRF_SLOT_READS] = '{
+  // The debug port borrows a read that DE leaves free while the core is halted
+  if (VRF_MAP[VRF_DBG].slot != SLOT_LS0 || VRF_MAP[VRF_DBG].port != 0) begin : g_dbg_read_check
+    $fatal(1, "VRF_DBG must name the LS0 read of VRF_MAP");
+  end
+
+  localparam read_table_t PRF_MAP = '{
       '{SLOT_S, 0},
       '{SLOT_S, 1},
       '{SLOT_LS0, 0},
       '{SLOT_LS1, 0},
       '{SLOT_V0, 0},
-      '{SLOT_V1, 0}
+      '{SLOT_V1, 0},
+      NO_READ,
+      NO_READ,
+      NO_READ,
+      NO_READ
   };
 
-  function automatic logic [SLOTS-1:0][SR_PORTS-1:0] s_wired_map();
-    s_wired_map = '0;
-    for (int r = 0; r < SRF_SLOT_READS; r++) begin
-      s_wired_map[SRF_MAP[r].slot][SRF_MAP[r].port] = 1'b1;
+  // Bit slot * ports + port, which is element [slot][port] of a packed slot-by-port array
+  function automatic logic [SLOTS*MAP_PORTS-1:0] wired_mask(input read_table_t map,
+                                                            input int ports);
+    wired_mask = '0;
+    for (int r = 0; r < MAP_LEN; r++) begin
+      if (map[r].slot < SLOTS) wired_mask[map[r].slot*ports+map[r].port] = 1'b1;
     end
   endfunction
 
-  function automatic logic [SLOTS-1:0][VR_PORTS-1:0] v_wired_map();
-    v_wired_map = '0;
-    for (int r = 0; r < VRF_SLOT_READS; r++) begin
-      v_wired_map[VRF_MAP[r].slot][VRF_MAP[r].port] = 1'b1;
-    end
-  endfunction
-
-  function automatic logic [SLOTS-1:0][PR_PORTS-1:0] p_wired_map();
-    p_wired_map = '0;
-    for (int r = 0; r < PRF_SLOT_READS; r++) begin
-      p_wired_map[PRF_MAP[r].slot][PRF_MAP[r].port] = 1'b1;
-    end
-  endfunction
-
-  localparam logic [SLOTS-1:0][SR_PORTS-1:0] S_WIRED = s_wired_map();
-  localparam logic [SLOTS-1:0][VR_PORTS-1:0] V_WIRED = v_wired_map();
-  localparam logic [SLOTS-1:0][PR_PORTS-1:0] P_WIRED = p_wired_map();
+  localparam logic [SLOTS-1:0][SR_PORTS-1:0] S_WIRED = (SLOTS * SR_PORTS)'(wired_mask(
+      SRF_MAP, SR_PORTS
+  ));
+  localparam logic [SLOTS-1:0][VR_PORTS-1:0] V_WIRED = (SLOTS * VR_PORTS)'(wired_mask(
+      VRF_MAP, VR_PORTS
+  ));
+  localparam logic [SLOTS-1:0][PR_PORTS-1:0] P_WIRED = (SLOTS * PR_PORTS)'(wired_mask(
+      PRF_MAP, PR_PORTS
+  ));
 
   logic [SLOTS-1:0][SR_PORTS-1:0][ XLEN-1:0] de_s_data;
   logic [SLOTS-1:0][VR_PORTS-1:0][ VLEN-1:0] de_v_data;
@@ -252,6 +267,8 @@ module cas_operands
     end
     // The debug port borrows the LS0 read while the core is halted
     if (dbg_access) vrf_raddr[VRF_DBG] = dbg_idx;
+    vrf_raddr[VRF_KEEP] = ex1.slot[SLOT_V0].vw_addr;
+    vrf_raddr[VRF_KEEP_HI] = ex1.slot[SLOT_V0].vw_addr | 5'd1;
 
     de_p_data = '0;
     for (int r = 0; r < PRF_SLOT_READS; r++) begin
@@ -333,6 +350,16 @@ module cas_operands
       .v_opnd(v_opnd),
       .p_opnd(p_opnd)
   );
+
+  // ==========================================================================
+  // Destination pair of a VFFT4 in EX1
+  // ==========================================================================
+  // VFFT4 needs every V0 port for its sources, so the lanes it keeps are read here. The read is
+  // taken in EX1 straight from the register file, which already holds every write made before
+  // the op leaves EX1, so it needs no bypass and no interlock. The pipe merges the write made at
+  // the edge the op leaves EX1.
+  assign v0_kept[0] = vrf_rdata[VRF_KEEP];
+  assign v0_kept[1] = vrf_rdata[VRF_KEEP_HI];
 
   // ==========================================================================
   // Register count read by fetch
