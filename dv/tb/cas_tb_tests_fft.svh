@@ -200,7 +200,7 @@ class cas_fft_tests extends cas_viterbi_tests;
     prog.one(cas_enc::vfft4(26, 26, 26, 0, 0, 3));
     prog.one(cas_enc::vfft4(26, 26, 26, 1, 1, 0));
 
-    // Review case: x0 = (1, 0), the rest zero, in v0 to v3
+    // x0 = (1, 0) and the rest zero, in v0 to v3
     load_registers(prog, 0, 2, FFT_AREA);
     prog.one(cas_enc::v1("VMOV", 2, 1, 0));
     prog.one(cas_enc::v1("VMOV", 3, 1, 0));
@@ -216,7 +216,7 @@ class cas_fft_tests extends cas_viterbi_tests;
     finish(prog);
     env.run_and_compare(prog);
 
-    // Expected values of the review case from the DFT form
+    // That case by the DFT form
     x[0] = element('0, 0, 1, 0);
     x[1] = '0;
     x[2] = '0;
