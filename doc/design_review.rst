@@ -219,3 +219,72 @@ requirements and the plan of the change. The findings are listed below.
      - The cycles per trellis step measured by ``viterbi_kernel_mpdcch`` and
        ``viterbi_kernel_n_mpdcch`` in ``make test``
 
+4 Radix-4 FFT butterfly
+=======================
+
+VFFT4 and its 128-point kernels (ISA section 6.7) were reviewed in the same
+way before their design. The findings are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - F1
+     - A first stage at shift 2 with ``x0 = (32767, 32767)``,
+       ``x1 = (-32767, 32767)``, ``x2 = (-32767, -32767)`` and
+       ``x3 = (32767, -32767)`` gives ``y1 = (32767, 32767)`` with no clamp,
+       but VCMULR by ``W^16 = (23170, -23170)`` gives a real part of 46,339,
+       clamped to 32,767, an error of 13,572. The shift bounds each part, not
+       the modulus.
+     - High
+     - Shifts 0 to 3 are all legal. The kernels shift by 3 in the first stage
+       and by 2 after it, which keeps the modulus below about 23,200, and the
+       ISA states the scaling.
+     - ``top_vfft4_worst``, ``top_n_vfft4_worst`` (the vectors above through
+       both halves and VCMULR, a clamp at shift 2 and none at shift 3), and the
+       kernel tests ``fft_kernel_*``
+   * - F2
+     - ``VFFT4 v0, v0, v2`` with half 0 writes ``v0`` and ``v1``, and the half 1
+       that follows reads the new values as ``x0`` and ``x1``: from ``x0 = 1``
+       and the rest zero it gives ``y2 = 0`` and ``y3 = 1 + j`` instead of 1
+       and 1. A radix-2 VFFT4 loses its zero partners in the same way.
+     - Medium
+     - A programming rule in the ISA: the first half writes a pair disjoint
+       from the sources of the second, and a radix-2 VFFT4 leaves its zero
+       partners intact.
+     - ``top_vfft4_halves``, ``top_n_vfft4_halves`` (disjoint and overlapping
+       pairs in both orders, the case above, a radix-2 that overwrites its
+       zero partner), ``model_selftest``
+   * - F3
+     - In the first stage of a 128-point transform at ``0x1000`` the quarter
+       stride is 128 bytes, so the four loads and four stores of a group, and
+       twiddle tables on 64-byte bases, all fall in banks 0 and 1, and a group
+       takes about 11 cycles instead of 6.
+     - Medium
+     - The slot schedule overlaps the loads of a group with the stores of the
+       group before, which fall in other banks, and the twiddle tables start
+       at different bank offsets.
+     - The kernel tests ``fft_kernel_*`` (cycles per transform, alone and
+       under host load). No top-level VFFT4 test measures it.
+   * - F4
+     - Lesser points: the rounding add needs 19 bits (131,070 + 2 wraps in
+       18), it was open whether an output of the other half sets STICKY and
+       how 8 predicate bits cover a pair, VCMULR has no conjugating form for
+       the inverse, the 4-4-4-2 digit order is not a bit reversal, and it was
+       open whether VCMULR takes an odd destination.
+     - Low
+     - The ISA states the 19-bit add, that only written outputs set STICKY,
+       that bit *i* enables lane *i* of both registers and that VCMULR takes
+       any destination. The inverse kernel reads a conjugated twiddle table
+       and the output order goes through an index table.
+     - ``top_vfft4_extremes`` (parts of 131,070, -131,070 and -131,072 at
+       every shift), ``top_vfft4_sticky`` (clamps in the other half and on
+       disabled lanes), ``top_vfft4_masks`` (predicates and tails),
+       ``top_vfft4_hazards`` (VCMULR into odd registers), their build N
+       versions, and the inverse kernel tests ``fft_kernel_*`` for the
+       conjugated table and the output order

@@ -520,6 +520,30 @@ top_n_vvacs_illegal         tb/n          276   ``+test=vvacs_illegal +seed=276`
 top_n_vvacs_random          tb/n          277   ``+test=vvacs_random +seed=277``
 top_n_vvacs_random_irq      tb/n          278   ``+test=vvacs_random_irq +seed=278``
 top_n_vvacs_timing          tb/n          279   ``+test=vvacs_timing +seed=279``
+top_vfft4_worst             tb            81    ``+test=vfft4_worst +seed=81``
+top_vfft4_halves            tb            82    ``+test=vfft4_halves +seed=82``
+top_vfft4_extremes          tb            83    ``+test=vfft4_extremes +seed=83``
+top_vfft4_sticky            tb            84    ``+test=vfft4_sticky +seed=84``
+top_vfft4_masks             tb            85    ``+test=vfft4_masks +seed=85``
+top_vfft4_hazards           tb            86    ``+test=vfft4_hazards +seed=86``
+top_vfft4_illegal           tb            87    ``+test=vfft4_illegal +seed=87``
+top_vfft4_forms             tb            88    ``+test=vfft4_forms +seed=88``
+top_vfft4_random            tb            89    ``+test=vfft4_random +seed=89``
+top_vfft4_random_irq        tb            90    ``+test=vfft4_random_irq +seed=90``
+top_vfft4_random_2          tb            91    ``+test=vfft4_random +seed=91``
+top_vfft4_random_irq_2      tb            92    ``+test=vfft4_random_irq +seed=92``
+top_n_vfft4_worst           tb/n          281   ``+test=vfft4_worst +seed=281``
+top_n_vfft4_halves          tb/n          282   ``+test=vfft4_halves +seed=282``
+top_n_vfft4_extremes        tb/n          283   ``+test=vfft4_extremes +seed=283``
+top_n_vfft4_sticky          tb/n          284   ``+test=vfft4_sticky +seed=284``
+top_n_vfft4_masks           tb/n          285   ``+test=vfft4_masks +seed=285``
+top_n_vfft4_hazards         tb/n          286   ``+test=vfft4_hazards +seed=286``
+top_n_vfft4_illegal         tb/n          287   ``+test=vfft4_illegal +seed=287``
+top_n_vfft4_forms           tb/n          288   ``+test=vfft4_forms +seed=288``
+top_n_vfft4_random          tb/n          289   ``+test=vfft4_random +seed=289``
+top_n_vfft4_random_irq      tb/n          290   ``+test=vfft4_random_irq +seed=290``
+top_n_vfft4_random_2        tb/n          291   ``+test=vfft4_random +seed=291``
+top_n_vfft4_random_irq_2    tb/n          292   ``+test=vfft4_random_irq +seed=292``
 ==========================  ============  ====  =============================================================
 
 The bench ``tb/n`` is the same bench compiled with ``CAS_TB_BUILD_N`` against
@@ -1256,6 +1280,145 @@ The following limits of the Viterbi tests are known:
 * The per-bit figure counts from the kernel's first bundle, so the host's load
   of the soft bits into the DTCM is not counted.
 
+3.9 Radix-4 FFT butterfly
+-------------------------
+
+The model computes VFFT4 in both builds from the sums of the Instruction Set,
+section 6.7: ``a0`` to ``b1``, the rotation of ``b1`` by ``-j`` or ``+j``, and
+``sat16(rnd(z, s))`` on each part of the two outputs that the half selects.
+It writes both registers of the pair, with the old value in every disabled
+lane, and sets STICKY.VALU only for a clamp of a written part on an enabled
+lane. For the cover points it also records clamps of the other half and of
+disabled lanes, which must not set the flag. An odd ``vd``, ``va`` or ``vb``
+is illegal, and the pair counts as two writes for rule 4 of section 2.2.
+
+The self-test checks the worked example of the ISA (exact values, half 1 at
+``s`` = 1, and the inverse, in which ``y1`` and ``y3`` trade places) and the
+saturating case (``y1`` of 32,767 at ``s`` = 2, a clamp at ``s`` = 1 that
+half 0 flags and half 1 does not). It checks by hand values that a part of
+-131,072 gives -32,768 at ``s`` = 2 with no clamp, that one of 131,070 gives
+32,768 and clamps, that predicate ``0x96`` keeps the disabled lanes of both
+registers, and that the in-place pair ``VFFT4 v0, v0, v2`` followed by half 1
+gives ``y3 = 1 + j`` from ``x0 = 1``. It then compares 400 syllables of random
+form, predicate and build, on operands biased to full scale, with a four-point
+DFT written in the self-test (``y_m`` as the sum of ``x_n (-j)^(mn)``, or
+``(+j)^(mn)`` for the inverse, rounded by a real floor), and runs every odd
+register and pair conflict in both builds.
+
+The generator issues VFFT4 only when its shares are set, so that the older
+random tests keep their programs for their seeds. ``fft_share`` is the
+percentage of V0 syllables that are VFFT4, with each pair often taken from
+recent destinations and now and then equal to the destination.
+``fft_edge_share`` is the percentage of bundles that start a short sequence:
+two source pairs moved to full scale by VSHLS by 15, one part sometimes moved
+up to 300 below it by VADDS, both halves on them and a VCMULR at ``f4`` = 15
+of one output. With ``fft_share`` set, 30 percent of the illegal bundles are a
+VFFT4 with an odd register or beside another write of its pair. The self-test
+runs 20 such programs on the model alone, 10 of each build, and requires the
+planned traps and at least 100 VFFT4, some of which clamp.
+
+The directed tests are listed below. Each runs in both builds
+(``top_vfft4_NAME`` and ``top_n_vfft4_NAME``), and the scoreboard of section
+1.2 checks every register write, STICKY change and trap against the model.
+The checks named in the table are made in addition, against hand values or
+the DFT form of the testbench, on the final state that the scoreboard has
+found equal to the design's.
+
+======================  =====================================================================
+Test                    Checks
+======================  =====================================================================
+vfft4_worst             The worst-case vectors ``x0 = (32767, 32767)``, ``x1 = (-32767,
+                        32767)``, ``x2 = (-32767, -32767)``, ``x3 = (32767, -32767)``
+                        through both halves, forward and inverse, at shifts 2 and 3, then
+                        VCMULR of the large output by ``W^16 = (23170, -23170)``. The large
+                        output must be 32,767 at shift 2 and 16,384 at shift 3, the other
+                        three zero, STICKY clear after the butterflies, and the product
+                        (32,767, 0) with STICKY.MAC at shift 2 and (23,170, 0) with
+                        STICKY clear at shift 3
+vfft4_halves            Both halves into disjoint pairs at every direction and shift, stored
+                        after each pair. Half 0 in place before half 1, half 1 in place over
+                        ``x2`` before half 0, one register pair as all sources and the
+                        destination, and the case ``x0 = 1``, which must give ``y3 = 1 + j``.
+                        A radix-2 VFFT4 that keeps its zero partners, one that writes over
+                        ``v1`` and one that then reads the damaged partner
+vfft4_extremes          Eight operand sets in which each element drives one part of one output
+                        to an end of its range (131,070 and -131,070, or 131,068 and
+                        -131,072 for ``y0``), and a ninth at both ends of ``y0``, each
+                        through all 16 forms with STICKY cleared after every VFFT4. The
+                        ninth set is checked against the DFT form
+vfft4_sticky            The saturating case with the clamping output left unwritten (half 1
+                        forward, half 0 inverse), or written under ``p1 = 0`` or under a
+                        tail of element 0 alone, at shifts 0 and 1: STICKY must stay clear
+                        and the pairs under ``p1`` must keep their old values. One clamping
+                        lane enabled by ``p2 = 0x80`` or by a tail of three lanes must set
+                        STICKY.VALU
+vfft4_masks             Predicates ``p1`` to ``p7`` (``0x96``, ``0x01``, ``0x80``, ``0x55``,
+                        ``0xAA``, ``0x3C``, ``0xFE``), element-mode tails of 5, 13, 3 and 1
+                        lanes with and without a predicate, and a LOOPR tail of 6 lanes.
+                        The pair under ``0x96`` is checked against the DFT form
+vfft4_hazards           Each of ``va``, ``va + 1``, ``vb`` and ``vb + 1`` written by VFFT4,
+                        VCMULR and V1 at distances 1 to 3 before a VFFT4, both results read
+                        by VCMULR and VFFT4 (as ``va`` and as ``vb``) at the same distances,
+                        later writes of the pair by VCMULR, VFFT4 and V1, loads into
+                        ``va + 1`` and ``vb + 1`` at distances 1 to 5, then a chain of 12
+                        VFFT4, each reading the pair written two bundles before, which must
+                        take one cycle a bundle
+vfft4_illegal           Every combination of odd ``vd``, ``va`` and ``vb``, and each register
+                        of the pair written by V1 (VMOV, VADD, VUNPK8) or by VLD in LS0 and
+                        LS1. The count of ILLEGAL traps must equal the number of cases, and
+                        two bundles that write or store the sources beside the VFFT4 must
+                        commit
+vfft4_forms             All 16 forms on random lanes, on lanes saturated to full scale, and
+                        with two registers then moved by 5 with saturation, under ``p0``,
+                        ``p1`` and ``p2``
+vfft4_random            ``random`` with ``fft_share`` 25 and ``fft_edge_share`` 6, seeds 89
+                        and 91 (281 and 291 in build N)
+vfft4_random_irq        ``random_irq`` with ``fft_share`` 20 and ``fft_edge_share`` 5, seeds
+                        90 and 92 (290 and 292 in build N)
+======================  =====================================================================
+
+The covergroups below are sampled from the model's commit records like those
+of section 4. ``hazard_cg`` also counts ``va + 1`` and ``vb + 1`` of a VFFT4
+as vector sources.
+
+================  ===================================================================
+Covergroup        Bins
+================  ===================================================================
+fft_cg            Half, direction, shift 0 to 3 and their 16 crosses, and the lanes
+                  disabled: none, by the predicate, by the tail mask, by both, or all
+fft_clamp_cg      A clamp of a written part on an enabled lane, for each of the real
+                  and imaginary parts of ``y0`` to ``y3``
+fft_hidden_cg     A clamp that must not set STICKY: in an output of the other half,
+                  or in a written part on a disabled lane
+fft_source_cg     ``va``, ``va + 1``, ``vb``, ``vb + 1`` or the destination pair,
+                  crossed with the distance from the last write (1, 2, 3, further),
+                  and the four sources crossed with whether that write was a VFFT4
+fft_illegal_cg    ILLEGAL bundle holding a VFFT4 with an odd ``vd``, ``va`` or ``vb``,
+                  or none of these (a write conflict)
+================  ===================================================================
+
+To show that the directed tests compare what they claim, four deliberate test
+bugs were put into copies of the model, one a copy, and the six value tests of
+build M were run on each against the unchanged design. The product model is
+not changed. The outcomes are listed below.
+
+=================================================  ==========================================
+Deliberate test bug in a copy of the model         Tests that failed
+=================================================  ==========================================
+A clamp in the other half also sets STICKY.VALU    vfft4_extremes, vfft4_sticky, vfft4_forms
+Disabled lanes of ``vd + 1`` written               vfft4_sticky, vfft4_masks, vfft4_forms
+Direction of the rotation swapped                  all six
+Truncation in place of rounding                    all but vfft4_sticky
+=================================================  ==========================================
+
+All 24 tests of this section and ``model_selftest`` passed against the first
+VFFT4 design (``dv/run_tests.py --only``). The coverage data of that run hit
+all 84 bins of ``fft_cg``, ``fft_clamp_cg``, ``fft_hidden_cg``,
+``fft_source_cg`` and ``fft_illegal_cg``, counted over the 24 tests by a
+merge of their coverage files. ``make coverage`` was not run, and no
+mutant rows were drawn for VFFT4.
+
+
 4 Cover points
 ==============
 
@@ -1366,6 +1529,14 @@ goes to the specification's owner before it is called a design fault.
    execute, not the fall-through address. No test places a WFI there.
 #. A WFI single-stepped or interrupted by a debug halt does not wait again
    after the resume.
+#. A VFFT4 output part of 131,070 at shift 2 rounds to 32,768 and clamps to
+   32,767 with STICKY.VALU, as the operation of ISA section 6.7 gives. The
+   scaling paragraph of that section says that a shift of 2 keeps every output
+   part within 16 bits, which holds only while no input part is -32,768.
+   ``vfft4_extremes`` expects the clamp.
+#. A VFFT4 that reads a pair written by the VFFT4 two bundles before must not
+   stall, as the latency table of ISA section 10.1 gives, although that
+   section is informative. ``vfft4_hazards`` fails on such a stall.
 
 7 Status
 ========
@@ -1509,6 +1680,15 @@ With the earlier watch, which judged the arbiter counter, C passed
 --------------------
 
 The following limits of the bench are known:
+
+* The random tests other than ``vfft4_random`` and ``vfft4_random_irq`` issue
+  no VFFT4, because the generator leaves VFFT4 out while its shares are 0.
+* Interrupts meet VFFT4 only in ``vfft4_random_irq``. No directed test
+  replaces a VFFT4 by an interrupt entry or holds one behind a DTCM refusal.
+* The model and the DFT form of the self-test and the testbench are all
+  written from the ISA text, so a misreading common to them is not caught.
+* The top-level VFFT4 tests do not measure the bank conflicts of a kernel
+  stage (radix-4 review finding F3).
 
 * The halt bound of 32 cycles in ``regbus_starve`` is a choice of the bench,
   because the specification gives no figure for the drain after the register
