@@ -446,6 +446,8 @@ class cas_fft_tests extends cas_viterbi_tests;
     random_vectors();
     prime(prog);
     prog.li(1, VECTOR_AREA + 32'd512);
+    prog.li(20, 32'h0000_0096);
+    prog.one(cas_enc::pmov(1, 20));
 
     for (int distance = 1; distance <= 3; distance++) begin
       // Each source
@@ -498,6 +500,24 @@ class cas_fft_tests extends cas_viterbi_tests;
       prog.stop();
       fill(prog, distance - 1);
       prog.one(cas_enc::vfft4(16, 2, 4, distance % 2, 1, distance % 4));
+    end
+
+    // A predicated VFFT4 keeps the disabled lanes of both registers, so each
+    // old value written just before it must reach those lanes
+    for (int distance = 1; distance <= 5; distance++) begin
+      prog.one(cas_enc::v0("VCMULR", 18, 2, 6, 15));
+      prog.one(cas_enc::v1("VSUB", 19, 7, 8));
+      fill(prog, distance - 1);
+      prog.one(cas_enc::vfft4(18, 2, 4, distance % 2, 0, 1, 1));
+      prog.one(cas_enc::vfft4(18, 6, 8, 1, 1, 2));
+      fill(prog, distance - 1);
+      prog.one(cas_enc::vfft4(18, 18, 4, 0, 0, 3, 1));
+      prog.one(cas_enc::m_imm("VLD", 19, 1, 1));
+      fill(prog, distance - 1);
+      prog.one(cas_enc::vfft4(18, 2, 18, 1, 0, 0, 1));
+      prog.add(cas_enc::m_imm("VST", 18, 4, 1));
+      prog.add(cas_enc::m_imm("VST", 19, 1, 1));
+      prog.stop();
     end
 
     // Each VFFT4 reads the pair written two bundles before, the result
@@ -612,6 +632,66 @@ class cas_fft_tests extends cas_viterbi_tests;
   endtask
 
   // --------------------------------------------------------------------------
+  // Interrupts between the two halves
+  // --------------------------------------------------------------------------
+  // Line 2 stays high and the handler masks its source, so every pattern
+  // re-enables it and takes one entry a few bundles after the write. The
+  // entry moves along a chain of butterflies and twiddle products, and every
+  // second chain holds a misaligned load.
+  task automatic vfft4_irq();
+    cas_prog prog;
+    logic [31:0] chain_bundles[$];
+    int hits = 0;
+    int patterns = 0;
+    enable     = '0;
+    prio[2]    = 3;
+    actions[2] = ACT_MASK;
+    random_vectors();
+    prog = irq_frame();
+    prime(prog);
+    prog.li(10, 32'h2002);
+    prog.li(1, STORE_AREA);
+    prog.li(20, 32'h0000_00C3);
+    prog.one(cas_enc::pmov(3, 20));
+    for (int first_step = 0; first_step < 8; first_step++) begin
+      for (int kind = 0; kind < 2; kind++) begin
+        logic [24:0] lines = '0;
+        lines[2] = 1;
+        patterns++;
+        prog.one(cas_enc::u("MOVI", R_SKIP, 4));
+        write_enable(prog, lines);
+        for (int index = 0; index < 10; index++) begin
+          int step = (first_step + index) % 4;
+          if (kind == 1 && index == 1 + first_step % 3) prog.one(cas_enc::m_imm("LW", 21, 10, 0));
+          chain_bundles.push_back(prog.here());
+          case (step)
+            0: prog.add(cas_enc::vfft4(12, 2, 4, 0, kind, 2, 3 * (index % 2)));
+            1: prog.add(cas_enc::vfft4(14, 2, 4, 1, kind, 2));
+            2: prog.add(cas_enc::v0("VCMULR", 13, 13, 6, 15));
+            default: prog.add(cas_enc::vfft4(2, 12, 14, index % 2, kind, 3, 3));
+          endcase
+          if (step == 1) prog.add(cas_enc::m_imm("VST", 12, 1, 1));
+          prog.stop();
+        end
+        busy_loop(prog, 20, $sformatf("cool_%0d_%0d", first_step, kind));
+      end
+    end
+    start(prog);
+    env.set_line(2, 1);
+    run_to_end(prog, 200000);
+    env.set_line(2, 0);
+    foreach (env.sb.irq_log[index]) begin
+      foreach (chain_bundles[at]) if (env.sb.irq_log[index].pc == chain_bundles[at]) hits++;
+    end
+    $display("vfft4_irq: %0d entries, %0d replaced a chain bundle", env.sb.irq_log.size(), hits);
+    env.expect_equal("entries, one a pattern", env.sb.irq_log.size(), patterns);
+    env.checks++;
+    if (hits < patterns / 2)
+      env.error("vfft4_irq: fewer than half of the entries replaced a chain bundle");
+    expect_causes('{4});
+  endtask
+
+  // --------------------------------------------------------------------------
   // Random programs with VFFT4
   // --------------------------------------------------------------------------
   task automatic vfft4_random();
@@ -640,6 +720,7 @@ class cas_fft_tests extends cas_viterbi_tests;
       "vfft4_hazards": vfft4_hazards();
       "vfft4_illegal": vfft4_illegal();
       "vfft4_forms": vfft4_forms();
+      "vfft4_irq": vfft4_irq();
       "vfft4_random": vfft4_random();
       "vfft4_random_irq": vfft4_random_irq();
       default: super.run_test(name, known);
