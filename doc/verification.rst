@@ -532,6 +532,7 @@ top_vfft4_random            tb            89    ``+test=vfft4_random +seed=89``
 top_vfft4_random_irq        tb            90    ``+test=vfft4_random_irq +seed=90``
 top_vfft4_random_2          tb            91    ``+test=vfft4_random +seed=91``
 top_vfft4_random_irq_2      tb            92    ``+test=vfft4_random_irq +seed=92``
+top_vfft4_irq               tb            93    ``+test=vfft4_irq +seed=93``
 top_n_vfft4_worst           tb/n          281   ``+test=vfft4_worst +seed=281``
 top_n_vfft4_halves          tb/n          282   ``+test=vfft4_halves +seed=282``
 top_n_vfft4_extremes        tb/n          283   ``+test=vfft4_extremes +seed=283``
@@ -544,6 +545,7 @@ top_n_vfft4_random          tb/n          289   ``+test=vfft4_random +seed=289``
 top_n_vfft4_random_irq      tb/n          290   ``+test=vfft4_random_irq +seed=290``
 top_n_vfft4_random_2        tb/n          291   ``+test=vfft4_random +seed=291``
 top_n_vfft4_random_irq_2    tb/n          292   ``+test=vfft4_random_irq +seed=292``
+top_n_vfft4_irq             tb/n          293   ``+test=vfft4_irq +seed=293``
 ==========================  ============  ====  =============================================================
 
 The bench ``tb/n`` is the same bench compiled with ``CAS_TB_BUILD_N`` against
@@ -1360,9 +1362,12 @@ vfft4_hazards           Each of ``va``, ``va + 1``, ``vb`` and ``vb + 1`` writte
                         VCMULR and V1 at distances 1 to 3 before a VFFT4, both results read
                         by VCMULR and VFFT4 (as ``va`` and as ``vb``) at the same distances,
                         later writes of the pair by VCMULR, VFFT4 and V1, loads into
-                        ``va + 1`` and ``vb + 1`` at distances 1 to 5, then a chain of 12
-                        VFFT4, each reading the pair written two bundles before, which must
-                        take one cycle a bundle
+                        ``va + 1`` and ``vb + 1`` at distances 1 to 5, and a VFFT4 under
+                        ``p1 = 0x96`` at distances 1 to 5 after VCMULR, V1, VFFT4 and VLD
+                        writes of its pair, which its disabled lanes must keep, also with
+                        that pair as ``va`` or ``vb``. Then a chain of 12 VFFT4, each
+                        reading the pair written two bundles before, which must take one
+                        cycle a bundle
 vfft4_illegal           Every combination of odd ``vd``, ``va`` and ``vb``, and each register
                         of the pair written by V1 (VMOV, VADD, VUNPK8) or by VLD in LS0 and
                         LS1. The count of ILLEGAL traps must equal the number of cases, and
@@ -1371,6 +1376,12 @@ vfft4_illegal           Every combination of odd ``vd``, ``va`` and ``vb``, and 
 vfft4_forms             All 16 forms on random lanes, on lanes saturated to full scale, and
                         with two registers then moved by 5 with saturation, under ``p0``,
                         ``p1`` and ``p2``
+vfft4_irq               16 chains of ten bundles after an enable write, each taking one
+                        interrupt: both halves (one under ``p3 = 0xC3`` every second
+                        time), a VCMULR of an odd result and a VFFT4 of both results, with
+                        the entry moved along the chain and a misaligned load in every
+                        second chain. At least half of the entries must replace a chain
+                        bundle
 vfft4_random            ``random`` with ``fft_share`` 25 and ``fft_edge_share`` 6, seeds 89
                         and 91 (281 and 291 in build N)
 vfft4_random_irq        ``random_irq`` with ``fft_share`` 20 and ``fft_edge_share`` 5, seeds
@@ -1411,10 +1422,10 @@ Direction of the rotation swapped                  all six
 Truncation in place of rounding                    all but vfft4_sticky
 =================================================  ==========================================
 
-All 24 tests of this section and ``model_selftest`` passed against the first
+All 26 tests of this section and ``model_selftest`` passed against the first
 VFFT4 design (``dv/run_tests.py --only``). The coverage data of that run hit
 all 84 bins of ``fft_cg``, ``fft_clamp_cg``, ``fft_hidden_cg``,
-``fft_source_cg`` and ``fft_illegal_cg``, counted over the 24 tests by a
+``fft_source_cg`` and ``fft_illegal_cg``, counted over the 26 tests by a
 merge of their coverage files. ``make coverage`` was not run, and no
 mutant rows were drawn for VFFT4.
 
@@ -1683,8 +1694,8 @@ The following limits of the bench are known:
 
 * The random tests other than ``vfft4_random`` and ``vfft4_random_irq`` issue
   no VFFT4, because the generator leaves VFFT4 out while its shares are 0.
-* Interrupts meet VFFT4 only in ``vfft4_random_irq``. No directed test
-  replaces a VFFT4 by an interrupt entry or holds one behind a DTCM refusal.
+* No test holds a VFFT4 behind a DTCM refusal, and interrupt entries meet
+  VFFT4 only in ``vfft4_irq`` and ``vfft4_random_irq``.
 * The model and the DFT form of the self-test and the testbench are all
   written from the ISA text, so a misreading common to them is not caught.
 * The top-level VFFT4 tests do not measure the bank conflicts of a kernel
