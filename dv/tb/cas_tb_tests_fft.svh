@@ -391,6 +391,21 @@ class cas_fft_tests extends cas_viterbi_tests;
       prog.one(cas_enc::vfft4(2 * (pred + 7), 2 * (pred % 4), 8, pred % 2, pred / 4, pred % 4, pred));
     end
 
+    // Predicates written one to three bundles before their VFFT4
+    for (int distance = 1; distance <= 3; distance++) begin
+      prog.li(21, 32'(8'h5A << distance));
+      prog.one(cas_enc::pmov(5, 21));
+      fill(prog, distance - 1);
+      prog.one(cas_enc::vfft4(20, 2, 4, distance % 2, 1, 2, 5));
+      prog.one(cas_enc::v1("VCMPLT", 6, 3, 5));
+      fill(prog, distance - 1);
+      prog.one(cas_enc::vfft4(22, 4, 6, 1 - distance % 2, 0, 3, 6));
+    end
+    for (int index = 5; index < 7; index++) begin
+      prog.li(20, 32'(patterns[index-1]));
+      prog.one(cas_enc::pmov(index, 20));
+    end
+
     // Element-mode tails with predicates
     foreach (counts[index]) begin
       string label = $sformatf("tail_%0d", index);
