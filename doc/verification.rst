@@ -1357,7 +1357,9 @@ vfft4_sticky            The saturating case with the clamping output left unwrit
 vfft4_masks             Predicates ``p1`` to ``p7`` (``0x96``, ``0x01``, ``0x80``, ``0x55``,
                         ``0xAA``, ``0x3C``, ``0xFE``), element-mode tails of 5, 13, 3 and 1
                         lanes with and without a predicate, and a LOOPR tail of 6 lanes.
-                        The pair under ``0x96`` is checked against the DFT form
+                        ``p5`` and ``p6`` written by PMOV and VCMPLT one to three bundles
+                        before their VFFT4. The pair under ``0x96`` is checked against the
+                        DFT form
 vfft4_hazards           Each of ``va``, ``va + 1``, ``vb`` and ``vb + 1`` written by VFFT4,
                         VCMULR and V1 at distances 1 to 3 before a VFFT4, both results read
                         by VCMULR and VFFT4 (as ``va`` and as ``vb``) at the same distances,
