@@ -1424,7 +1424,7 @@ Direction of the rotation swapped                  all six
 Truncation in place of rounding                    all but vfft4_sticky
 =================================================  ==========================================
 
-All 26 tests of this section and ``model_selftest`` passed against the first
+All 26 tests of this section and ``model_selftest`` pass against the
 VFFT4 design (``dv/run_tests.py --only``). The coverage data of that run hit
 all 84 bins of ``fft_cg``, ``fft_clamp_cg``, ``fft_hidden_cg``,
 ``fft_source_cg`` and ``fft_illegal_cg``, counted over the 26 tests by a
