@@ -499,8 +499,8 @@ class cas_gen;
     return cas_enc::vfft4(vd, va, vb, range(0, 1), range(0, 1), range(0, 3), pred_field());
   endfunction
 
-  // Sources moved to full scale by a saturating shift, one part moved a
-  // little below it, then both halves and a twiddle product of one output
+  // Sources moved to full scale by a saturating shift, one register then
+  // moved by up to 300, then both halves and a twiddle product of one output
   function void fft_edge_bundles();
     int va = 2 * range(0, 15);
     int vb = chance(20) ? va : 2 * range(0, 15);
