@@ -1312,9 +1312,9 @@ random tests keep their programs for their seeds. ``fft_share`` is the
 percentage of V0 syllables that are VFFT4, with each pair often taken from
 recent destinations and now and then equal to the destination.
 ``fft_edge_share`` is the percentage of bundles that start a short sequence:
-two source pairs moved to full scale by VSHLS by 15, one part sometimes moved
-up to 300 below it by VADDS, both halves on them and a VCMULR at ``f4`` = 15
-of one output. With ``fft_share`` set, 30 percent of the illegal bundles are a
+two source pairs moved to full scale by VSHLS by 15, one register of them
+sometimes moved by up to 300 with VADDS, both halves on them and a VCMULR at
+``f4`` = 15 of one output. With ``fft_share`` set, 30 percent of the illegal bundles are a
 VFFT4 with an odd register or beside another write of its pair. The self-test
 runs 20 such programs on the model alone, 10 of each build, and requires the
 planned traps and at least 100 VFFT4, some of which clamp.
