@@ -751,9 +751,9 @@ registers intact for the next use.
 part of 131,070, which needs two input parts of -32,768 and rounds to 32,768,
 so it saturates. It does not bound the modulus of an output, which can reach
 32,767 times the square root of 2. A twiddle product off the axes then turns
-that modulus into one part and saturates VCMULR. A shift of 3 bounds the modulus of every output by
-``4 * 32,768 * sqrt(2) / 8``, about 23,170, and a shift of 2 on inputs of that
-modulus keeps the bound. Section 10.4 gives the shifts of the 128-point
+that modulus into one part and saturates VCMULR. A shift of 3 bounds the
+modulus of every output by ``4 * 32,768 * sqrt(2) / 8``, about 23,170, and a
+shift of 2 on inputs of that modulus keeps the bound. Section 10.4 gives the shifts of the 128-point
 kernels and their total scaling.
 
 **Worked example.** Take element *k* = 0, the forward direction and half 1,
