@@ -1,7 +1,9 @@
 // top: tb_turbo_kernel
 +incdir+dv/model
 +incdir+dv/tb
++incdir+dv/tb/kernels
 dv/tb/bench.vlt
+dv/tb/kernels/kernels.vlt
 -f rtl/cas_m.f
 -f rtl/chk/cas_chk_m.f
 dv/model/cas_isa_pkg.sv

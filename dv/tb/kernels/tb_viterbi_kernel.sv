@@ -23,50 +23,12 @@ module tb_viterbi_kernel;
   localparam logic [31:0] LOAD_BASE   = 32'h0000_9000;
   localparam int          LOAD_STRIDE = 64;
 
-  cas_tb_ctl_if ctl ();
-  cas_tb_axi_if axi (.clk(ctl.clk));
-  cas_tb_dma_if dma (.clk(ctl.clk));
+  localparam bit HOST_RESET_CHECK = 1'b0;
 
-  // --------------------------------------------------------------------------
-  // Design
-  // --------------------------------------------------------------------------
-  cas_pkg::trace_t trace;
-  logic            dma_busy;
+`include "cas_kernel_harness.svh"
 
-  cas_tb_dut #(
-      .HALF_PERIOD(HALF_PERIOD)
-  ) u_dut (
-      .ctl     (ctl),
-      .axi     (axi),
-      .dma     (dma),
-      .trace   (trace),
-      .dma_busy(dma_busy)
-  );
-
-  // --------------------------------------------------------------------------
-  // Monitors
-  // --------------------------------------------------------------------------
-  cas_env       env;
   cas_mem_tests mem;
   bit           under_load;
-  int           port_errors;
-
-  initial port_errors = 0;
-
-  always @(negedge ctl.clk) begin
-    if (env != null && ctl.rst_n === 1'b1) env.sb.sample(trace);
-    if (ctl.rst_n === 1'b1 && dma_busy) begin
-      port_errors++;
-      if (port_errors < 5) $display("[ERROR] DMA master is not idle");
-    end
-  end
-
-  // A failure ends the run with $finish, not $fatal, so that the simulator
-  // still writes the coverage file of the failing test.
-  function automatic void fail(string reason);
-    $display("TEST FAILED: %s", reason);
-    $finish;
-  endfunction
 
   // --------------------------------------------------------------------------
   // One block
@@ -184,10 +146,5 @@ module tb_viterbi_kernel;
            env.checks
            ));
     end
-  end
-
-  initial begin
-    repeat (WATCHDOG_CYCLES) @(posedge ctl.clk);
-    fail($sformatf("cycle watchdog after %0d cycles", WATCHDOG_CYCLES));
   end
 endmodule

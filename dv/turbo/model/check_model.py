@@ -8,6 +8,7 @@ operations, the QPP tables, the committed kernel cases and the loss bound."""
 import argparse
 import sys
 import time
+from pathlib import Path
 
 import numpy as np
 
@@ -17,6 +18,9 @@ import kernel_sim
 import qpp
 import turbo_fixed as fixed
 import turbo_float
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
+import case_check  # noqa: E402
 
 SEED = 5
 
@@ -145,12 +149,7 @@ def check_windows(failures):
 # Kernel cases
 # -----------------------------------------------------------------------------
 def check_cases(failures):
-    files = gen_cases.outputs()
-    stale = [name for name, text in files.items()
-             if not (gen_cases.OUTPUT / name).exists()
-             or (gen_cases.OUTPUT / name).read_text() != text]
-    if stale:
-        failures.append(f"committed cases out of date: {', '.join(stale)}")
+    case_check.check_committed(failures, gen_cases.outputs(), gen_cases.OUTPUT)
     for name, case in (("nominal", gen_cases.nominal_case()),
                        ("saturated", gen_cases.saturated_case())):
         _, bundles, image, words = gen_cases.build(case)
@@ -176,13 +175,7 @@ def main():
         print("loss: reduced FER run skipped by --no-loss")
     else:
         failures += turbo_float.reduced_run()
-    print(f"checks took {time.monotonic() - start:.1f} s")
-    for failure in failures:
-        print(f"TEST FAILED: {failure}")
-    if failures:
-        return 1
-    print("TEST PASSED: turbo model")
-    return 0
+    return case_check.verdict(failures, "turbo model", start)
 
 
 if __name__ == "__main__":

@@ -8,11 +8,15 @@ clean blocks."""
 
 import sys
 import time
+from pathlib import Path
 
 import numpy as np
 
 import gen_cases
 import viterbi_fixed as fixed
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
+import case_check  # noqa: E402
 
 STATE_MASKS = (0x36, 0x27, 0x2B)
 SPREAD_BOUND = 4608
@@ -90,11 +94,7 @@ def check_worked_step(failures):
 # -----------------------------------------------------------------------------
 def check_cases(failures):
     files = gen_cases.outputs()
-    stale = [name for name, text in files.items()
-             if not (gen_cases.OUTPUT / name).exists()
-             or (gen_cases.OUTPUT / name).read_text() != text]
-    if stale:
-        failures.append(f"committed cases out of date: {', '.join(stale)}")
+    stale = case_check.check_committed(failures, files, gen_cases.OUTPUT)
     print(f"cases: {len(files) - len(stale)} of {len(files)} committed files match the generator")
 
     widest = 0
@@ -143,13 +143,7 @@ def main():
     check_worked_step(failures)
     check_cases(failures)
     check_signed_fails(failures)
-    print(f"checks took {time.monotonic() - start:.1f} s")
-    for failure in failures:
-        print(f"TEST FAILED: {failure}")
-    if failures:
-        return 1
-    print("TEST PASSED: Viterbi model")
-    return 0
+    return case_check.verdict(failures, "Viterbi model", start)
 
 
 if __name__ == "__main__":

@@ -2,8 +2,9 @@
 +define+CAS_TB_BUILD_N
 +incdir+dv/model
 +incdir+dv/tb
++incdir+dv/tb/kernels
 dv/tb/bench.vlt
-dv/tb/kernels/viterbi.vlt
+dv/tb/kernels/kernels.vlt
 -f rtl/cas_n.f
 -f rtl/chk/cas_chk_n.f
 dv/model/cas_isa_pkg.sv

@@ -1,7 +1,7 @@
 // ============================================================================
-// viterbi.vlt : lint waiver of the Viterbi kernel bench
+// kernels.vlt : lint waiver of the kernel benches
 // ============================================================================
 `verilator_config
 
 // The trace monitor counts port errors from a clocked process
-lint_off -rule BLKSEQ -file "dv/tb/kernels/tb_viterbi_kernel.sv"
+lint_off -rule BLKSEQ -file "dv/tb/kernels/cas_kernel_harness.svh"
