@@ -6,6 +6,7 @@
 and VCMULR, the worked examples, the tables, the committed cases and the
 floating-point FFT within the derived error bound."""
 
+import re
 import sys
 import time
 from pathlib import Path
@@ -21,6 +22,7 @@ import case_check  # noqa: E402
 
 SEED = 12800
 RANDOM_TRANSFORMS = 300
+KERNEL_PACKAGE = gen_cases.REPO / "dv" / "tb" / "kernels" / "cas_fft_pkg.sv"
 
 
 # -----------------------------------------------------------------------------
@@ -207,6 +209,31 @@ def check_cases(failures):
                     failures.append(f"case {name}: the tone misses bin {bin_index}")
 
 
+def check_package(failures):
+    """The kernel bench's copy of the layout and bounds."""
+    try:
+        text = KERNEL_PACKAGE.read_text()
+    except OSError as error:
+        failures.append(f"cannot read the kernel package: {error}")
+        return
+    expected = {"DATA_BASE": fixed.DATA_BASE, "FORWARD_TABLE": fixed.FORWARD_TABLE,
+                "INVERSE_TABLE": fixed.INVERSE_TABLE, "INDEX_TABLE": fixed.INDEX_TABLE,
+                "TIME_BASE": fixed.TIME_BASE, "AREA_END": fixed.AREA_END}
+    wrong = []
+    for name, value in expected.items():
+        found = re.search(rf"\b{name}\s*=\s*32'h([0-9A-Fa-f_]+);", text)
+        if not found or int(found.group(1).replace("_", ""), 16) != value:
+            wrong.append(name)
+    for name in ("ERROR_BOUND", "ROUND_TRIP_BOUND"):
+        found = re.search(rf"\b{name}\s*=\s*([0-9.]+);", text)
+        if not found or float(found.group(1)) != getattr(fft_float, name):
+            wrong.append(name)
+    print(f"kernel package: {len(expected) + 2 - len(wrong)} of {len(expected) + 2} "
+          f"constants match the model")
+    if wrong:
+        failures.append(f"kernel package constants differ from the model: {', '.join(wrong)}")
+
+
 def main():
     start = time.monotonic()
     failures = []
@@ -216,6 +243,7 @@ def main():
     check_order(failures)
     check_bound(failures)
     check_cases(failures)
+    check_package(failures)
     return case_check.verdict(failures, "FFT model", start)
 
 
