@@ -1170,3 +1170,233 @@ The number of passes is chosen by firmware; three passes for a block of 31
 bits and two for 45 bits decode a clean block at full-scale soft bits
 correctly.
 
+10.4 FFT kernels
+----------------
+
+The 128-point forward and inverse kernels are decimation-in-frequency
+transforms of three radix-4 stages and one radix-2 stage. They work in place
+on 128 complex samples in the DTCM, one word a sample with the real part in
+bits 15:0, and read their input in natural order. Two VFFT4 on the same
+sources (halves 0 and 1) compute four butterflies, one for each element. In
+the radix-4 stages ``y1``, ``y2`` and ``y3`` of the butterfly at offset *n*
+are then multiplied by ``W^n``, ``W^2n`` and ``W^3n`` with VCMULR at
+``f4`` = 15, from a table of Q15 twiddles. The two kernels differ only in the
+direction bit of VFFT4 and in the table they read.
+
+The stages are listed below, with ``W = exp(-2 pi j / 128)`` in the forward
+direction.
+
+=====  =========  =============  =====  ==================================  ==============================
+Stage  Butterfly  Input spacing  Shift  Twiddles of output *m*, offset *n*  Operand layout
+=====  =========  =============  =====  ==================================  ==============================
+1      Radix-4    32 samples     3      ``W^(mn)``, *n* = 0 to 31           Loaded lane-parallel
+2      Radix-4    8 samples      2      ``W^(4mn)``, *n* = 0 to 7           Loaded lane-parallel
+3      Radix-4    2 samples      2      ``W^(16mn)``, *n* = 0 and 1         VCILV from two blocks of eight
+4      Radix-2    1 sample       1      None                                VCILV of the stage-3 outputs
+=====  =========  =============  =====  ==================================  ==============================
+
+10.4.1 Scaling and saturation
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The shifts add up to 8, so the forward kernel computes
+``X[k] = 2^-8 sum x[n] exp(-2 pi j nk / 128)`` and the inverse kernel
+``x[n] = 2^-8 sum X[k] exp(+2 pi j nk / 128)``. The inverse kernel applied to
+the output of the forward kernel, in bin order, returns the input divided by
+512.
+
+The shift of 3 in stage 1 bounds the modulus of its outputs by about 23,171 for any
+16-bit input (section 6.7). Each later stage keeps the bound up to its own
+rounding, and a twiddle of modulus up to 1 + 1.5 * 10^-5 scales it by that
+much, so no modulus after any stage exceeds 23,177. No part reaches the 16-bit
+limit, neither VFFT4 nor VCMULR saturates, and both kernels leave STICKY clear
+for every input, the full-scale inputs of section 6.7 included.
+
+10.4.2 Twiddle tables
+~~~~~~~~~~~~~~~~~~~~~
+
+A table holds 33 vectors of four Q15 twiddles (528 bytes), in the element
+order in which the stages use them. Each part is ``32768 cos`` or
+``32768 sin`` of the angle rounded to the nearest integer and clipped to
+-32,768..32,767, so 1 is held as (32767, 0). The inverse kernel reads a second
+table of the conjugate twiddles ``W^-e``, quantized in the same way. VCMULR
+has no conjugating form, which is why the second table is needed.
+
+The vectors of a table are listed below, for *m* = 1 to 3 and element *k* = 0
+to 3.
+
+=========  =====  ===================================  ===========================
+Vectors    Stage  Vector                               Element *k*
+=========  =====  ===================================  ===========================
+0 to 23    1      ``3g + m - 1`` for group *g*         ``W^(m(4g + k))``
+24 to 29   2      ``24 + 3h + m - 1`` for half *h*     ``W^(4m(4h + k))``
+30 to 32   3      ``30 + m - 1``                       ``W^(16m floor(k / 2))``
+=========  =====  ===================================  ===========================
+
+The samples start at a bank offset of 0, the forward table at an offset of 16
+bytes and the inverse table at 48 (section 10.4.6). The schedules below place
+no two accesses of one bundle in the same bank in either kernel. A twiddle
+load that fills a spare slot takes the first pending vector whose banks differ
+from those of the other access of its bundle.
+
+10.4.3 Stages 1 and 2
+~~~~~~~~~~~~~~~~~~~~~
+
+A group is four butterflies at consecutive offsets *n*. Its four VLD at the
+input spacing give ``x0`` to ``x3`` already lane-parallel: ``x0`` and ``x1``
+go to one even-odd pair and ``x2`` and ``x3`` to another. Half 0 writes
+``y0`` and ``y1`` to a third pair, disjoint from the sources of half 1, as
+section 6.7 requires. Half 1 writes ``y2`` and ``y3`` over its own ``x0`` and
+``x1``. The VCMULR work in place, and the four outputs are stored where the
+inputs were read. A group's loads, butterflies and stores are spread over
+three group periods, so three pairs rotate for ``x0`` and ``x1`` and two for
+the others.
+
+In stage 1 the inputs of a group lie 128 bytes apart, in the same two banks.
+Its loads are therefore paired with the stores of the group two earlier,
+which lie 32 bytes away in the other bank pairs, and a group takes six
+bundles, bound by its eleven load-store operations. The schedule of group *g*
+of stage 1 is listed below, with bundles counted from the group's first.
+
+======  ===========================  ======================  ==============================
+Bundle  V0                           LS0                     LS1
+======  ===========================  ======================  ==============================
+0       --                           VLD ``x0``              VST ``y0`` of *g* - 2
+1       VFFT4 half 0 of *g* - 1      VLD ``x1``              VST ``y1`` of *g* - 2
+2       VFFT4 half 1 of *g* - 1      VLD ``x2``              VST ``y2`` of *g* - 2
+3       VCMULR ``y1`` of *g* - 1     VLD ``x3``              VST ``y3`` of *g* - 2
+4       VCMULR ``y2`` of *g* - 1     VLD ``W^n``             VLD ``W^2n``
+5       VCMULR ``y3`` of *g* - 1     VLD ``W^3n``            VLD of a stage-2 twiddle vector
+======  ===========================  ======================  ==============================
+
+Stage 1 loads the six stage-2 twiddle vectors in bundle 5 of six of its eight
+groups, and stage 2 keeps them in registers. A stage-2 group has eight
+load-store operations and five V0 operations, so it takes five bundles. Its
+stores fall one bundle after the load of the same offset in the group two
+later, so a store always meets a load 32 bytes away. The schedule of group
+*q* of stage 2 is listed below.
+
+======  ===========================  ======================  ==============================
+Bundle  V0                           LS0                     LS1
+======  ===========================  ======================  ==============================
+0       VCMULR ``y2`` of *q* - 2     VLD ``x0``              --
+1       VCMULR ``y3`` of *q* - 2     VLD ``x1``              VST ``y0`` of *q* - 2
+2       VFFT4 half 0 of *q* - 1      VLD ``x2``              VST ``y1`` of *q* - 2
+3       VFFT4 half 1 of *q* - 1      VLD ``x3``              VST ``y2`` of *q* - 2
+4       VCMULR ``y1`` of *q* - 1     VST ``y3`` of *q* - 2   --
+======  ===========================  ======================  ==============================
+
+The first group of stage 2 has no stores of an earlier group, and the three
+stage-3 twiddle vectors are loaded in its spare slots. A stage starts after
+the last store of the stage before it.
+
+10.4.4 Stages 3 and 4
+~~~~~~~~~~~~~~~~~~~~~
+
+In stages 3 and 4 the inputs of a butterfly are closer than one register
+apart, so V1 transposes them. Both stages run together on chunks of 16
+samples, two blocks of eight, and the chunk stays in registers between them.
+With ``a0``, ``b0`` the two vectors of the first block and ``a1``, ``b1``
+those of the second, the inputs of the four stage-3 butterflies are formed as
+listed below. Element *k* holds the butterfly of block ``k mod 2`` at offset
+``n = k div 2``, which is why the stage-3 twiddle vectors repeat each twiddle
+over two elements.
+
+======  ============================  =============================
+Input   Syllable                      Elements
+======  ============================  =============================
+``x0``  VCILV ``a0``, ``a1``, half 0  Samples 0 and 1 of each block
+``x1``  VCILV ``a0``, ``a1``, half 1  Samples 2 and 3
+``x2``  VCILV ``b0``, ``b1``, half 0  Samples 4 and 5
+``x3``  VCILV ``b0``, ``b1``, half 1  Samples 6 and 7
+======  ============================  =============================
+
+After the stage-3 VCMULR, VCILV of ``y0`` and ``y1`` with halves 0 and 1
+gives the two inputs of four radix-2 butterflies: the half-0 result holds the
+outputs at offset 0, the half-1 result those at offset 1, and element *k*
+holds output ``k mod 2`` of block ``k div 2``. ``y2`` and ``y3`` give four
+more in the same way. These inputs go to the even registers ``v24``, ``v26``,
+``v28`` and ``v30``, whose odd partners hold zero for the whole stage, and
+each radix-2 butterfly is one VFFT4 of half 0 with ``va`` and ``vb`` from
+them. Its destination pair is ``v20``, ``v21`` or ``v22``, ``v23``, so the
+zero registers are never written. The two result pairs are stored in place
+without being transposed back.
+
+A chunk takes eight bundles, bound by its eight V1 syllables. V0 issues seven
+syllables and the load-store slots eight. The schedule of chunk *c* is listed
+below.
+
+======  ============================  ===========================  ====================  ====================
+Bundle  V0                            V1                           LS0                   LS1
+======  ============================  ===========================  ====================  ====================
+0       Radix-2 VFFT4 into ``v22``    VCILV ``x3`` of *c* - 1      VLD ``a0``            VLD ``b0``
+        of *c* - 3
+1       --                            VCILV of ``y0``, ``y1``,     VLD ``a1``            VLD ``b1``
+                                      half 0, of *c* - 2
+2       VFFT4 half 0 of *c* - 1       The same, half 1             VST ``v20`` of        VST ``v21`` of
+                                                                   *c* - 3               *c* - 3
+3       VFFT4 half 1 of *c* - 1       VCILV of ``y2``, ``y3``,     VST ``v22`` of        VST ``v23`` of
+                                      half 0, of *c* - 2           *c* - 3               *c* - 3
+4       VCMULR ``y1`` of *c* - 1      The same, half 1             --                    --
+5       VCMULR ``y2`` of *c* - 1      VCILV ``x0``                 --                    --
+6       VCMULR ``y3`` of *c* - 1      VCILV ``x1``                 --                    --
+7       Radix-2 VFFT4 into ``v20``    VCILV ``x2``                 --                    --
+        of *c* - 2
+======  ============================  ===========================  ====================  ====================
+
+10.4.5 Output order
+~~~~~~~~~~~~~~~~~~~
+
+The output is in the digit-reversed order of the 4-4-4-2 stages, further
+permuted by the register order of the last two stages. It is not the bit
+reversal of the BREV addressing mode, so a demapper reads it through an index
+table of 128 halfwords, whose entry *k* is the word index in the output of bin
+*k*. For the inverse kernel the bin is the time index. Word *p* of the output,
+with ``p = 16c + 4q + e`` for *c* = 0 to 7 and *q*, *e* = 0 to 3, holds the
+bin
+
+``k = floor(i / 4) + 4 (i mod 4) + 16 (2 floor(q / 2) + (e mod 2)) + 64 (q mod 2)``,
+
+where ``i = 2c + floor(e / 2)`` is the block of eight. Words 0 to 3 hold bins
+0, 16, 4 and 20.
+
+10.4.6 Memory layout and cycles
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The DTCM layout of the kernels is listed below.
+
+==============  ======================================================================
+Address         Contents
+==============  ======================================================================
+``0x0100``      CYCLE at the first bundle and after the last store
+``0x1000``      Samples, 128 words, read and written in place
+``0x1810``      Forward twiddle table, 33 vectors
+``0x1C30``      Inverse twiddle table, 33 vectors
+``0x2000``      Index table, 128 halfwords
+==============  ======================================================================
+
+Six scalar registers serve as pointers, one for each stream of accesses. Every
+VLD and VST uses the IMM mode and post-increments its pointer to that
+pointer's next address. The second CYCLE read issues 200 bundles after the
+first: the first read, 7 bundles of pointer setup, 58 of stage 1, 50 of
+stage 2 and 84 of stages 3 and 4, the pipeline fill and drain of each stage
+included.
+
+10.4.7 Error bound
+~~~~~~~~~~~~~~~~~~
+
+Every rounding of a part errs by at most half an LSB, so a complex value by at
+most ``sqrt(2) / 2``. A radix-4 stage adds this once for VFFT4 and once for
+the VCMULR rounding, and adds ``|y| * d`` for the twiddle quantization, where
+``d`` = 2^-15 is the largest twiddle error (the clipped 1) and ``|y|`` is at
+most 23,177. That is 2.121 LSB a stage. The radix-2 stage adds 0.707. An
+error passes through a later stage with a gain of at most 1, because a
+butterfly shifted by 2 (radix-4) or 1 (radix-2) averages terms of unit
+modulus and a twiddle has a modulus of at most 1 + 1.5 * 10^-5. The modulus
+of the error of any output against the floating-point transform of the same
+input at the scaling of section 10.4.1 is therefore at most
+3 * 2.121 + 0.707 = 7.07 LSB.
+
+The inverse kernel passes an error of its input on with a gain of at most
+128 / 256, so the inverse of the forward output differs from the input divided
+by 512 by at most 7.07 / 2 + 7.07 = 10.61 LSB. The kernel tests require
+at most 7.1 LSB for every output and 10.7 LSB for the round trip.

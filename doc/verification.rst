@@ -57,6 +57,9 @@ File                                   Contents
                                        build M, and ``cas_chk_n.f`` those of build N
 ``dv/tb/kernels/tb_turbo_kernel.sv``   Turbo half-iteration kernel on the top level, checked
                                        against case files of the fixed-point model
+``dv/tb/kernels/tb_fft_kernel.sv``     128-point FFT kernels on the top level, checked against
+                                       the fixed-point model and a floating-point DFT
+``dv/tb/kernels/cas_fft_pkg.sv``       FFT kernel programs, their slot schedule and case files
 ``dv/irq/tb_irq.sv``                   Interrupt controller in ``cas_mpu`` through its register
                                        page, with its own model of sources, priorities and the
                                        level stack
@@ -1255,6 +1258,172 @@ The following limits of the Viterbi tests are known:
   sizes are chosen within the range of the control formats.
 * The per-bit figure counts from the kernel's first bundle, so the host's load
   of the soft bits into the DTCM is not counted.
+
+3.9 FFT kernel bench
+--------------------
+
+The bench ``tb/kernels/fft`` runs the 128-point forward and inverse FFT
+kernels on the top level of build M, and ``tb/kernels/fft/n`` on that of build
+N, with the commit trace judged by the scoreboard of section 1.2. The bench
+``tb/kernels/fft/model`` runs the same kernels on the ISA reference model
+alone, with no RTL. Each test reads one case file of the fixed-point model and
+runs every transform in it after a block reset, with the twiddle and index
+tables of ``tables.hex`` and the transform's input written to the DTCM by the
+host. A chained transform takes as its input the output of the transform
+before it as read back from the design, in bin order. With ``+load`` the host
+load of section 1.4 runs beside each transform, into chunks at ``0x9000``.
+
+The kernels follow the Instruction Set, section 10.4.
+``cas_fft_pkg::kernel_program`` places every syllable at its bundle of the
+stage schedules with the table-driven encoder, and computes the
+post-increment of each VLD and VST from the next address of its pointer. It
+refuses a program in which a slot is used twice, one bundle holds two
+accesses on one pointer or in one bank, or a step does not fit ``imm7``. The
+bench shares the harness of the turbo and Viterbi kernel benches
+(``cas_kernel_harness.svh``): the design, the trace monitor, the port checks,
+the DTCM image loader and the cycle watchdog.
+
+A test fails on an unparsed line of a case file, or when for any transform:
+
+* the run does not reach the end bundle within 20,000 cycles, or the cycle
+  watchdog of 2,000,000 cycles fires,
+* an output word differs from the fixed-point model,
+* an entry of the index table, read back after the run, differs from the
+  bin order that the bench derives itself,
+* the modulus of the error of any bin against the bench's own DFT of the
+  transform's input, at the scaling of section 10.4.1, exceeds 7.1 LSB,
+* the largest bin of a tone is not the tone's bin,
+* the round trip differs from the first input divided by 512 by more than
+  10.7 LSB in any sample,
+* STICKY differs from the model, which expects it clear in every case,
+* the registers and the kernel's DTCM area differ from the ISA model.
+
+The cycles of a transform are the difference of the two CYCLE reads of the
+kernel. The bench prints them for every transform and their mean for each
+direction, and fails on no cycle figure.
+
+3.9.1 Fixed-point model
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The NumPy model in ``dv/fft/model/fft_fixed.py`` is written from the
+Instruction Set, sections 6.2, 6.3, 6.7 and 10.4: VFFT4 and VCMULR with the
+rounding shift (ties towards plus infinity) and ``sat16``, VCILV, the twiddle
+tables, the data movement of the four stages and the output order.
+``fft_float.py`` holds the floating-point transform at the scaling of 2^-8
+(``numpy.fft``) and the derivation of the error bound of section 10.4.7.
+``gen_cases.py`` writes the case files and ``tables.hex`` into
+``dv/cases/fft`` from fixed seeds. ``check_model.py``, run by ``make test`` as
+the check ``fft_model``, fails on any of the checks below.
+
+==============================  ======================================================
+Check                           Fails when
+==============================  ======================================================
+Operations                      VFFT4 (every shift and direction) or VCMULR differs
+                                from a literal reading with Python integers on 4,000
+                                random and extreme operand sets, or a tie does not
+                                round towards plus infinity
+Worked examples                 The outputs of the worked example of section 6.7 at
+                                ``s`` = 1, or those of the saturating example at
+                                ``s`` = 2 and 1, differ from the specification
+Tables                          The inverse table is not the conjugated forward
+                                table, the data and the two tables share a bank
+                                offset, or the DTCM areas overlap
+Order                           A tone at any of the 128 bins does not peak at its
+                                index table entry
+Bound                           A test bound is below the derived bound, the derived
+                                modulus reaches 32,767, or 300 random inputs (a third
+                                at full scale) exceed a bound or set STICKY in either
+                                direction or in the round trip
+Case files                      A committed file differs from the generator's output,
+                                or a case exceeds the bound, sets STICKY or misses
+                                its tone
+Kernel package                  The DTCM layout or a bound in ``cas_fft_pkg.sv``
+                                differs from the model
+==============================  ======================================================
+
+The case files are listed below.
+
+==============  ======================================================================
+File            Transforms
+==============  ======================================================================
+random.txt      Forward and inverse of uniform random input over the 16-bit range,
+                and forward of uniform input of a 64th of that range
+tone.txt        Forward of complex tones at bin 5 (amplitude 20,000) and bin 83
+                (32,767), and inverse of a tone at time index 21 (30,000)
+full_scale.txt  Forward and inverse of random parts of -32,768 and 32,767, and
+                forward and inverse of the saturating example of section 6.7 as
+                the inputs of every stage-1 butterfly
+round_trip.txt  Forward of uniform random input, then inverse of its output
+                taken in bin order
+tables.hex      Forward and inverse twiddle tables and the index table
+==============  ======================================================================
+
+3.9.2 Tests and figures
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The tests are listed below.
+
+=========================  ========================  ======================================
+Test                       Bench                     Transforms
+=========================  ========================  ======================================
+fft_kernel_random          ``tb/kernels/fft``        random.txt
+fft_kernel_tone            ``tb/kernels/fft``        tone.txt
+fft_kernel_full_scale      ``tb/kernels/fft``        full_scale.txt
+fft_kernel_round_trip      ``tb/kernels/fft``        round_trip.txt
+fft_kernel_load            ``tb/kernels/fft``        random.txt under host load
+fft_kernel_n_random        ``tb/kernels/fft/n``      random.txt
+fft_kernel_n_tone          ``tb/kernels/fft/n``      tone.txt
+fft_kernel_n_full_scale    ``tb/kernels/fft/n``      full_scale.txt
+fft_kernel_n_round_trip    ``tb/kernels/fft/n``      round_trip.txt
+fft_kernel_n_load          ``tb/kernels/fft/n``      random.txt under host load
+fft_model_isa              ``tb/kernels/fft/model``  All four, ISA model of build M
+fft_model_isa_n            ``tb/kernels/fft/model``  All four, ISA model of build N
+=========================  ========================  ======================================
+
+The figures below were measured with the test runner of ``make test`` in the
+tests named, as the mean cycles a transform between the kernel's two CYCLE
+reads over the transforms of each test. With no other requester on the DTCM
+every transform took 200 cycles in both builds and both directions, which is
+the bundle count of the program (Instruction Set, section 10.4.6), so no
+bundle stalled. The host load added 16 to 24 cycles a transform. The largest
+error against the floating-point DFT was 2.069 LSB (the saturating example of
+section 6.7, forward), and the round trip differed from the input divided by
+512 by at most 1.327 LSB.
+
+=========================  =====  ========  ========
+Test                       Build  Forward   Inverse
+=========================  =====  ========  ========
+fft_kernel_random          M      200       200
+fft_kernel_tone            M      200       200
+fft_kernel_full_scale      M      200       200
+fft_kernel_round_trip      M      200       200
+fft_kernel_load            M      224       216
+fft_kernel_n_random        N      200       200
+fft_kernel_n_tone          N      200       200
+fft_kernel_n_full_scale    N      200       200
+fft_kernel_n_round_trip    N      200       200
+fft_kernel_n_load          N      220.5     216
+=========================  =====  ========  ========
+
+3.9.3 Limits
+~~~~~~~~~~~~
+
+The following limits of the FFT tests are known:
+
+* The NumPy model, the VFFT4 of the ISA model and the design are all written
+  from the Instruction Set, section 6.7. A misreading shared by all three is
+  caught only by the comparison with the floating-point DFT, within its bound
+  of 7.1 LSB.
+* The bound of 7.1 LSB is a worst case. The largest error seen on random
+  input is about 2 LSB (``fft_model``), so an error of a few LSB in one
+  operation can pass the floating-point comparison and is caught only by the
+  bit-exact comparison with the model.
+* The round trip leaves about 7 bits of each input part, because the two
+  transforms together scale by 2^-9.
+* No interrupt, DMA transfer or debug halt meets the kernels. The host load is
+  the only other DTCM requester.
+* The kernels are straight-line code for one fixed DTCM layout, and no
+  variant with the tables or the samples elsewhere is run.
 
 4 Cover points
 ==============
