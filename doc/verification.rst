@@ -1387,7 +1387,8 @@ The checks named in the table are made in addition, against hand values or
 the DFT form of the testbench, on the final state that the scoreboard has
 found equal to the design's.
 
-======================  ==============================================================Test                    Checks
+======================  =====================================================================
+Test                    Checks
 ======================  =====================================================================
 vfft4_worst             The worst-case vectors ``x0 = (32767, 32767)``, ``x1 = (-32767,
                         32767)``, ``x2 = (-32767, -32767)``, ``x3 = (32767, -32767)``
@@ -1491,9 +1492,8 @@ all 84 bins of ``fft_cg``, ``fft_clamp_cg``, ``fft_hidden_cg``,
 merge of their coverage files. ``make coverage`` was not run, and no
 mutant rows were drawn for VFFT4.
 
-=======
 3.10 FFT kernel bench
---------------------
+---------------------
 
 The bench ``tb/kernels/fft`` runs the 128-point forward and inverse FFT
 kernels on the top level of build M, and ``tb/kernels/fft/n`` on that of build
@@ -1536,7 +1536,7 @@ kernel. The bench prints them for every transform and their mean for each
 direction, and fails on no cycle figure.
 
 3.10.1 Fixed-point model
-~~~~~~~~~~~~~~~~~~~~~~~
+~~~~~~~~~~~~~~~~~~~~~~~~
 
 The NumPy model in ``dv/fft/model/fft_fixed.py`` is written from the
 Instruction Set, sections 6.2, 6.3, 6.7 and 10.4: VFFT4 and VCMULR with the
@@ -1592,7 +1592,7 @@ tables.hex      Forward and inverse twiddle tables and the index table
 ==============  ======================================================================
 
 3.10.2 Tests and figures
-~~~~~~~~~~~~~~~~~~~~~~~
+~~~~~~~~~~~~~~~~~~~~~~~~
 
 The tests are listed below.
 
@@ -1639,7 +1639,7 @@ fft_kernel_n_load          N      220.5     216
 =========================  =====  ========  ========
 
 3.10.3 Limits
-~~~~~~~~~~~~
+~~~~~~~~~~~~~
 
 The following limits of the FFT tests are known:
 
