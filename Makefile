@@ -7,7 +7,7 @@ JOBS   ?= $(shell nproc)
 PYTHON ?= python3
 BUILDS := m n
 
-# Build for synthesis, layout and equivalence, whole or one unit at a time
+# Build for synthesis, layout and equivalence, and a unit for elab-unit
 FLOW_BUILD ?= m
 FLOW_TOP   ?= cas_top_$(FLOW_BUILD)
 FLOW_LIST  ?= rtl/cas_$(FLOW_BUILD).f
@@ -29,13 +29,13 @@ FLOW_PARAMS   ?= $(if $(filter cas_top_%,$(FLOW_TOP)),,$(strip \
   $(if $(call flow_declares,ROW_W),ROW_W=$(FLOW_ROW_W_$(FLOW_BUILD))) \
   $(FLOW_PARAMS_$(FLOW_TOP))))
 
-# The interrupt synchronizer is laid out at the width that cas_dsp gives it
+# The interrupt synchronizer is checked at the width that cas_dsp gives it
 FLOW_PARAMS_cas_sync = WIDTH=$(shell sed -n 's/^ *localparam int *IRQ_EXT *= *\([0-9]*\);.*/\1/p' rtl/common/cas_pkg.sv)
 
 include tools/tools.mk
 include formal/formal.mk
 
-.PHONY: all lint test test-times elab coverage mutants mutants-ci synth synth-glue equiv equiv-synth pnr pnr-units gate gate-test gate-reset clean
+.PHONY: all lint test test-times elab coverage mutants mutants-ci synth equiv equiv-synth pnr gate gate-test gate-reset clean
 
 all: lint test elab
 
@@ -76,10 +76,15 @@ test-times:
 # ----------------------------------------------------------------------------
 # Elaboration check
 # ----------------------------------------------------------------------------
-# Each build is checked whole, and then each unit laid out alone is checked
-# as the top with the parameters of its build. The whole build passes an
-# undriven output of a unit that no other unit reads, so only the unit check
-# finds it. Every check runs, and the target fails if any of them failed.
+# Each build is checked whole, and then each unit alone as the top with the
+# parameters of its build. The whole build passes an undriven output of a unit
+# that no other unit reads, so only the unit check finds it. Every check runs,
+# and the target fails if any of them failed.
+ELAB_UNITS   = cas_dtcm cas_v0 cas_v1 cas_scalar cas_sync cas_fetch cas_decode cas_lsu cas_mpu \
+  cas_dma cas_sys
+ELAB_UNITS_m = $(ELAB_UNITS) cas_dma_axi
+ELAB_UNITS_n = $(ELAB_UNITS) cas_dma_ahb
+
 ELAB_TARGETS := $(BUILDS:%=elab-%)
 .PHONY: $(ELAB_TARGETS) elab-unit
 
@@ -90,7 +95,7 @@ $(ELAB_TARGETS): elab-%:
 	@failed=""; \
 	$(call elab_check,$*,cas_top_$*,rtl/cas_$*.f) > $(BUILD)/elab/$*.log 2>&1 || failed=" cas_top_$*"; \
 	cat $(BUILD)/elab/$*.log; \
-	for unit in $(sort $(FLOW_UNITS_$*) $(FLOW_SHARED_UNITS)); do \
+	for unit in $(ELAB_UNITS_$*); do \
 	  $(MAKE) --no-print-directory elab-unit FLOW_BUILD=$* FLOW_TOP=$$unit || failed="$$failed $$unit"; \
 	done; \
 	if [ -n "$$failed" ]; then echo "elab-$*: failed:$$failed"; exit 1; fi
@@ -118,23 +123,11 @@ mutants-ci:
 # ----------------------------------------------------------------------------
 SYNTH_DIR = $(BUILD)/synth/$(FLOW_BUILD)/$(FLOW_TOP)
 
-# cas_mpu is built at high effort, because its lookup from a requester's
-# address to its answer is a path from port to port that the unit's budgets
-# leave a fifth of the period.
-FLOW_EFFORT_cas_mpu = high
-FLOW_EFFORT        ?= $(or $(FLOW_EFFORT_$(FLOW_TOP)),medium)
+FLOW_EFFORT ?= medium
 
 synth:
 	$(call synthesize,$(FLOW_BUILD),$(FLOW_TOP),$(FLOW_LIST),$(SYNTH_DIR),$(FLOW_RESET),$(FLOW_PARAMS),, \
 	  $(FLOW_EFFORT))
-
-# synth-glue synthesizes a whole build with every laid-out unit left as a
-# black box, so that its netlist holds only the logic outside the units.
-GLUE_DIR = $(BUILD)/synth/$(FLOW_BUILD)/$(FLOW_TOP)_glue
-
-synth-glue:
-	$(call synthesize,$(FLOW_BUILD),$(FLOW_TOP),$(FLOW_LIST),$(GLUE_DIR),$(FLOW_RESET),, \
-	  $(FLOW_UNITS_$(FLOW_BUILD)) $(FLOW_SHARED_UNITS))
 
 # equiv proves the routed netlist of FLOW_TOP and fails when there is none,
 # and equiv-synth proves the synthesized netlist.
@@ -159,53 +152,6 @@ PNR_DIR = $(BUILD)/pnr/$(FLOW_BUILD)/$(FLOW_TOP)
 pnr: synth
 	$(call place_and_route,$(FLOW_BUILD),$(FLOW_TOP),$(SYNTH_DIR)/$(FLOW_TOP).v,$(PNR_DIR))
 	$(call layout_check,$(PNR_DIR),cascais_$(FLOW_BUILD))
-
-# Unit-by-unit layout and equivalence of FLOW_BUILD, one unit after another.
-# Every unit is run, and the target fails if any of them failed. cas_scalar,
-# cas_mpu and the interrupt synchronizer take no build parameter, so their
-# build M layout serves build N.
-FLOW_SHARED_UNITS = cas_scalar cas_mpu cas_sync
-FLOW_UNITS_m = cas_dtcm cas_v0 cas_v1 cas_scalar cas_sync cas_dma_axi cas_fetch cas_decode \
-  cas_lsu cas_mpu cas_dma cas_sys
-FLOW_UNITS_n = cas_dtcm cas_v0 cas_v1 cas_dma_ahb cas_fetch cas_decode cas_lsu cas_dma cas_sys
-FLOW_UNITS  ?= $(FLOW_UNITS_$(FLOW_BUILD))
-
-pnr-units:
-	@failed=""; \
-	for unit in $(FLOW_UNITS); do \
-	  $(MAKE) --no-print-directory pnr equiv FLOW_BUILD=$(FLOW_BUILD) FLOW_TOP=$$unit \
-	    || failed="$$failed $$unit"; \
-	done; \
-	if [ -n "$$failed" ]; then echo "pnr-units: failed:$$failed"; exit 1; fi
-
-# ----------------------------------------------------------------------------
-# Port budgets of the unit layouts, outside CI
-# ----------------------------------------------------------------------------
-# budgets-timing synthesizes the whole build with every unit of pnr-units kept
-# in place, and times the arrival and required times at every unit port bit.
-# budgets derives syn/budgets.tcl from both builds' reports (run
-# budgets-timing for m and n first), and budgets-check fails on a connection
-# between units whose two budgets do not fit the period, on a port without a
-# budget, on a split point outside the net's window and on a missing or cut
-# report. budgets-check reads the last budgets-timing run and does not make one.
-BUDGET_UNITS    = $(sort $(FLOW_UNITS_$(FLOW_BUILD)) $(FLOW_SHARED_UNITS))
-BUDGET_DIR      = $(BUILD)/synth/$(FLOW_BUILD)/cas_top_$(FLOW_BUILD)_units
-BUDGET_REPORT   = $(BUDGET_DIR)/boundary.rpt
-BUDGET_REPORTS  = $(foreach b,$(BUILDS),$(BUILD)/synth/$(b)/cas_top_$(b)_units/boundary.rpt)
-
-.PHONY: budgets-timing budgets budgets-check
-
-budgets-timing:
-	CAS_KEEP_IN_PLACE='$(BUDGET_UNITS)' \
-	  $(call synthesize,$(FLOW_BUILD),cas_top_$(FLOW_BUILD),rtl/cas_$(FLOW_BUILD).f,$(BUDGET_DIR),rst_n,,,medium)
-	$(call boundary_timing,$(FLOW_BUILD),cas_top_$(FLOW_BUILD),$(BUDGET_DIR)/cas_top_$(FLOW_BUILD).v, \
-	  $(BUDGET_REPORT),$(BUDGET_UNITS))
-
-budgets:
-	$(PYTHON) syn/derive_budgets.py --sdc syn/cas_top.sdc --out syn/budgets.tcl $(BUDGET_REPORTS)
-
-budgets-check:
-	$(PYTHON) syn/check_budgets.py --sdc syn/cas_top.sdc --budgets syn/budgets.tcl $(BUDGET_REPORT)
 
 # ----------------------------------------------------------------------------
 # Gate-level runs of a whole build's netlist, outside CI

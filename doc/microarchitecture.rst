@@ -401,26 +401,3 @@ wait.
 trapping bundle and every register-file write in the cycle it happens. The
 top-level testbench binds its monitor to it. The bound checker modules in
 ``rtl/chk`` hold the concurrent assertions of each unit.
-
-7 Port budgets of the unit layouts
-==================================
-
-Each unit is laid out alone, so the time of a path between two units is
-shared out by the maximum delays of their ports. A net between units is split
-at one point ``s``: the receiver's input delay is ``s`` and the sender's output
-delay ``P - unc - s``, so the two sides together never take more than the
-period less the uncertainty. The split comes from the whole build,
-synthesized with the units kept in place and timed at their ports (latest
-arrival ``A`` and earliest required time ``R`` of each net): the slack
-``R - A`` is shared in proportion to the delay on each side, with at least
-``budget_margin`` (150 ps) left to each. Ports wired to the top keep the
-top's 40 percent, a port through which no timed path runs takes no time from
-the other side, and the reset keeps 40 percent. ``syn/cas_top.sdc`` states the
-rules, ``syn/budgets.tcl`` holds the figures, and ``make budgets-check`` checks
-every connection against the period and every split against its window.
-
-The budgets show where the design is tight between units rather than inside
-them. The paths from the align stage's output register through
-``cas_decode`` (``fb`` and ``count_reg`` in, ``count_final`` out) back to
-the loop registers of ``cas_fetch`` leave less than two margins in build M,
-so ``make budgets-check FLOW_BUILD=m`` names them.

@@ -18,10 +18,6 @@ export VERILOG_INCLUDE_DIRS = $(addprefix $(CAS_ROOT)/,$(CAS_INCS))
 export VERILOG_DEFINES      = -D CAS_ASAP7_MACROS
 export SDC_FILE             = $(CAS_ROOT)/syn/cas_top.sdc
 
-# The SDC and time_ports.tcl give a unit the maximum port budgets of its build
-# from budgets.tcl (see cas_top.sdc).
-export CAS_BUILD
-export CAS_BUDGETS          = $(CAS_ROOT)/syn/budgets.tcl
 export SYNTH_HDL_FRONTEND   = slang
 
 # ----------------------------------------------------------------------------
@@ -49,10 +45,6 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # ----------------------------------------------------------------------------
 export CORE_UTILIZATION = 45
 export PLACE_DENSITY    = 0.60
-
-# Pins take every track, because the units with wide interfaces (cas_lsu,
-# cas_sys) have more pins than every second track of their die edge holds.
-export PLACE_PINS_ARGS  = -min_distance 1 -min_distance_in_tracks
 export TNS_END_PERCENT  = 100
 
 # Port delays are set again once the clock tree is built, and timing is

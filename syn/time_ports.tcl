@@ -8,22 +8,11 @@
 # ----------------------------------------------------------------------------
 # Budgets, as in cas_top.sdc
 # ----------------------------------------------------------------------------
-# The minimum budgets are uniform. The maximum budgets of a unit come from
-# syn/budgets.tcl by the rules stated in cas_top.sdc, through the same
-# port_budgets.tcl; a top keeps the uniform ones.
 set port_period  [get_property [get_clocks clk] period]
 set input_max    [expr {0.40 * $port_period}]
 set input_min    [expr {0.05 * $port_period}]
 set output_max   [expr {0.40 * $port_period}]
 set output_min   [expr {0.05 * $port_period}]
-set port_unit    [expr {![string match "cas_top_*" $::env(DESIGN_NAME)]}]
-if {$port_unit} {
-  source [file join [file dirname $::env(CAS_BUDGETS)] port_budgets.tcl]
-  cas_budgets_load
-  if {![cas_budgets_unit $::env(CAS_BUILD) $::env(DESIGN_NAME)]} {
-    error "time_ports.tcl: $::env(DESIGN_NAME) has no budgets for build $::env(CAS_BUILD)"
-  }
-}
 
 # ----------------------------------------------------------------------------
 # Reference register
@@ -44,8 +33,8 @@ foreach pin [all_registers -edge_triggered -clock_pins] {
   }
   lappend reg_clocks [list [get_property $pin arrival_max_rise] $pin]
 }
-# A unit without registers (the AXI4 bridge) has only paths from port to
-# port, so its delays count from the clock port as in the SDC.
+# A block without registers has only paths from port to port, so its delays
+# count from the clock port as in the SDC.
 set reference {}
 if {[llength $reg_clocks] == 0} {
   puts "time_ports.tcl: no register, so port delays count from the clock port"
@@ -68,17 +57,8 @@ foreach port [all_inputs] {
     lappend inputs $port
   }
 }
-if {$port_unit} {
-  dict for {delay ports} [cas_budgets_group $::env(CAS_BUILD) $::env(DESIGN_NAME) input $inputs] {
-    set_input_delay -max $delay -clock clk {*}$reference $ports
-  }
-  dict for {delay ports} [cas_budgets_group $::env(CAS_BUILD) $::env(DESIGN_NAME) output [all_outputs]] {
-    set_output_delay -max $delay -clock clk {*}$reference $ports
-  }
-} else {
-  set_input_delay  -max $input_max  -clock clk {*}$reference $inputs
-  set_output_delay -max $output_max -clock clk {*}$reference [all_outputs]
-}
+set_input_delay  -max $input_max  -clock clk {*}$reference $inputs
+set_output_delay -max $output_max -clock clk {*}$reference [all_outputs]
 set_input_delay  -min $input_min  -clock clk {*}$reference $inputs
 set_output_delay -min $output_min -clock clk {*}$reference [all_outputs]
 

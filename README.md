@@ -95,7 +95,7 @@ make lint test elab formal mutants-ci coverage
 bench once with coverage instrumentation and runs the turbo and Viterbi model
 checks and every unit and top-level test in `dv/tests.list`, longest first by
 `dv/test_times.tsv` where it lists them. `make elab` checks both builds, and
-each laid-out unit alone with its build's parameters, for latches, loops,
+each unit alone with its build's parameters, for latches, loops,
 undriven or multiply driven nets and undriven output bits. `make formal` runs
 the proofs in `formal/`, and `make mutants-ci` runs the live rows of
 `mutants/table.tsv`, taking each row's run on the unchanged design from
@@ -155,9 +155,7 @@ setup slack is -438 ps in build M, from the fetch queue's head to the fetch
 line's loop registers, and -664 ps in build N, from the fetch queue's head to
 the fetch line's `pc`. The synthesis estimate of the layout (wires, clock
 tree and port buffers) puts the same netlists at +105 ps and +93 ps. Only a
-routed layout is sign-off. `make synth-glue`
-synthesizes each build with every unit of `make pnr-units` as a black box
-and leaves one cell, the inverter of `rst_n` at the top. `make equiv-synth`
+routed layout is sign-off. `make equiv-synth`
 proved the synthesized netlist of each build equal to its RTL before VVACS,
 in 2,288 s (build M) and 2,901 s (build N), and was not run again on the
 present RTL.
@@ -176,68 +174,19 @@ beyond the program and the DTCM the program leaves unused with random words
 and compare the whole DTCM with the model, and no effect of a word that is
 never committed has been seen.
 
-Past 40,000 cells the design is laid out unit by unit (`make pnr-units` with
-`FLOW_BUILD=m` or `FLOW_BUILD=n`), from one flow configuration and one SDC,
-each unit with the parameters of its build. The units hold every cell of
-both builds but the inverter of `rst_n` at each top, and all 27 SRAM macros
-(16 in `cas_dtcm`, the 8 ITCM macros and the loop buffer in `cas_fetch`, 2
-pool macros in `cas_dma`). `cas_scalar`, `cas_mpu` and the interrupt
-synchronizer `cas_sync` take no build parameter, so one layout serves both
-builds. The maximum port delays of a unit come from `syn/budgets.tcl`,
-which `make budgets` derives from the whole-build timing that
-`make budgets-timing` writes for each build, with the units kept in place.
-Each net between units is split so that the receiver's input delay and the
-sender's output delay add up to the period less the uncertainty, with the
-slack of the net's window shared in proportion to the delay on each side and
-at least 150 ps left to each side. Ports wired to the top and the reset keep
-the top's 40 percent, ports through which no timed path runs take none, and
-every minimum stays 5 percent (the rules and their reasons are in
-`syn/cas_top.sdc`). `make budgets-check FLOW_BUILD=m|n` checks every
-connection between units against the period and every split against its
-window. The delays count from the clock at a register of median latency
-once the clock tree is built, or from the clock port in a unit without
-registers (`cas_dma_axi`). The results of each unit are listed below. A
-passed layout routed every net with no DRC violation, gave every port but
-the clock a minimum and a maximum delay, and met setup and hold at both
-corners. Equivalence is that of the routed netlist with the RTL
-(`make equiv`), from any power-up state. `cas_v0`, `cas_decode`, `cas_mpu`,
-`cas_dma` and `cas_fetch` were laid out on the present RTL, and the other
-units on the RTL before VVACS and before the system and debug pages drove
-their unread `promise` output low, which no other unit's RTL changes. Two
-budget files were used, the one committed now for every unit but `cas_v0`,
-whose budgets are the same in both.
-
-| Unit | Build | Cells after routing | Area (um2) | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) | Layout | Equivalence |
-|---|---|---|---|---|---|---|---|---|---|
-| `cas_dtcm` (with its SRAM macros) | M | 16,745 | 55,831 | -146.4 | +114.8 | +154.2 | +25.1 | failed (setup) | proved |
-| `cas_dtcm` (with its SRAM macros) | N | -- | -- | -- | -- | -- | -- | stopped in routing (-570.2 WC after clock-tree synthesis) | not run |
-| `cas_v0` | M | 31,134 | 3,844 | +7.9 | +108.4 | +144.6 | +27.6 | passed | proved (255 s) |
-| `cas_v0` | N | 27,531 | 3,402 | +12.4 | +109.7 | +154.2 | +27.7 | passed | proved (236 s) |
-| `cas_v1` | M | 15,840 | 1,850 | +233.4 | +121.2 | +392.8 | +27.3 | passed | proved |
-| `cas_v1` | N | 12,048 | 1,383 | +217.7 | +121.9 | +369.2 | +29.9 | passed | proved |
-| `cas_scalar` | M and N | 4,999 | 605 | +83.3 | +120.3 | +169.1 | +27.6 | passed | proved |
-| `cas_sync` | M and N | 163 | 20 | +79.9 | +131.4 | +163.0 | +32.0 | passed | proved |
-| `cas_dma_axi` | M | 57 | 3 | +436.0 | +303.6 | +524.5 | +289.1 | passed | proved |
-| `cas_dma_ahb` | N | 949 | 98 | +20.0 | +121.5 | +62.8 | +29.9 | passed | proved |
-| `cas_fetch` (with the ITCM and loop buffer macros) | M | 39,089 | 28,542 | -49.8 | +114.3 | +2.5 | +27.8 | failed (setup) | not finished |
-| `cas_fetch` (with the ITCM and loop buffer macros) | N | -- | -- | -- | -- | -- | -- | not run | not run |
-| `cas_decode` | M | 98,624 | 12,360 | -61.0 | +105.8 | -25.4 | +26.0 | failed (setup) | not finished |
-| `cas_decode` | N | 98,305 | 12,347 | -77.4 | +113.8 | -39.7 | +26.4 | failed (setup) | not finished |
-| `cas_lsu` | M | 38,625 | 4,495 | -229.8 | +100.6 | -188.5 | +25.7 | failed (setup) | proved |
-| `cas_lsu` | N | 38,571 | 4,472 | -478.5 | +102.6 | -417.7 | +25.3 | failed (setup) | proved |
-| `cas_mpu` | M and N | 21,789 | 2,742 | +6.9 | +118.8 | +105.4 | +28.7 | passed | proved (104 s) |
-| `cas_dma` (with its pool macros) | M | 40,080 | 5,203 | -53.5 | +87.7 | -1.2 | +23.2 | failed (setup) | proved (153 s) |
-| `cas_dma` (with its pool macros) | N | 41,116 | 5,304 | -21.7 | +88.7 | +30.8 | +25.2 | failed (setup) | proved (33 s) |
-| `cas_sys` | M | 8,472 | 912 | -32.3 | +112.5 | +29.5 | +28.4 | failed (setup) | proved |
-| `cas_sys` | N | 8,804 | 935 | -52.7 | +115.9 | -2.2 | +28.8 | failed (setup) | proved |
-
-The routed `cas_dma` and `cas_mpu` were proved from any power-up state once
-their register-bus pages drove the `promise` output, which had been x in
-the RTL and had left the earlier proofs with no answer. The proofs of the
-routed `cas_decode` (both builds) and `cas_fetch` (build M) had not finished
-after about 1,800 s on a loaded machine. Under the earlier uniform budgets
-(40 percent in and out) every unit but `cas_decode` and `cas_mpu` passed, and
-the routed `cas_fetch` was proved in 338 s (build M) and 387 s (build N).
+Each build is laid out whole, with all 27 SRAM macros, by `make pnr
+FLOW_BUILD=m` or `make pnr FLOW_BUILD=n`, from one flow configuration
+(`syn/config.mk`) and one SDC (`syn/cas_top.sdc`). Every port but the clock
+takes 40 percent of the period as its maximum delay and 5 percent as its
+minimum. Once the clock tree is built, the delays count from the clock at a
+register of median latency (`syn/time_ports.tcl`). The macros are placed by
+`syn/macros.tcl`, the ITCM and the loop buffer on the west edge beside fetch,
+the DTCM banks in two rows on the east edge around the arbiter and the
+load-store path, and the DMA pools on the south edge between them. A layout
+passes when every net is routed, no DRC violation is left after routing, every
+port but the clock has a minimum and a maximum delay, and setup and hold are
+met at both corners (WC and BC). `make equiv` proves the routed netlist equal
+to the RTL from any power-up state.
 
 ## Known issues
 
