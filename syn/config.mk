@@ -32,6 +32,9 @@ export ADDITIONAL_LIBS  = $(foreach m,$(CAS_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY  = fake.*
 
+# Every macro is placed beside the logic that reads it (see macros.tcl)
+export MACRO_PLACEMENT_TCL = $(CAS_ROOT)/syn/macros.tcl
+
 # ----------------------------------------------------------------------------
 # Corners
 # ----------------------------------------------------------------------------
