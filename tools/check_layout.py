@@ -1,6 +1,6 @@
 #!/usr/bin/env python3
 # ============================================================================
-# check_layout.py : sign-off verdict of one laid-out unit
+# check_layout.py : sign-off verdict of one layout
 # ============================================================================
 """Read the reports of one layout and fail on a violation or a gap.
 

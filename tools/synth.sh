@@ -44,13 +44,6 @@ fi
 # Run
 # ----------------------------------------------------------------------------
 # Standard cells first, because the first library sets the time unit (ps).
-# ----------------------------------------------------------------------------
-# Port budgets: the SDC's view of the run
-# ----------------------------------------------------------------------------
-# syn/cas_top.sdc gives a unit the budgets of syn/budgets.tcl for its build, and
-# a top the uniform budgets of its own ports.
-export DESIGN_NAME="$top" CAS_BUILD="$build" CAS_BUDGETS="$PWD/syn/budgets.tcl"
-
 mkdir -p "$out_dir"
 rm -rf "$out_dir/stages"
 rm -f "$out_dir/$top.v" "$out_dir"/{results,estimate,paths,endpoints,checks,stat}.txt

@@ -44,16 +44,6 @@ if {$reset ne "none"} {
   set_reset_inputs $reset
 }
 set_design_rules -same_polarity
-# ----------------------------------------------------------------------------
-# Port budgets: units kept in place (make budgets-timing)
-# ----------------------------------------------------------------------------
-# CAS_KEEP_IN_PLACE names the units of a whole build whose borders are to stay
-# in the netlist. Each is built where it stands, with the times of the whole
-# build, so that the arrival and required times at its ports are those of the
-# whole build (tools/boundary_timing.sh reads them).
-if {[info exists ::env(CAS_KEEP_IN_PLACE)] && [string trim $::env(CAS_KEEP_IN_PLACE)] ne ""} {
-  set_keep_hierarchy -in_place {*}$::env(CAS_KEEP_IN_PLACE)
-}
 
 read_rtl -top $top -define CAS_ASAP7_MACROS {*}$read_options {*}$includes {*}$sources
 read_sdc $sdc

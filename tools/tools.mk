@@ -51,11 +51,3 @@ gate_simulation = tools/gate_sim.sh $(1) $(2) $(3) $(4) $(5)
 # ----------------------------------------------------------------------------
 # Takes the layout's work folder and the flow's design nickname.
 layout_check = $(PYTHON) tools/check_layout.py $(1) $(2)
-
-# ----------------------------------------------------------------------------
-# Port budgets: whole-build times at the unit ports
-# ----------------------------------------------------------------------------
-# Takes the build, the top, the netlist synthesized with the units kept in
-# place, the report to write and the unit modules. The report is read by
-# syn/derive_budgets.py and syn/check_budgets.py.
-boundary_timing = tools/boundary_timing.sh $(1) $(2) $(3) $(4) '$(strip $(5))'
