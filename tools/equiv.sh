@@ -80,7 +80,7 @@ clock: ['clk']
 hints: ['in/stages']
 report_json: 'report.json'
 log_file: 'equiv.log'
-budget_wall_s: 3600
+budget_wall_s: ${EQUIV_WALL_S:-3600}
 threads: ${JOBS:-3}
 JOB
 if [[ -n "$reset" ]]; then
