@@ -25,8 +25,11 @@ synthesize = JOBS=$(JOBS) tools/synth.sh $(1) $(2) $(3) $(4) $(5) '$(strip $(6))
 # ----------------------------------------------------------------------------
 # The fifth argument names the routed netlist to prove in place of the
 # synthesized one, and is empty for the latter. The seventh, when given, is
-# the reset as NAME=VALUE, from which both designs start.
-equivalence = JOBS=$(JOBS) tools/equiv.sh $(1) $(2) $(3) $(4) '$(strip $(5))' '$(strip $(6))' \
+# the reset as NAME=VALUE, from which both designs start. A whole build's
+# proof of the synthesized netlist took 2,288 s (M) and 2,901 s (N), so the
+# wall budget leaves room for a routed one on a loaded machine.
+EQUIV_WALL_S ?= 7200
+equivalence = JOBS=$(JOBS) EQUIV_WALL_S=$(EQUIV_WALL_S) tools/equiv.sh $(1) $(2) $(3) $(4) '$(strip $(5))' '$(strip $(6))' \
   '$(strip $(7))'
 
 # ----------------------------------------------------------------------------
@@ -51,11 +54,3 @@ gate_simulation = tools/gate_sim.sh $(1) $(2) $(3) $(4) $(5)
 # ----------------------------------------------------------------------------
 # Takes the layout's work folder and the flow's design nickname.
 layout_check = $(PYTHON) tools/check_layout.py $(1) $(2)
-
-# ----------------------------------------------------------------------------
-# Port budgets: whole-build times at the unit ports
-# ----------------------------------------------------------------------------
-# Takes the build, the top, the netlist synthesized with the units kept in
-# place, the report to write and the unit modules. The report is read by
-# syn/derive_budgets.py and syn/check_budgets.py.
-boundary_timing = tools/boundary_timing.sh $(1) $(2) $(3) $(4) '$(strip $(5))'
