@@ -36,6 +36,23 @@ VERILATOR_FLAGS = [
 ]
 COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
 
+# Every model includes a precompiled header that Verilator writes just before
+# the compile, which ccache only accepts with these sloppiness settings. Depend
+# mode takes the headers from the compiler's own dependency file, so a miss
+# costs no extra preprocessor run.
+CACHE_SETTINGS = {
+    "CCACHE_SLOPPINESS": "pch_defines,time_macros,include_file_mtime,include_file_ctime",
+    "CCACHE_DEPEND": "1",
+    "CCACHE_NOHASHDIR": "1",
+    "CCACHE_MAXSIZE": "20G",
+}
+
+# Verilator groups its C++ files into as many units as there are build jobs
+# unless told otherwise. The count is fixed, so that a mutant copy built on
+# fewer slots than the test run groups its files the same way and hits the
+# cache.
+OUTPUT_GROUPS = 16
+
 PASS_LINE = re.compile(r"^TEST PASSED\b")
 ERROR_LINES = [
     re.compile(r"^\s*(\[[^\]]*\]\s*)?%(Error|Fatal)"),
@@ -153,12 +170,19 @@ def expected_seconds(known, name):
 # -----------------------------------------------------------------------------
 # Build and run
 # -----------------------------------------------------------------------------
-def run_limited(command, cwd, log_path, timeout):
+def compiler_cache(folder):
+    """Environment of a build through ccache, or None when it is not installed."""
+    if shutil.which("ccache") is None:
+        return None
+    return dict(os.environ, CCACHE_DIR=str(folder), **CACHE_SETTINGS)
+
+
+def run_limited(command, cwd, log_path, timeout, env=None):
     """Run a command in its own process group, killing the group on time-out."""
     with open(log_path, "w") as log:
         process = subprocess.Popen(
             command, cwd=cwd, stdout=log, stderr=subprocess.STDOUT,
-            stdin=subprocess.DEVNULL, start_new_session=True)
+            stdin=subprocess.DEVNULL, start_new_session=True, env=env)
         try:
             return process.wait(timeout=timeout), False
         except subprocess.TimeoutExpired:
@@ -167,7 +191,7 @@ def run_limited(command, cwd, log_path, timeout):
             return None, True
 
 
-def build_bench(root, bench, out_dir, build_jobs, flags, timeout):
+def build_bench(root, bench, out_dir, build_jobs, flags, timeout, cache=None):
     bench_file = root / "dv" / bench / "bench.f"
     out_dir.mkdir(parents=True, exist_ok=True)
     log_path = out_dir / "build.log"
@@ -180,10 +204,13 @@ def build_bench(root, bench, out_dir, build_jobs, flags, timeout):
         log_path.write_text(f"{error}\n")
         return {"ok": False, "reason": str(error), "log": str(log_path)}
     command = ["verilator", *flags, "--top-module", top, "-f", str(bench_file.relative_to(root)),
-               "-Mdir", str(out_dir / "obj"), "-o", "sim", "--build-jobs", str(build_jobs)]
+               "-Mdir", str(out_dir / "obj"), "-o", "sim", "--build-jobs", str(build_jobs),
+               "--output-groups", str(OUTPUT_GROUPS)]
+    if cache is not None:
+        command += ["-MAKEFLAGS", "OBJCACHE=ccache"]
     (out_dir / "command.txt").write_text(" ".join(command) + "\n")
     start = time.monotonic()
-    code, timed_out = run_limited(command, root, log_path, timeout)
+    code, timed_out = run_limited(command, root, log_path, timeout, cache)
     seconds = time.monotonic() - start
     binary = out_dir / "obj" / "sim"
     if timed_out:
@@ -293,13 +320,12 @@ def run_check(root, name, command, log_dir, timeout):
             "seconds": seconds, "log": str(log_path)}
 
 
-def run_suite(root, tests, checks, out_dir, flags, jobs, times, args):
+def run_suite(root, tests, checks, out_dir, flags, jobs, times, args, cache):
     """Builds each bench once and runs its tests as soon as it is built.
 
     Jobs start longest first by the recorded times: a build ranks by its own
     time plus that of its longest test, and a build may take up to half of the
     slots, because the top-level benches are large and on the critical path.
-    The simulator compiles a model built on one slot as a single unit.
     """
     for stale in ("logs", "dat"):
         shutil.rmtree(out_dir / stale, ignore_errors=True)
@@ -342,7 +368,7 @@ def run_suite(root, tests, checks, out_dir, flags, jobs, times, args):
     def build_job(bench):
         def work(slots):
             build = build_bench(root, bench, out_dir / "bench" / bench.replace("/", "_"),
-                                slots, flags, args.build_timeout)
+                                slots, flags, args.build_timeout, cache)
             builds[bench] = build
             state = "built" if build["ok"] else "BUILD FAILED"
             print(f"  {state:12} {bench:16} {build.get('seconds', 0.0):7.1f} s", flush=True)
@@ -450,6 +476,9 @@ def main():
                         help="also run a check outside the list, judged like a test")
     parser.add_argument("--check-timeout", type=int, default=1800,
                         help="wall limit of a check, s")
+    parser.add_argument("--cache", type=Path, default=None,
+                        help="ccache folder, shared by every build that names it "
+                             "(default: BUILD/ccache)")
     parser.add_argument("--times", type=Path, default=TIMES,
                         help="recorded run times that order the jobs")
     parser.add_argument("--plain", action="store_true",
@@ -527,8 +556,13 @@ def main():
     out_dir.mkdir(parents=True, exist_ok=True)
     checks = [] if args.coverage else [(name, shlex.split(command))
                                         for name, command in args.check]
+    cache = compiler_cache((args.cache or args.build / "ccache").resolve())
+    if cache is None:
+        print("ccache is not installed: every bench is compiled from scratch")
+    else:
+        print(f"compiler cache: {cache['CCACHE_DIR']}")
     builds, check_results, results = run_suite(root, tests, checks, out_dir, flags, args.jobs,
-                                               times, args)
+                                               times, args, cache)
     save_run(out_dir, stamp, started, not args.only, flags, builds, check_results, results)
     passed, failed, known_failed = print_results(tests, known, results)
 
