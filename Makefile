@@ -64,8 +64,13 @@ $(LINT_TARGETS): lint-%:
 TEST_CHECKS = --check turbo_model "$(PYTHON) dv/turbo/model/check_model.py" \
   --check viterbi_model "$(PYTHON) dv/viterbi/model/check_model.py"
 
+# TESTS limits a run to the named tests, without the model checks, and
+# MUTANTS to the named mutant rows.
+TEST_ONLY   = $(if $(TESTS),--only $(TESTS),$(TEST_CHECKS))
+MUTANT_ONLY = $(if $(MUTANTS),--only $(MUTANTS))
+
 test:
-	$(PYTHON) dv/run_tests.py --build $(BUILD) --jobs $(JOBS) $(TEST_CHECKS)
+	$(PYTHON) dv/run_tests.py --build $(BUILD) --jobs $(JOBS) $(TEST_ONLY)
 
 coverage:
 	$(PYTHON) dv/run_tests.py --build $(BUILD) --jobs $(JOBS) --coverage
@@ -108,10 +113,12 @@ elab-unit:
 # A row's test is run on the unchanged design only when make test did not
 # run on this tree.
 mutants:
-	$(PYTHON) mutants/run.py --build $(BUILD)/mutants --jobs $(JOBS) --baseline $(BUILD)
+	$(PYTHON) mutants/run.py --build $(BUILD)/mutants --jobs $(JOBS) --baseline $(BUILD) \
+	  --cache $(BUILD)/ccache $(MUTANT_ONLY)
 
 mutants-ci:
-	$(PYTHON) mutants/run.py --build $(BUILD)/mutants --jobs $(JOBS) --live-only --baseline $(BUILD)
+	$(PYTHON) mutants/run.py --build $(BUILD)/mutants --jobs $(JOBS) --live-only --baseline $(BUILD) \
+	  --cache $(BUILD)/ccache $(MUTANT_ONLY)
 
 # ----------------------------------------------------------------------------
 # Reference flow, outside CI

@@ -50,11 +50,11 @@ def make_tree(folder):
             (folder / entry.name).symlink_to(entry)
 
 
-def run_test(tree, test, jobs, timeout):
+def run_test(tree, test, jobs, timeout, cache):
     result_file = tree / "result.json"
     command = [sys.executable, str(RUNNER), "--root", str(tree), "--build", str(tree / "build"),
-               "--only", test, "--jobs", str(jobs), "--timeout", str(timeout), "--plain",
-               "--known", os.devnull, "--json", str(result_file)]
+               "--only", test, "--jobs", str(jobs), "--timeout", str(timeout),
+               "--cache", str(cache), "--known", os.devnull, "--json", str(result_file)]
     log = subprocess.run(command, capture_output=True, text=True, stdin=subprocess.DEVNULL)
     (tree / "runner.log").write_text(log.stdout + log.stderr)
     # The simulator build of each copy is large: keep only the logs and the verdict
@@ -64,10 +64,10 @@ def run_test(tree, test, jobs, timeout):
     return json.loads(result_file.read_text())[test]
 
 
-def baseline(test, build, jobs, timeout):
+def baseline(test, build, jobs, timeout, cache):
     tree = build / "baseline" / test
     make_tree(tree)
-    return run_test(tree, test, jobs, timeout)
+    return run_test(tree, test, jobs, timeout, cache)
 
 
 def reused_baselines(test_build, tests):
@@ -93,7 +93,7 @@ def expected_seconds(tests, times):
                    sizes.get(benches.get(test), 0)) for test in tests}
 
 
-def mutate(row, build, jobs, timeout):
+def mutate(row, build, jobs, timeout, cache):
     tree = build / row["id"]
     make_tree(tree)
     target = tree / row["file"]
@@ -109,7 +109,7 @@ def mutate(row, build, jobs, timeout):
         index = places[0]
     lines[index] = row["new"]
     target.write_text("\n".join(lines))
-    return run_test(tree, row["test"], jobs, timeout)
+    return run_test(tree, row["test"], jobs, timeout, cache)
 
 
 VERDICTS = {
@@ -127,6 +127,8 @@ def main():
     parser.add_argument("--build", type=Path, default=REPO / "build" / "mutants")
     parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
     parser.add_argument("--timeout", type=int, default=300, help="wall limit of one test, s")
+    parser.add_argument("--cache", type=Path, default=REPO / "build" / "ccache",
+                        help="ccache folder of the test run, whose objects the copies reuse")
     parser.add_argument("--live-only", action="store_true", help="only rows marked live")
     parser.add_argument("--only", nargs="+", default=None, help="only these mutant ids")
     parser.add_argument("--baseline", type=Path, default=None,
@@ -145,6 +147,7 @@ def main():
 
     build = args.build.resolve()
     build.mkdir(parents=True, exist_ok=True)
+    cache = args.cache.resolve()
 
     # A mutant counts only against a test that passes on the unchanged design.
     # A baseline is run only when the test run did not cover this tree.
@@ -164,14 +167,19 @@ def main():
 
     # Every job is queued longest first, and a row waits for no baseline. A
     # job may take up to half of the slots, so that the first, largest builds
-    # are compiled in parts.
+    # are compiled in parts. After a test run on this tree the cache holds
+    # every bench, and a row takes one slot, because it compiles only the
+    # files that its fault changes.
     pool = run_tests.Pool(max(1, args.jobs))
-    wanted = max(1, args.jobs // 2)
+    warm = len(bases) == len(tests) and run_tests.compiler_cache(cache) is not None
+    wanted = 1 if warm else max(1, args.jobs // 2)
+    print(f"each row builds on up to {wanted} slot(s), compiler cache: "
+          f"{'filled by the test run' if warm else 'cold or missing'}")
     outcomes = {}
 
     def job(key, function, *arguments):
         def work(slots):
-            outcomes[key] = function(*arguments, build, slots, args.timeout)
+            outcomes[key] = function(*arguments, build, slots, args.timeout, cache)
         return work
 
     for test in tests:
