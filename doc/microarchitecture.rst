@@ -299,12 +299,6 @@ In the whole build M (``make synth FLOW_BUILD=m``), which meets the 3.255 ns
 clock with 101 ps to spare by the estimate of the layout, no register of the
 butterfly is among the 2,000 worst endpoints, the last of which has a slack
 of -28 ps before repair, and none of their worst paths starts in it.
-Synthesized alone with the port budgets of ``cas_v0`` (``make synth
-FLOW_TOP=cas_v0 FLOW_BUILD=m``), the latest path of the butterfly runs from
-``issue.vd1`` into its EX1 registers and meets the clock with 13 ps to spare.
-The budgets of ``issue.vd`` and ``issue.vd1`` date from the time when these
-ports fed only registers and leave the unit 0.3 to 1.0 ns of the period, so
-this figure is set by the budgets rather than by the unit.
 
 3 Fetch
 =======
