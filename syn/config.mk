@@ -55,6 +55,11 @@ export TNS_END_PERCENT  = 100
 export SKIP_CTS_REPAIR_TIMING = 1
 export POST_CTS_TCL           = $(CAS_ROOT)/syn/time_ports.tcl
 
+# Setup is repaired to 150 ps above zero after the clock tree and after global
+# routing, because global routing lengthened the fetch paths of build M from
+# +129 ps after the clock tree to -422 ps, more than repair could recover.
+export SETUP_SLACK_MARGIN = 150
+
 # Hold is repaired to 30 ps above zero at CTS and after global routing,
 # because detailed routing took up to 20 ps of hold slack at the DTCM macro
 # inputs (BC corner) in a full build M layout.

@@ -66,6 +66,7 @@ set_output_delay -min $output_min -clock clk {*}$reference [all_outputs]
 # Repair against the new delays
 # ----------------------------------------------------------------------------
 estimate_parasitics -placement
-repair_timing -setup_margin 0 -hold_margin $::env(HOLD_SLACK_MARGIN) -repair_tns $::env(TNS_END_PERCENT)
+repair_timing -setup_margin $::env(SETUP_SLACK_MARGIN) -hold_margin $::env(HOLD_SLACK_MARGIN) \
+  -repair_tns $::env(TNS_END_PERCENT)
 detailed_placement
 check_placement -verbose
