@@ -21,4 +21,3 @@ lint_off -rule UNUSEDPARAM -file "dv/*"
 
 // The trace monitor counts port errors from a clocked process
 lint_off -rule BLKSEQ -file "dv/tb/tb_cas_top.sv"
-lint_off -rule BLKSEQ -file "dv/tb/kernels/tb_turbo_kernel.sv"

@@ -1,16 +1,4 @@
-// top: tb_turbo_kernel
-+incdir+dv/model
-+incdir+dv/tb
-+incdir+dv/tb/kernels
-dv/tb/bench.vlt
-dv/tb/kernels/kernels.vlt
+// top: tb_kernels
 -f rtl/cas_m.f
 -f rtl/chk/cas_chk_m.f
-dv/model/cas_isa_pkg.sv
-dv/tb/cas_tb_ctl_if.sv
-dv/tb/cas_tb_axi_if.sv
-dv/tb/cas_tb_dma_if.sv
-dv/tb/cas_tb_pkg.sv
-dv/tb/cas_tb_arbmon.sv
-dv/tb/cas_tb_dut.sv
-dv/tb/kernels/tb_turbo_kernel.sv
+-f dv/tb/kernels/kernels.f

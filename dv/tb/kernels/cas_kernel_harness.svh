@@ -1,9 +1,6 @@
 // ============================================================================
-// cas_kernel_harness.svh : top-level harness shared by the kernel benches
+// cas_kernel_harness.svh : top-level harness of the kernel bench
 // ============================================================================
-// Included in the body of a kernel bench, which declares HALF_PERIOD and
-// HOST_RESET_CHECK before the include.
-
 cas_tb_ctl_if ctl ();
 cas_tb_axi_if axi (.clk(ctl.clk));
 cas_tb_dma_if dma (.clk(ctl.clk));
@@ -29,6 +26,7 @@ cas_tb_dut #(
 // ----------------------------------------------------------------------------
 cas_env env;
 int     port_errors;
+bit     host_reset_check;
 
 initial port_errors = 0;
 
@@ -39,7 +37,7 @@ always @(posedge ctl.clk) reset_taken <= !ctl.rst_n;
 
 always @(negedge ctl.clk) begin
   if (env != null && ctl.rst_n === 1'b1) env.sb.sample(trace);
-  if (HOST_RESET_CHECK && reset_taken === 1'b1 && ctl.rst_n === 1'b0 &&
+  if (host_reset_check && reset_taken === 1'b1 && ctl.rst_n === 1'b0 &&
       (axi.awready || axi.wready || axi.arready)) begin
     port_errors++;
     if (port_errors < 5) $display("[ERROR] host port ready while rst_n is low");
@@ -114,7 +112,15 @@ endtask
 // ----------------------------------------------------------------------------
 // Watchdog
 // ----------------------------------------------------------------------------
+// The limit is compared after each edge, not taken once at time 0, because
+// the test sets it from the kernel it runs.
+int watchdog_cycles;
+
 initial begin
-  repeat (WATCHDOG_CYCLES) @(posedge ctl.clk);
-  fail($sformatf("cycle watchdog after %0d cycles", WATCHDOG_CYCLES));
+  int cycles = 0;
+  do begin
+    @(posedge ctl.clk);
+    cycles++;
+  end while (cycles < watchdog_cycles);
+  fail($sformatf("cycle watchdog after %0d cycles", watchdog_cycles));
 end
