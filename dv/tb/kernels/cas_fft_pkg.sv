@@ -5,6 +5,7 @@
 
 package cas_fft_pkg;
   import cas_isa_pkg::*;
+  import cas_kernel_pkg::*;
 
   // --------------------------------------------------------------------------
   // DTCM layout
@@ -103,12 +104,7 @@ package cas_fft_pkg;
     transforms.delete();
     handle = $fopen(path, "r");
     if (handle == 0) return $sformatf("cannot open %s", path);
-    while (!$feof(
-        handle
-    ) && !ended) begin
-      line = "";
-      void'($fgets(line, handle));
-      if (line.len() == 0 || line.substr(0, 1) == "//") continue;
+    while (!ended && next_line(handle, line)) begin
       if (line.substr(0, 1) == "x " && entry != null &&
           $sscanf(line, "x %d %d", real_part, imag_part) == 2) begin
         entry.x_real.push_back(real_part);
@@ -519,9 +515,7 @@ package cas_fft_pkg;
     prog.one(cas_enc::csrr(R_TIME + 1, cas_pkg::CSR_CYCLE));
     prog.li(R_ADDR, TIME_BASE);
     prog.one(cas_enc::m_imm("SD", R_TIME, R_ADDR, 0));
-    prog.label("end");
-    prog.one(cas_enc::j("J", 0));
-    prog.finish();
+    end_program(prog);
     if (plan.problems.size() > 0) begin
       problem = plan.problems[0];
       return null;

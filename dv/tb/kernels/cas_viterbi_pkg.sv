@@ -5,6 +5,7 @@
 
 package cas_viterbi_pkg;
   import cas_isa_pkg::*;
+  import cas_kernel_pkg::*;
 
   // --------------------------------------------------------------------------
   // DTCM layout
@@ -85,12 +86,7 @@ package cas_viterbi_pkg;
     blocks.delete();
     handle = $fopen(path, "r");
     if (handle == 0) return $sformatf("cannot open %s", path);
-    while (!$feof(
-        handle
-    ) && !ended) begin
-      line = "";
-      void'($fgets(line, handle));
-      if (line.len() == 0 || line.substr(0, 1) == "//") continue;
+    while (!ended && next_line(handle, line)) begin
       tag = line.substr(0, 1);
       if (tag == "s " && block != null && $sscanf(line, "s %h", value) == 1) begin
         block.soft_words.push_back(value);
@@ -271,9 +267,7 @@ package cas_viterbi_pkg;
     prog.one(cas_enc::m_imm("SD", R_TIME, R_ADDR, 1));
     prog.one(cas_enc::m_imm("SD", R_TIME + 2, R_ADDR, 1));
 
-    prog.label("end");
-    prog.one(cas_enc::j("J", 0));
-    prog.finish();
+    end_program(prog);
     return prog;
   endfunction
 

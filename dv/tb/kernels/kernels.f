@@ -10,6 +10,7 @@ dv/tb/cas_tb_dma_if.sv
 dv/tb/cas_tb_pkg.sv
 dv/tb/cas_tb_arbmon.sv
 dv/tb/cas_tb_dut.sv
+dv/tb/kernels/cas_kernel_pkg.sv
 dv/tb/kernels/cas_viterbi_pkg.sv
 dv/tb/kernels/cas_fft_pkg.sv
 dv/tb/kernels/tb_kernels.sv
