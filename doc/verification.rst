@@ -24,53 +24,55 @@ outputs ``wait_cycles`` and ``urgent`` for the log only.
 The parts of the bench are listed below, with those of the turbo kernel,
 interrupt controller, register-bus arbiter and gate-level benches.
 
-=====================================  ==========================================================
-File                                   Contents
-=====================================  ==========================================================
-``dv/model/cas_isa_enc.svh``           Instruction table, syllable encoder, program builder with
-                                       labels
-``dv/model/cas_isa_model.svh``         Reference model: registers, STICKY, loops and tail masks,
-                                       privilege and domain, trap registers, MPU, control
-                                       registers seen by the core, interrupt controller and
-                                       priority stack, WFI, DTCM and ITCM
-``dv/model/cas_isa_gen.svh``           Random bundle generator, interrupt handler
-``dv/model/tb_model_selftest.sv``      Known-answer checks of the model, no RTL
-``dv/tb/cas_tb_host.svh``              Host AXI4 master with random backpressure on all channels
-``dv/tb/cas_tb_scoreboard.svh``        Trace against model
-``dv/tb/cas_tb_coverage.svh``          Covergroups
-``dv/tb/cas_tb_env.svh``               Program runs, debug readback, state compare
-``dv/tb/cas_tb_tests.svh``             Scenarios selected by ``+test=NAME``
-``dv/tb/cas_tb_tests_mem.svh``         Scenarios of the memory path, the MPU and the register
-                                       bus, with the host load and the arbiter watch
-``dv/tb/cas_tb_tests_arb.svh``         Record of the arbiter monitor, read by the tests
-``dv/tb/cas_tb_arbmon.sv``             Arbiter monitor: waits, bank cycles, port rules and the
-                                       log of LS grants
-``dv/tb/cas_tb_tests_loop.svh``        Loop overhead sweep and loop-buffer tag scenarios, timed
-                                       from the commit trace
-``dv/tb/cas_tb_tests_irq.svh``         Interrupt scenarios
-``dv/tb/cas_tb_tests_dma.svh``         DMA scenarios with the system memory model
-``dv/tb/cas_tb_sysmem.svh``            System memory slave on the DMA master port
-``dv/tb/cas_tb_dut.sv``                Design of either build, clock and internal probes
-``dv/tb/tb_cas_top.sv``                Top, clock, port monitors, cycle watchdog
-``dv/tb/bench.vlt``                    Lint waivers of the bench, each with its reason
-``dv/tb/n/bench.f``                    The same bench compiled for build N
-``rtl/chk/cas_chk_m.f``                Bound checkers compiled into the top-level benches of
-                                       build M, and ``cas_chk_n.f`` those of build N
-``dv/tb/kernels/tb_turbo_kernel.sv``   Turbo half-iteration kernel on the top level, checked
-                                       against case files of the fixed-point model
-``dv/tb/kernels/tb_fft_kernel.sv``     128-point FFT kernels on the top level, checked against
-                                       the fixed-point model and a floating-point DFT
-``dv/tb/kernels/cas_fft_pkg.sv``       FFT kernel programs, their slot schedule and case files
-``dv/irq/tb_irq.sv``                   Interrupt controller in ``cas_mpu`` through its register
-                                       page, with its own model of sources, priorities and the
-                                       level stack
-``dv/lsu/arb/tb_regbus_arb.sv``        Register-bus arbiter against the core write protocol
-                                       and a host requester
-``dv/gate/top.f``                      The top-level bench compiled with ``CAS_TB_GATE`` around
-                                       a synthesized netlist
-``dv/gate/tb_cas_reset_x.sv``          Control outputs of a synthesized netlist known after a
-                                       reset from X
-=====================================  ==========================================================
+========================================  ==========================================================
+File                                      Contents
+========================================  ==========================================================
+``dv/model/cas_isa_enc.svh``              Instruction table, syllable encoder, program builder with
+                                          labels
+``dv/model/cas_isa_model.svh``            Reference model: registers, STICKY, loops and tail masks,
+                                          privilege and domain, trap registers, MPU, control
+                                          registers seen by the core, interrupt controller and
+                                          priority stack, WFI, DTCM and ITCM
+``dv/model/cas_isa_gen.svh``              Random bundle generator, interrupt handler
+``dv/model/tb_model_selftest.sv``         Known-answer checks of the model, no RTL
+``dv/tb/cas_tb_host.svh``                 Host AXI4 master with random backpressure on all channels
+``dv/tb/cas_tb_scoreboard.svh``           Trace against model
+``dv/tb/cas_tb_coverage.svh``             Covergroups
+``dv/tb/cas_tb_env.svh``                  Program runs, debug readback, state compare
+``dv/tb/cas_tb_tests.svh``                Scenarios selected by ``+test=NAME``
+``dv/tb/cas_tb_tests_mem.svh``            Scenarios of the memory path, the MPU and the register
+                                          bus, with the host load and the arbiter watch
+``dv/tb/cas_tb_tests_arb.svh``            Record of the arbiter monitor, read by the tests
+``dv/tb/cas_tb_arbmon.sv``                Arbiter monitor: waits, bank cycles, port rules and the
+                                          log of LS grants
+``dv/tb/cas_tb_tests_loop.svh``           Loop overhead sweep and loop-buffer tag scenarios, timed
+                                          from the commit trace
+``dv/tb/cas_tb_tests_irq.svh``            Interrupt scenarios
+``dv/tb/cas_tb_tests_dma.svh``            DMA scenarios with the system memory model
+``dv/tb/cas_tb_sysmem.svh``               System memory slave on the DMA master port
+``dv/tb/cas_tb_dut.sv``                   Design of either build, clock and internal probes
+``dv/tb/tb_cas_top.sv``                   Top, clock, port monitors, cycle watchdog
+``dv/tb/bench.vlt``                       Lint waivers of the bench, each with its reason
+``dv/tb/n/bench.f``                       The same bench compiled for build N
+``rtl/chk/cas_chk_m.f``                   Bound checkers compiled into the top-level benches of
+                                          build M, and ``cas_chk_n.f`` those of build N
+``dv/tb/kernels/tb_kernels.sv``           Kernel bench of either build, running the kernel that
+                                          ``+kernel`` selects
+``dv/tb/kernels/cas_turbo_kernel.svh``    Turbo half-iteration kernel on the top level, checked
+                                          against case files of the fixed-point model
+``dv/tb/kernels/cas_fft_kernel.svh``      128-point FFT kernels on the top level, checked against
+                                          the fixed-point model and a floating-point DFT
+``dv/tb/kernels/cas_fft_pkg.sv``          FFT kernel programs, their slot schedule and case files
+``dv/irq/tb_irq.sv``                      Interrupt controller in ``cas_mpu`` through its register
+                                          page, with its own model of sources, priorities and the
+                                          level stack
+``dv/lsu/arb/tb_regbus_arb.sv``           Register-bus arbiter against the core write protocol
+                                          and a host requester
+``dv/gate/top.f``                         The top-level bench compiled with ``CAS_TB_GATE`` around
+                                          a synthesized netlist
+``dv/gate/tb_cas_reset_x.sv``             Control outputs of a synthesized netlist known after a
+                                          reset from X
+========================================  ==========================================================
 
 The gate-level benches run outside the test list (``make gate-test`` and
 ``make gate-reset``).
@@ -396,8 +398,8 @@ top_n_random_mpu            tb/n          210   ``+test=random_mpu +seed=210``
 dtcm_wrr                    dtcm          6     ``+test=wrr``
 lsu_trap_domain             lsu           4     ``+trap_domains``
 lsu_n_trap_domain           lsu/n         5     ``+trap_domains``
-turbo_kernel_nominal        tb/kernels    1     ``+case=nominal``
-turbo_kernel_saturated      tb/kernels    2     ``+case=saturated``
+turbo_kernel_nominal        tb/kernels    1     ``+kernel=turbo +case=nominal``
+turbo_kernel_saturated      tb/kernels    2     ``+kernel=turbo +case=saturated``
 decode_mbz                  decode        12    ``+test=fault +fault_kind=21 +units=200``
 fetch_regcount_long         fetch         22    ``+test=regcount_long``
 fetch_regcount_long2        fetch         23    ``+test=regcount_long``
@@ -828,10 +830,11 @@ arb_skewed              ``dma_load`` with ``SYS_ARB_WEIGHT`` set to 15, 15, 1 an
 3.2 Turbo kernel bench
 ----------------------
 
-The bench ``tb/kernels`` runs the turbo half-iteration kernel over a frame of
-1,024 bits on the top level, with the commit trace judged by the scoreboard of
-section 1.2. The DTCM image and the words expected after the half-iteration are
-read from case files of the fixed-point model. A test fails on an unparsed line
+The kernel bench ``tb/kernels`` runs the turbo half-iteration kernel
+(``+kernel=turbo``) over a frame of 1,024 bits on the top level of build M,
+with the commit trace judged by the scoreboard of section 1.2. The DTCM image
+and the words expected after the half-iteration are read from case files of
+the fixed-point model. A test fails on an unparsed line
 of a case file, on a result word that differs, on more than 2.5 cycles a bit
 from RESUME to the halt at the end bundle, or on the final state compare.
 
@@ -1186,10 +1189,10 @@ not run with coverage.
 3.8 Viterbi kernel bench
 ------------------------
 
-The bench ``tb/kernels/viterbi`` runs the tail-biting Viterbi decode kernel on
-the top level of build M, and ``tb/kernels/viterbi/n`` on that of build N, with
-the commit trace judged by the scoreboard of section 1.2. The bench
-``tb/kernels/viterbi/model`` runs the same kernel on the ISA reference model
+The kernel benches ``tb/kernels`` and ``tb/kernels/n`` run the tail-biting
+Viterbi decode kernel (``+kernel=viterbi``) on the top level of build M and
+build N, with the commit trace judged by the scoreboard of section 1.2. The
+bench ``tb/kernels/model`` runs the same kernel on the ISA reference model
 alone, with no RTL. Each test reads one case file of the fixed-point model and
 decodes every block in it after a block reset. A test fails on an unparsed line
 of a case file, on a decision word or decoded bit that differs from the model,
@@ -1284,16 +1287,16 @@ The tests are listed below.
 =========================  ============================  =================================
 Test                       Bench                         Blocks
 =========================  ============================  =================================
-viterbi_kernel_mpdcch      ``tb/kernels/viterbi``        mpdcch.hex
-viterbi_kernel_npdcch      ``tb/kernels/viterbi``        npdcch.hex
-viterbi_kernel_clean       ``tb/kernels/viterbi``        clean.hex
-viterbi_kernel_n_mpdcch    ``tb/kernels/viterbi/n``      mpdcch.hex
-viterbi_kernel_n_npdcch    ``tb/kernels/viterbi/n``      npdcch.hex
-viterbi_kernel_n_clean     ``tb/kernels/viterbi/n``      clean.hex
-viterbi_kernel_load        ``tb/kernels/viterbi``        clean.hex under host load
-viterbi_kernel_n_load      ``tb/kernels/viterbi/n``      clean.hex under host load
-viterbi_model              ``tb/kernels/viterbi/model``  All three, ISA model of build M
-viterbi_model_n            ``tb/kernels/viterbi/model``  All three, ISA model of build N
+viterbi_kernel_mpdcch      ``tb/kernels``                mpdcch.hex
+viterbi_kernel_npdcch      ``tb/kernels``                npdcch.hex
+viterbi_kernel_clean       ``tb/kernels``                clean.hex
+viterbi_kernel_n_mpdcch    ``tb/kernels/n``              mpdcch.hex
+viterbi_kernel_n_npdcch    ``tb/kernels/n``              npdcch.hex
+viterbi_kernel_n_clean     ``tb/kernels/n``              clean.hex
+viterbi_kernel_load        ``tb/kernels``                clean.hex under host load
+viterbi_kernel_n_load      ``tb/kernels/n``              clean.hex under host load
+viterbi_model              ``tb/kernels/model``          All three, ISA model of build M
+viterbi_model_n            ``tb/kernels/model``          All three, ISA model of build N
 =========================  ============================  =================================
 
 The cycles of the ACS loop are the difference of the two CYCLE reads around it
@@ -1495,11 +1498,11 @@ mutant rows were drawn for VFFT4.
 3.10 FFT kernel bench
 ---------------------
 
-The bench ``tb/kernels/fft`` runs the 128-point forward and inverse FFT
-kernels on the top level of build M, and ``tb/kernels/fft/n`` on that of build
-N, with the commit trace judged by the scoreboard of section 1.2. The bench
-``tb/kernels/fft/model`` runs the same kernels on the ISA reference model
-alone, with no RTL. Each test reads one case file of the fixed-point model and
+The kernel benches ``tb/kernels`` and ``tb/kernels/n`` run the 128-point
+forward and inverse FFT kernels (``+kernel=fft``) on the top level of build M
+and build N, with the commit trace judged by the scoreboard of section 1.2.
+The bench ``tb/kernels/model`` runs the same kernels on the ISA reference
+model alone, with no RTL. Each test reads one case file of the fixed-point model and
 runs every transform in it after a block reset, with the twiddle and index
 tables of ``tables.hex`` and the transform's input written to the DTCM by the
 host. A chained transform takes as its input the output of the transform
@@ -1512,9 +1515,9 @@ stage schedules with the table-driven encoder, and computes the
 post-increment of each VLD and VST from the next address of its pointer. It
 refuses a program in which a slot is used twice, one bundle holds two
 accesses on one pointer or in one bank, or a step does not fit ``imm7``. The
-bench shares the harness of the turbo and Viterbi kernel benches
-(``cas_kernel_harness.svh``): the design, the trace monitor, the port checks,
-the DTCM image loader and the cycle watchdog.
+turbo, Viterbi and FFT kernels share one top module and its harness
+(``cas_kernel_harness.svh``), which holds the design, the trace monitor, the
+port checks, the DTCM image loader and the cycle watchdog.
 
 A test fails on an unparsed line of a case file, or when for any transform:
 
@@ -1599,18 +1602,18 @@ The tests are listed below.
 =========================  ========================  ======================================
 Test                       Bench                     Transforms
 =========================  ========================  ======================================
-fft_kernel_random          ``tb/kernels/fft``        random.txt
-fft_kernel_tone            ``tb/kernels/fft``        tone.txt
-fft_kernel_full_scale      ``tb/kernels/fft``        full_scale.txt
-fft_kernel_round_trip      ``tb/kernels/fft``        round_trip.txt
-fft_kernel_load            ``tb/kernels/fft``        random.txt under host load
-fft_kernel_n_random        ``tb/kernels/fft/n``      random.txt
-fft_kernel_n_tone          ``tb/kernels/fft/n``      tone.txt
-fft_kernel_n_full_scale    ``tb/kernels/fft/n``      full_scale.txt
-fft_kernel_n_round_trip    ``tb/kernels/fft/n``      round_trip.txt
-fft_kernel_n_load          ``tb/kernels/fft/n``      random.txt under host load
-fft_model_isa              ``tb/kernels/fft/model``  All four, ISA model of build M
-fft_model_isa_n            ``tb/kernels/fft/model``  All four, ISA model of build N
+fft_kernel_random          ``tb/kernels``            random.txt
+fft_kernel_tone            ``tb/kernels``            tone.txt
+fft_kernel_full_scale      ``tb/kernels``            full_scale.txt
+fft_kernel_round_trip      ``tb/kernels``            round_trip.txt
+fft_kernel_load            ``tb/kernels``            random.txt under host load
+fft_kernel_n_random        ``tb/kernels/n``          random.txt
+fft_kernel_n_tone          ``tb/kernels/n``          tone.txt
+fft_kernel_n_full_scale    ``tb/kernels/n``          full_scale.txt
+fft_kernel_n_round_trip    ``tb/kernels/n``          round_trip.txt
+fft_kernel_n_load          ``tb/kernels/n``          random.txt under host load
+fft_model_isa              ``tb/kernels/model``      All four, ISA model of build M
+fft_model_isa_n            ``tb/kernels/model``      All four, ISA model of build N
 =========================  ========================  ======================================
 
 The figures below were measured with the test runner of ``make test`` in the
