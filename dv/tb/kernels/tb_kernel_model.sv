@@ -76,8 +76,8 @@ module tb_kernel_model;
       "viterbi": viterbi.run(title);
       "fft":     fft.run(title);
       default: begin
-        fail($sformatf("no kernel '%s' on the ISA model", kernel));
-        title = "";
+        title = $sformatf("kernel '%s'", kernel);
+        fail($sformatf("no %s on the ISA model", title));
       end
     endcase
     if (errors == 0 && checks > 0) begin

@@ -33,8 +33,9 @@ module tb_kernels;
   endfunction
 
   function automatic void announce(string kernel, string cases);
-    $display("%s, build %s, %s%s", kernel, BUILD_M ? "M" : "N", cases,
-             under_load ? ", host load on the DTCM" : "");
+    string load = "";
+    if (under_load) load = ", host load on the DTCM";
+    $display("%s, build %s, %s%s", kernel, BUILD_M ? "M" : "N", cases, load);
   endfunction
 
   // Runs a program to its end bundle, beside the host load under +load
@@ -52,6 +53,8 @@ module tb_kernels;
   // --------------------------------------------------------------------------
   // Kernels
   // --------------------------------------------------------------------------
+  // Each kernel is placed in a generate block of its own, which scopes its
+  // package import, because the kernel packages share names.
 `ifndef CAS_TB_BUILD_N
   if (1) begin : turbo
 `include "cas_turbo_kernel.svh"
@@ -94,8 +97,8 @@ module tb_kernels;
       "viterbi": viterbi.run(seed, title);
       "fft":     fft.run(seed, title);
       default: begin
-        fail($sformatf("no kernel '%s' in build %s", kernel, BUILD_M ? "M" : "N"));
-        title = "";
+        title = $sformatf("kernel '%s'", kernel);
+        fail($sformatf("no %s in build %s", title, BUILD_M ? "M" : "N"));
       end
     endcase
 
