@@ -269,8 +269,9 @@ way before their design. The findings are listed below.
      - The slot schedule overlaps the loads of a group with the stores of the
        group before, which fall in other banks, and the twiddle tables start
        at different bank offsets.
-     - The kernel tests ``fft_kernel_*`` (cycles per transform, alone and
-       under host load). No top-level VFFT4 test measures it.
+     - The kernel tests ``fft_kernel_*``, which fail when a transform with no
+       other DTCM requester takes more cycles than it has bundles, and report
+       the cycles under host load (``fft_kernel_load``).
    * - F4
      - Lesser points: the rounding add needs 19 bits (131,070 + 2 wraps in
        18), it was open whether an output of the other half sets STICKY and

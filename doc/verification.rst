@@ -1532,11 +1532,14 @@ A test fails on an unparsed line of a case file, or when for any transform:
 * the round trip differs from the first input divided by 512 by more than
   10.7 LSB in any sample,
 * STICKY differs from the model, which expects it clear in every case,
-* the registers and the kernel's DTCM area differ from the ISA model.
+* the registers and the kernel's DTCM area differ from the ISA model,
+* with no host load, the cycles of a transform differ from the kernel's
+  bundles between its two CYCLE reads, because the schedule of ISA section
+  10.4 never stalls then.
 
 The cycles of a transform are the difference of the two CYCLE reads of the
 kernel. The bench prints them for every transform and their mean for each
-direction, and fails on no cycle figure.
+direction. Under host load they are reported and not bounded.
 
 3.10.1 Fixed-point model
 ~~~~~~~~~~~~~~~~~~~~~~~~

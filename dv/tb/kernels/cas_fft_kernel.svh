@@ -190,6 +190,15 @@ task automatic run_transform(string name, cas_fft_transform item);
   cycles = longint'(stamps[1] - stamps[0]);
   cycle_sum[item.inverse] += cycles;
   cycle_runs[item.inverse]++;
+
+  // With no other DTCM requester the schedule of ISA section 10.4 never stalls
+  if (!under_load) begin
+    env.checks++;
+    if (cycles != longint'(programs[item.inverse].bundles - 4)) begin
+      env.error($sformatf("%s: %0d cycles for %0d bundles, target no stall", name, cycles,
+                          programs[item.inverse].bundles - 4));
+    end
+  end
   $display("%s: %0d of %0d words match, error %0.3f LSB%s, peak in bin %0d, STICKY %0h, %0d cycles, %0d cycles from RESUME to the halt",
            name, SIZE - wrong, SIZE, worst, trip_text, peak_bin, sticky, cycles,
            env.run_cycles);
@@ -226,7 +235,7 @@ task automatic run(int seed, output string title);
                   transforms[index]);
   end
 
-  // Cycles are reported, not required
+  // Mean cycles, reported
   for (int inverse = 0; inverse < 2; inverse++) begin
     if (cycle_runs[inverse] > 0) begin
       automatic string direction = inverse ? "inverse" : "forward";
