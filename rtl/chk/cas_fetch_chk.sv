@@ -13,6 +13,10 @@ module cas_fetch_chk
     input logic      [            1:0] push_valid,
     input logic      [            1:0] view_valid,
     input logic                        queue_flush,
+    input logic      [QUEUE_PTR_W-1:0] queue_head,
+    input logic      [QUEUE_DEPTH-1:0] queue_head_hot,
+    input logic      [QUEUE_DEPTH-1:0] queue_view_slot,
+    input logic                        queue_view_empty,
     input logic                        fb_valid,
     input fbundle_t                    fb,
     input logic                        fb_ready,
@@ -112,6 +116,15 @@ module cas_fetch_chk
 
   a_queue_flush_empty :
   assert property (@(posedge clk) disable iff (core_rst) queue_flush |=> queue_count == '0);
+
+  a_queue_head_hot :
+  assert property (@(posedge clk) disable iff (core_rst)
+      queue_head_hot == QUEUE_DEPTH'(1) << queue_head);
+
+  a_queue_view_select :
+  assert property (@(posedge clk) disable iff (core_rst)
+      queue_view_empty == (queue_count == '0) &&
+      queue_view_slot == (queue_count == '0 ? '0 : queue_head_hot));
 
   // --------------------------------------------------------------------------
   // Queue cuts, skips and restored lines for new loops

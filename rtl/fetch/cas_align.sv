@@ -94,7 +94,7 @@ module cas_align
   assign head_pc = {head.line, head.first, 2'b00};
   assign mismatch = view_valid[0] && head_pc != expect_pc;
   assign contiguous = view_valid[1] && head.last == SYL_CNT_W'(LINE_SYL) && follow.first == '0 &&
-      follow.line == head.line + LINE_ADDR_W'(1);
+      line_follows(head.line, follow.line);
   assign joined = {follow.data, head.data};
 
   // --------------------------------------------------------------------------
@@ -181,7 +181,22 @@ module cas_align
   assign src_nsyl    = replay ? lbuf_entry.nsyl : nsyl;
   assign src_no_stop = replay ? lbuf_entry.no_stop : no_stop;
   assign src_fault   = !replay && fetch_fault;
-  assign fallthrough = src_pc + ADDR_W'({src_nsyl, 2'b00});
+
+  // Sums on src_pc are split at a line or page, and the stop bits and scalar offset add only into
+  // the low part and pick an upper part that was incremented beside the scan
+  localparam int PAGE_LSB = 12;
+
+  logic [     LINE_ADDR_W-1:0] src_line_next;
+  logic [ADDR_W-PAGE_LSB-1:0] src_page_next;
+  logic [ADDR_W-PAGE_LSB-1:0] src_page_after;
+  logic [                3:0] fall_low;
+
+  assign src_line_next  = src_pc[ADDR_W-1:5] + LINE_ADDR_W'(1);
+  assign src_page_next  = src_pc[ADDR_W-1:PAGE_LSB] + (ADDR_W - PAGE_LSB)'(1);
+  assign src_page_after = src_pc[ADDR_W-1:PAGE_LSB] + (ADDR_W - PAGE_LSB)'(2);
+  assign fall_low       = {1'b0, src_pc[4:2]} + {1'b0, src_nsyl};
+  assign fallthrough    = {fall_low[3] ? src_line_next : src_pc[ADDR_W-1:5], fall_low[2:0],
+                           src_pc[1:0]};
 
   always_comb begin
     pop         = '0;
@@ -209,6 +224,7 @@ module cas_align
   // Predecode of the scalar syllable
   // --------------------------------------------------------------------------
   logic [ SYL_W-1:0] scalar;
+  logic [       2:0] scalar_at;
   logic              has_scalar;
   logic [       5:0] opcode;
   logic              is_jump;
@@ -218,16 +234,25 @@ module cas_align
   logic [ADDR_W-1:0] target;
   logic [ADDR_W-1:0] setup_end;
 
+  // The first scalar syllable of the window is picked before the stop bits are known, and the
+  // bundle length only decides whether it belongs to the bundle. Without one in the bundle,
+  // scalar holds a syllable of a later bundle, and every use of it is gated by the decodes below.
+  logic [MAX_SYL-1:0][SYL_W-1:0] scalar_window;
+
+  assign scalar_window = replay ? lbuf_entry.syl : window;
+
   always_comb begin
-    scalar     = '0;
-    has_scalar = 1'b0;
+    scalar    = '0;
+    scalar_at = 3'(MAX_SYL);
     for (int k = MAX_SYL - 1; k >= 0; k--) begin
-      if (3'(k) < src_nsyl && syl_class_e'(src_syl[k][30:28]) == CLS_S) begin
-        scalar     = src_syl[k];
-        has_scalar = 1'b1;
+      if (syl_class_e'(scalar_window[k][30:28]) == CLS_S) begin
+        scalar    = scalar_window[k];
+        scalar_at = 3'(k);
       end
     end
   end
+
+  assign has_scalar = scalar_at < src_nsyl;
 
   assign opcode = scalar[27:22];
   assign is_jump = has_scalar && !src_fault && (opcode == S_J || opcode == S_CALL);
@@ -244,28 +269,26 @@ module cas_align
     end
   end
 
-  assign setup_end = src_pc + ADDR_W'({scalar[9:0], 2'b00});
+  logic [PAGE_LSB-2:0] setup_low;
+  logic [ADDR_W-PAGE_LSB-1:0] setup_page;
+
+  assign setup_low  = {1'b0, src_pc[PAGE_LSB-1:2]} + {1'b0, scalar[9:0]};
+  assign setup_page = setup_low[PAGE_LSB-2] ? src_page_next : src_pc[ADDR_W-1:PAGE_LSB];
+  assign setup_end  = {setup_page, setup_low[PAGE_LSB-3:0], src_pc[1:0]};
+
+  // Line after END, for the restart behind a restored line
+  logic [LINE_ADDR_W-1:0] setup_line_next;
+  logic [  PAGE_LSB-5:0] setup_line_low;
+
+  assign setup_line_low  = {1'b0, setup_low[PAGE_LSB-3:3]} + (PAGE_LSB - 4)'(1);
+  assign setup_line_next = {setup_line_low[PAGE_LSB-5] ?
+      (setup_low[PAGE_LSB-2] ? src_page_after : src_page_next) : setup_page,
+      setup_line_low[PAGE_LSB-6:0]};
 
   // Count register of a LOOPR, read from the register file as the setup is emitted. Decode marks
   // it final when no bundle in flight writes it, and the loop is then set up as a LOOPI would be.
-  // The field is taken from the first scalar syllable of the window without waiting for the stop
-  // bits, because the read goes through decode and back. A bundle without a scalar may name a
-  // register of a later bundle, and that value is not used.
-  logic [MAX_SYL-1:0][SYL_W-1:0] count_window;
-  logic [        4:0]            count_field;
-
-  assign count_window = replay ? lbuf_entry.syl : window;
-
-  always_comb begin
-    count_field = '0;
-    for (int k = MAX_SYL - 1; k >= 0; k--) begin
-      if (syl_class_e'(count_window[k][30:28]) == CLS_S) begin
-        count_field = count_window[k][16:12];
-      end
-    end
-  end
-
-  assign count_reg = count_field;
+  // A bundle without a scalar may name a register of a later bundle, and that value is not used.
+  assign count_reg = scalar[16:12];
 
   always_comb begin
     setup_loop         = scalar[21];
@@ -296,7 +319,16 @@ module cas_align
   loop_result_t back;
   logic         jump_now;
 
-  assign back = loop_back(loops_eff, fallthrough);
+  // Each END is compared with every bundle length, so that the stop bits only select the hit
+  logic [LOOPS-1:0] end_hit;
+
+  always_comb begin
+    for (int n = 0; n < LOOPS; n++) begin
+      end_hit[n] = loops_eff[n].active && pc_reaches(loops_eff[n].end_pc, src_pc, src_nsyl);
+    end
+  end
+
+  assign back = loop_back_hit(loops_eff, end_hit, fallthrough);
 
   logic unused_bits;
   assign unused_bits = ^{back.back, back.skip, back.cut_pc, scalar[31:28], redirect_pc[1:0]};
@@ -347,17 +379,55 @@ module cas_align
   logic         leave;
   logic         prefetch;
   loop_result_t exit_eval;
+  logic         exit_at_start;
 
   // Replay is not entered from the fetched stream for a final pass, because the fetcher already
   // holds the exit path and a parked fetcher could not read it in time after a short body.
-  assign enter = emit && lbuf_hit && !jump_now && (replay || exit_eval.next_pc == lbuf_start);
+  assign enter = emit && lbuf_hit && !jump_now && (replay || exit_at_start);
   assign proceed = replay && emit && !enter && !lbuf_entry.last && next_pc == fallthrough;
   assign leave = replay && emit && !enter && !proceed;
-  assign exit_eval = loop_back(loops_next, lbuf_end);
+
+  // The END of every loop in loops_next is known before the loop decodes settle
+  logic [LOOPS-1:0] exit_hit;
+
+  always_comb begin
+    for (int n = 0; n < LOOPS; n++) begin
+      if ((is_loopi || is_loopr) && !(is_jump || is_hint) && setup_loop == 1'(n)) begin
+        exit_hit[n] = loops_next[n].active && setup_end == lbuf_end;
+      end else begin
+        exit_hit[n] = loops_next[n].active && loops_eff[n].end_pc == lbuf_end;
+      end
+    end
+  end
+
+  assign exit_eval = loop_back_hit(loops_next, exit_hit, lbuf_end);
+
+  // Whether the exit evaluation lands on the buffered START, with each candidate compared ahead
+  // of the loop-back that picks it
+  logic [LOOPS-1:0] start_hit;
+  logic             through_start;
+
+  always_comb begin
+    through_start = pc_reaches(lbuf_start, src_pc, src_nsyl);
+    for (int n = 0; n < LOOPS; n++) begin
+      if ((is_loopi || is_loopr) && !(is_jump || is_hint) && setup_loop == 1'(n)) begin
+        start_hit[n] = through_start;
+      end else begin
+        start_hit[n] = loops_eff[n].start_pc == lbuf_start;
+      end
+    end
+    if (!exit_eval.back) begin
+      exit_at_start = lbuf_end == lbuf_start;
+    end else if (exit_eval.moved == 2'b10) begin
+      exit_at_start = start_hit[1];
+    end else begin
+      exit_at_start = start_hit[0];
+    end
+  end
 
   // Fetch the exit path while the last bundle of the final iteration replays, so the exit costs
   // no bubble. A one-bundle loop starts it on its loop-back into the final iteration.
-  assign prefetch = !prefetched && exit_eval.next_pc != lbuf_start &&
+  assign prefetch = !prefetched && !exit_at_start &&
       ((proceed && lbuf_index + LBUF_IDX_W'(1) == lbuf_last_index) ||
        (replay && enter && lbuf_last_index == '0));
 
@@ -377,18 +447,31 @@ module cas_align
   // already taken. A loop of no trips skips to END inside the queue instead. The fetcher itself
   // takes the new loop into account for the window it reads in this cycle.
   loop_result_t                   first_back;
-  logic         [     ADDR_W-1:2] body_last;
-  logic         [LINE_ADDR_W-1:0] end_line;
   logic         [  SYL_CNT_W-1:0] end_last;
   logic         [QUEUE_AHEAD-1:0] end_seen;
   logic         [QUEUE_AHEAD-1:0] skip_seen;
   logic         [QUEUE_AHEAD-1:0] uncut_seen;
   logic                           setup_emit;
 
-  assign first_back = loop_back(loops_next, setup_end);
-  assign body_last  = setup_end[ADDR_W-1:2] - (ADDR_W - 2)'(1);
-  assign end_line   = body_last[ADDR_W-1:5];
-  assign end_last   = SYL_CNT_W'(body_last[4:2]) + SYL_CNT_W'(1);
+  // Used only for a setup, whose loops_next is loops_setup, so the jump and loop decodes stay
+  // off it
+  loop_set_t        loops_setup;
+  logic [LOOPS-1:0] first_hit;
+
+  always_comb begin
+    loops_setup             = loops_eff;
+    loops_setup[setup_loop] = setup_reg;
+    for (int n = 0; n < LOOPS; n++) begin
+      if (setup_loop == 1'(n)) begin
+        first_hit[n] = setup_reg.active;
+      end else begin
+        first_hit[n] = loops_eff[n].active && loops_eff[n].end_pc == setup_end;
+      end
+    end
+  end
+
+  assign first_back = loop_back_hit(loops_setup, first_hit, setup_end);
+  assign end_last   = setup_end[4:2] == '0 ? SYL_CNT_W'(LINE_SYL) : SYL_CNT_W'(setup_end[4:2]);
   assign setup_emit = emit && !replay && (is_loopi || is_loopr);
 
   // Spans left after this bundle; the span it ends in keeps its old first syllable
@@ -396,8 +479,9 @@ module cas_align
     for (int k = 0; k < QUEUE_AHEAD; k++) begin
       logic kept;
       kept = ahead_valid[k] && AHEAD_IDX_W'(k) >= AHEAD_IDX_W'(used_follow != '0);
-      end_seen[k] = kept && ahead[k].line == end_line && ahead[k].last >= end_last &&
-          SYL_CNT_W'(ahead[k].first) < end_last;
+      end_seen[k] = kept && ahead[k].last >= end_last && SYL_CNT_W'(ahead[k].first) < end_last &&
+          (setup_end[4:2] == '0 ? line_follows(ahead[k].line, setup_end[ADDR_W-1:5]) :
+           ahead[k].line == setup_end[ADDR_W-1:5]);
       skip_seen[k] = kept && ahead[k].line == setup_end[ADDR_W-1:5] &&
           ahead[k].first <= setup_end[4:2] && ahead[k].last > SYL_CNT_W'(setup_end[4:2]);
       uncut_seen[k] = kept && ahead[k].line == setup_end[ADDR_W-1:5] &&
@@ -412,8 +496,8 @@ module cas_align
   logic [ADDR_W-1:0] followed_to_q;
   logic              followed;
 
-  assign followed = setup_emit && jump_now && followed_q && followed_from_q == fallthrough &&
-      followed_to_q == setup_end;
+  assign followed = setup_emit && jump_now && followed_q &&
+      pc_reaches(followed_from_q, src_pc, src_nsyl) && followed_to_q == setup_end;
 
   always_comb begin
     trim      = 1'b0;
@@ -494,7 +578,7 @@ module cas_align
         restart_suppress = 1'b1;
       end else if (emit && jump_now && uncut) begin
         restart         = 1'b1;
-        restart_pc      = {setup_end[ADDR_W-1:5] + (ADDR_W - 5)'(1), 5'b0};
+        restart_pc      = {setup_line_next, 5'b0};
         restart_aligned = 1'b0;
         restart_loops   = loops_next;
         restart_moved   = next_moved;

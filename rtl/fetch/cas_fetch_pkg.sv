@@ -35,6 +35,40 @@ package cas_fetch_pkg;
     logic [SYL_CNT_W-1:0]   last;
   } fq_span_t;
 
+  // Whether line is exactly one past base, from the bits that differ and without a carry chain.
+  // The bits that differ must be a low run, of ones in base and zeros in line except at its top.
+  function automatic logic line_follows(logic [LINE_ADDR_W-1:0] base,
+                                        logic [LINE_ADDR_W-1:0] line);
+    logic [LINE_ADDR_W-1:0] differ;
+    logic                   follows;
+    differ  = base ^ line;
+    follows = differ[0];
+    for (int i = 0; i < LINE_ADDR_W - 1; i++) begin
+      if (differ[i+1] && !differ[i]) begin
+        follows = 1'b0;
+      end
+      if (differ[i] && differ[i+1] && !(base[i] && !line[i])) begin
+        follows = 1'b0;
+      end
+      if (differ[i] && !differ[i+1] && !(!base[i] && line[i])) begin
+        follows = 1'b0;
+      end
+    end
+    return follows;
+  endfunction
+
+  // Whether pc is exactly from plus length words, with the line compares off the length
+  function automatic logic pc_reaches(logic [ADDR_W-1:0] pc, logic [ADDR_W-1:0] from,
+                                      logic [2:0] length);
+    logic [3:0] low;
+    logic       same_line;
+    logic       next_line;
+    low       = {1'b0, from[4:2]} + {1'b0, length};
+    same_line = pc[ADDR_W-1:5] == from[ADDR_W-1:5];
+    next_line = line_follows(from[ADDR_W-1:5], pc[ADDR_W-1:5]);
+    return pc[1:0] == from[1:0] && pc[4:2] == low[2:0] && (low[3] ? next_line : same_line);
+  endfunction
+
   // --------------------------------------------------------------------------
   // Loop buffer
   // --------------------------------------------------------------------------
@@ -162,6 +196,17 @@ package cas_fetch_pkg;
 
   // Loop-back of a bundle whose fall-through is known, loop 1 first
   function automatic loop_result_t loop_back(loop_set_t loops, logic [ADDR_W-1:0] fallthrough);
+    logic [LOOPS-1:0] hit;
+    for (int n = 0; n < LOOPS; n++) begin
+      hit[n] = loops[n].active && loops[n].end_pc == fallthrough;
+    end
+    return loop_back_hit(loops, hit, fallthrough);
+  endfunction
+
+  // The same with the END compares made by the caller, which can then take them off a late
+  // fall-through
+  function automatic loop_result_t loop_back_hit(loop_set_t loops, logic [LOOPS-1:0] hit,
+                                                 logic [ADDR_W-1:0] fallthrough);
     loop_result_t result;
     logic         hit1;
     logic         hit0;
@@ -173,8 +218,8 @@ package cas_fetch_pkg;
     result.moved   = '0;
     result.next_pc = fallthrough;
     result.cut_pc  = fallthrough;
-    hit1           = loops[1].active && loops[1].end_pc == fallthrough;
-    hit0           = loops[0].active && loops[0].end_pc == fallthrough;
+    hit1           = hit[1];
+    hit0           = hit[0];
     back1          = 1'b0;
     back0          = 1'b0;
     if (hit1) begin
@@ -208,6 +253,12 @@ package cas_fetch_pkg;
     logic                                 later;
     logic                                 back_a;
     logic                                 back_b;
+    loop_reg_t    [LOOPS-1:0]             advanced;
+    logic         [LOOPS-1:0]             goes_back;
+    // Both loops are advanced before the order is known, which then only selects
+    for (int n = 0; n < LOOPS; n++) begin
+      advanced[n] = loop_advance(loops[n], goes_back[n]);
+    end
     result.loops   = loops;
     result.back    = 1'b0;
     result.skip    = 1'b0;
@@ -231,7 +282,8 @@ package cas_fetch_pkg;
         result.next_pc = loops[first].end_pc;
         result.cut_pc  = loops[first].start_pc;
       end else begin
-        result.loops[first] = loop_advance(loops[first], back_a);
+        result.loops[first] = advanced[first];
+        back_a              = goes_back[first];
         result.moved[first] = 1'b1;
         if (back_a) begin
           result.back    = 1'b1;
@@ -243,7 +295,8 @@ package cas_fetch_pkg;
           result.next_pc = loops[later].end_pc;
           result.cut_pc  = loops[later].start_pc;
         end else if (event_in[later]) begin
-          result.loops[later] = loop_advance(loops[later], back_b);
+          result.loops[later] = advanced[later];
+          back_b              = goes_back[later];
           result.moved[later] = 1'b1;
           if (back_b) begin
             result.back    = 1'b1;
