@@ -359,6 +359,20 @@ already taken, so the exit and the tail mask are predicted exactly from then
 on. The line fetcher goes round a pending loop at most three times before it
 waits for the count.
 
+The paths from the queue head and from the arriving ITCM data through the
+align stage into the loop registers, the line fetcher's ``pc`` and the queue
+entries are the longest of the core, and the align stage is arranged for
+them. The queue keeps its head as a one-hot select, and the selects of the two
+head views (a queued entry or a line arriving from F2) are registered from
+the next count and head, so no pointer decode or count compare precedes the
+wide view multiplexers. A flush empties the queue through its count alone.
+The first scalar syllable of the window is picked before the stop bits are
+known, and the bundle length only decides whether it belongs to the bundle.
+The fall-through and setup END addresses are carry-select sums, whose upper
+parts are incremented beside the stop-bit scan, and the loop-back and exit
+evaluations compare every END with the address after every bundle length, so
+that the stop bits only select a result. None of this changes a cycle count.
+
 The loop buffer holds 64 bundles in one 64x256 macro. Each entry holds the
 syllables, the syllable count and a last-entry bit. The first bundle of the
 loop is kept in a head register, so the first loop-back never waits for the
