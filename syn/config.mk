@@ -62,8 +62,9 @@ export SETUP_SLACK_MARGIN = 150
 
 # Hold is repaired to 30 ps above zero at CTS and after global routing,
 # because detailed routing took up to 20 ps of hold slack at the DTCM macro
-# inputs (BC corner) in a full build M layout.
-export HOLD_SLACK_MARGIN = 30
+# inputs (BC corner) in a full build M layout. Build N takes 50 ps, because
+# there it took up to 33 ps at the same inputs.
+export HOLD_SLACK_MARGIN = $(if $(filter n,$(CAS_BUILD)),50,30)
 
 # ----------------------------------------------------------------------------
 # Sign-off figures

@@ -6,12 +6,13 @@ cycle to a scalar slot, two load-store slots and two 128-bit vector slots. The
 core has its own instruction and data TCMs, an MPU and a host port, and runs
 at a target clock of 307.2 MHz.
 
-This is release 1.0. The features below work in both builds unless a build is
-named, every figure under "Measured results" names the make target that
-measured it, and what is missed or untested is listed under "Known issues".
-Build M has a 128 KiB DTCM, the turbo instructions and an AXI4 system master.
-Build N has a 64 KiB DTCM and an AHB5 master, and takes the turbo instructions
-as illegal.
+This is release 1.0 with two instructions of later work, the Viterbi
+add-compare-select VVACS and the radix-4 FFT butterfly VFFT4. The features
+below work in both builds unless a build is named, every figure under
+"Measured results" names the make target that measured it, and what is missed
+or untested is listed under "Known issues". Build M has a 128 KiB DTCM, the
+turbo instructions and an AXI4 system master. Build N has a 64 KiB DTCM and an
+AHB5 master, and takes the turbo instructions as illegal.
 
 ## Block diagram
 
@@ -24,8 +25,9 @@ as illegal.
               | 8 banks   |     cas_fetch  ITCM, align, loops, loop buffer |   |
               | arbiter   |     cas_decode steer, scoreboard, bypass,      |   |
               |   ^       |                commit, register files          |   |
-              |   |       |     cas_scalar   | cas_v0 MAC, ALU, ext, VVACS |   |
-              |   |       |     cas_lsu x2   | cas_v1 ALU, permute, pack,  |   |
+              |   |       |     cas_scalar   | cas_v0 MAC, ALU, ext, VVACS,|   |
+              |   |       |     cas_lsu x2   |        VFFT4                |   |
+              |   |       |                  | cas_v1 ALU, permute, pack,  |   |
               |   |       |                  |        ACS                  |   |
               |   |       +------------------------------------------------+   |
               |   +------ cas_dma: 4 channels, read pool, write staging --+--> |--> m_axi_* (M)
@@ -47,6 +49,11 @@ as illegal.
   pairs, rounding shifts with saturation, vector ALU, turbo extrinsic (build
   M only), and the Viterbi add-compare-select VVACS for the tail-biting
   convolutional code of rate 1/3 and constraint length 7, one a cycle.
+- VFFT4 in V0: four radix-4 decimation-in-frequency butterflies a cycle on
+  complex lane pairs, forward or inverse, with a rounding shift of 0 to 3 and
+  saturation, writing two of the four outputs to a register pair. The
+  128-point forward and inverse FFT kernels of ISA section 10.4 run on it with
+  VCMULR twiddles and V1 interleaves.
 - V1: vector ALU, shuffles, soft-bit pack to 8, 6 and 4 bits and unpack,
   turbo forward and backward ACS (build M only).
 - Two address generators with post-increment, circular and bit-reversed
@@ -92,9 +99,9 @@ make lint test elab formal mutants-ci coverage
 ```
 
 `make lint` runs Verilator and slang on both builds. `make test` builds every
-bench once with coverage instrumentation and runs the turbo and Viterbi model
-checks and every unit and top-level test in `dv/tests.list`, longest first by
-`dv/test_times.tsv` where it lists them. `make elab` checks both builds, and
+bench once with coverage instrumentation, through a compiler cache in the
+build folder, and runs the turbo, Viterbi and FFT model checks and every unit
+and top-level test in `dv/tests.list`, longest first by `dv/test_times.tsv`. `make elab` checks both builds, and
 each unit alone with its build's parameters, for latches, loops,
 undriven or multiply driven nets and undriven output bits. `make formal` runs
 the proofs in `formal/`, and `make mutants-ci` runs the live rows of
@@ -127,6 +134,8 @@ the customer's targets.
 | Viterbi decode kernel, tail-biting code of rate 1/3, K = 7, ACS loop | none given (ISA section 10.3 states four cycles a trellis step) | 4.000 cycles a step in both builds, decisions and decoded bits bit-exact with the fixed-point model, every clean full-scale block passing its CRC; 4.102 cycles a step under host load on the DTCM | `test` (`viterbi_kernel_mpdcch`, `viterbi_kernel_npdcch`, `viterbi_kernel_clean`, `viterbi_kernel_load` and their `_n_` versions) |
 | Viterbi decode of one control block (passes, best state, traceback) | none given | 18.8 to 23.6 cycles a decoded bit (K = 45 over two passes to K = 31 over three) | `test` (same tests) |
 | VVACS back to back in the kernel's slot schedule | none given (ISA section 10.3 states one a cycle) | 8 steps in 33 bundles and 33 cycles (both builds) | `test` (`top_vvacs_timing`, `top_n_vvacs_timing`) |
+| FFT kernel, 128 points, forward and inverse | none given (ISA section 10.4 states 200 bundles with no stall) | 200 cycles a transform in both builds and both directions, and 216 to 224 under host load on the DTCM; every output bit-exact with the fixed-point model, within 7.1 LSB of a floating-point FFT at the kernel's scaling (worst 2.069 LSB) and STICKY clear | `test` (`fft_kernel_random`, `fft_kernel_tone`, `fft_kernel_full_scale`, `fft_kernel_round_trip`, `fft_kernel_load` and their `_n_` versions) |
+| FFT round trip, inverse of the forward transform | none given (ISA section 10.4.7 bounds it by 10.7 LSB of the input divided by 512) | worst 1.327 LSB | `test` (`fft_kernel_round_trip`, `fft_kernel_n_round_trip`) |
 | Fixed-point turbo loss at FER 0.01, rate 1/3, 8 half-iterations | within 0.3 dB | below 0.3 dB at 90 percent confidence (reduced run) | `test` (`dv/turbo/model/check_model.py`) |
 
 The full FER sweep (`dv/turbo/model/turbo_float.py --full`, outside CI, 10,000
@@ -136,43 +145,46 @@ one at FER 0.01.
 `make formal` proves the DTCM wait bound (k-induction), MPU containment, the
 MPU's registered answer to the DMA and the loop-counter sequencing, 18 of 18
 checks. In the last full run of `.ci/run` (on a clean clone with an empty
-`HOME`), `make test` passed 264 tests, with the 7 known failures listed in
-`dv/known_failures.txt`, and the turbo and Viterbi model checks.
-`make mutants-ci` killed 44 of its 45 live rows, and the 45th, M018, had
-been left behind by a moved line. With the line number followed, M018 was
-killed on its own. `make coverage` first stopped on two waivers whose lines
-had moved. With them followed, the report of that run's data gave 99.1
-percent of the RTL's lines and 98.3 percent of its branches against a 90
-percent target, with all 340 cover bins hit. The bound checkers of `rtl/chk`
-run in every top-level test. `make test` took 1,691 s of that run's 55
-minutes on a machine shared with layout runs, so the run time of `.ci/run`
-alone was not measured.
+`HOME`), `make test` passed 308 tests, with the 7 known failures listed in
+`dv/known_failures.txt`, and the turbo, Viterbi and FFT model checks.
+`make mutants-ci` killed all 51 of its live rows. `make coverage`
+reported 99.3 percent of the RTL's lines and 98.2 percent of its
+branches against a 90 percent target, with all 424 cover bins hit. The bound
+checkers of `rtl/chk` run in every top-level test.
 
-`make synth` maps build M with the DMA to 231,170 cells (108,427 um2 with the
-SRAM macros) and build N to 226,553 cells (107,746 um2) at the slow corner.
-Timed with ideal clocks and wires by fan-out, before any buffering, the worst
-setup slack is -438 ps in build M, from the fetch queue's head to the fetch
-line's loop registers, and -664 ps in build N, from the fetch queue's head to
-the fetch line's `pc`. The synthesis estimate of the layout (wires, clock
-tree and port buffers) puts the same netlists at +105 ps and +93 ps. Only a
-routed layout is sign-off. `make equiv-synth`
-proved the synthesized netlist of each build equal to its RTL before VVACS,
-in 2,288 s (build M) and 2,901 s (build N), and was not run again on the
-present RTL.
+On 8 cores `.ci/run` took 22 min 20 s in that run (`make test` 765 s,
+`make mutants-ci` 450 s, `make formal` 92 s), against 41 min 50 s
+before the compiler cache, the fixed grouping of the generated C++, the
+recorded test times and the merged kernel benches (an idle machine, at the
+landing before VFFT4). The run shared the machine with two of the
+layout runs and one equivalence proof below, and the figure of an idle
+machine was not measured. An earlier run of this session, before the
+kernel benches were merged and with 45 live mutant rows, took 28 min 38 s
+at a load average of about 19.
+
+`make synth` maps build M to 237,564 cells (109,538 um2 with the SRAM macros)
+and build N to 232,126 cells (108,794 um2) at the slow corner. Timed with
+ideal clocks and wires by fan-out, before any buffering, the worst setup
+slack is -258 ps in build M, from the scalar operand registers of decode into
+the V0 multiplier, and -508 ps in build N, from the align stage's output
+register to the fetch line's loop registers. The synthesis estimate of the
+layout (wires, clock tree and port buffers) puts the same netlists at +54 ps
+and +6 ps. `make equiv-synth` proved each synthesized netlist equal to its
+RTL in @EQSYNM@ s (build M) and @EQSYNN@ s (build N).
 
 `make gate-test` runs the top-level test `smoke` on each build's synthesized
 netlist, once for each SRAM fill seed of `GATE_SEEDS` (1, 2 and 3 by
 default), and `make gate-reset` finds `host_irq`, `halted`, `fault`,
 `fault_addr`, `fault_synd` and every valid and ready of the host port and the
-system master known after a reset from X. Both pass in both builds on the netlists of the present RTL,
-`make gate-test` with all three fill seeds. In `make gate-test` the SRAM
-models start with random words, as SRAM does at power-up, because the fetch
-unit scans a whole two-line ITCM window for a loop of no trips, and unwritten
-words past the program carried X into the fetch PC in the gate-level run.
-`make gate-reset` starts them at X. The top-level random tests fill the ITCM
-beyond the program and the DTCM the program leaves unused with random words
-and compare the whole DTCM with the model, and no effect of a word that is
-never committed has been seen.
+system master known after a reset from X. Both pass in both builds on the
+netlists of the present RTL, `make gate-test` with all three fill seeds. In
+`make gate-test` the SRAM models start with random words, as SRAM does at
+power-up, because the fetch unit scans a whole two-line ITCM window for a
+loop of no trips, and unwritten words past the program carried X into the
+fetch PC in the gate-level run. `make gate-reset` starts them at X. The
+top-level random tests fill the ITCM beyond the program and the DTCM the
+program leaves unused with random words and compare the whole DTCM with the
+model, and no effect of a word that is never committed has been seen.
 
 Each build is laid out whole, with all 27 SRAM macros, by `make pnr
 FLOW_BUILD=m` or `make pnr FLOW_BUILD=n`, from one flow configuration
@@ -182,11 +194,20 @@ minimum. Once the clock tree is built, the delays count from the clock at a
 register of median latency (`syn/time_ports.tcl`). The macros are placed by
 `syn/macros.tcl`, the ITCM and the loop buffer on the west edge beside fetch,
 the DTCM banks in two rows on the east edge around the arbiter and the
-load-store path, and the DMA pools on the south edge between them. A layout
-passes when every net is routed, no DRC violation is left after routing, every
-port but the clock has a minimum and a maximum delay, and setup and hold are
-met at both corners (WC and BC). `make equiv` proves the routed netlist equal
-to the RTL from any power-up state.
+load-store path, and the DMA pools on the south edge between them. Setup is
+repaired to 150 ps above zero after the clock tree and after global routing.
+A layout passes when every net is routed, no DRC violation is left after
+routing, every port but the clock has a minimum and a maximum delay, and
+setup and hold are met at both corners (WC and BC). `make equiv` proves the
+routed netlist equal to the RTL from any power-up state. The results on the
+present RTL are listed below.
+
+| Build | Cells after routing | Area (um2) | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) | Unrouted nets | DRC violations | Layout | Equivalence |
+|---|---|---|---|---|---|---|---|---|---|---|
+@LAYOUTROWS@
+
+Cells after routing count the hold and port buffers but no filler or tap
+cells, and the area includes the SRAM macros. @LAYOUTNOTE@
 
 ## Known issues
 
@@ -204,44 +225,17 @@ The known issues are listed below, one line each with its reason.
 - A system slave that never accepts a request keeps the DMA's `pending`
   high. An MPU write then waits, and only a block reset releases the channel,
   as the interface specification (section 4.7) states.
-- Layout at 307.2 MHz is not signed off. Under the derived port budgets,
-  `cas_v0`, `cas_v1`, `cas_mpu`, `cas_scalar`, `cas_sync` and both bridges
-  pass, and `cas_decode` (-61.0 ps M, -77.4 ps N), `cas_lsu` (-229.8 ps,
-  -478.5 ps), `cas_dtcm` M (-146.4 ps), `cas_sys` (-32.3 ps, -52.7 ps),
-  `cas_fetch` M (-49.8 ps) and `cas_dma` (-53.5 ps, -21.7 ps) miss setup at
-  the slow corner, on paths from an input port to an output port (for
-  example `s_result` to `loop_commit` in `cas_decode`, `dma_rb.req` to
-  `dma_rb.err` in `cas_dma`, `loop_rb.req` to `loop_rb.err` in `cas_fetch`).
-  Every register-to-register path meets the clock. The derivation gives a
-  unit in the middle of a chain no time for its own port buffers and wires,
-  because the whole-build timing has neither, keeps the reset's 40 percent
-  while the outputs it gates are split, and splits a unit shared by the two
-  builds once for both. `cas_dtcm` N and `cas_fetch` N have not been laid
-  out under these budgets, and the routed proofs of `cas_decode` and
-  `cas_fetch` M had not finished. The fetch–decode loop (`fb`,
-  `count_reg`, `count_final`) also needs a register at the align stage.
-- `make budgets-check` fails in both builds on the present RTL. No
-  connection is over the period, but 807 port bits (build M) and 761 (build
-  N) have a split less than 150 ps inside their window. The worst is the
-  operand bus from `cas_decode` to `cas_v0`, whose required time VVACS moved
-  from 2,891 ps to 1,624 ps against a split at 2,393 ps, and in build N ten
-  bits of it that VVACS now times are budgeted as untimed. The budgets were
-  derived on the RTL before VVACS and were not derived again.
-- `cas_fetch` gets different budgets in the two builds, so its two
-  netlists now differ (29,020 and 29,086 cells) and need a layout each.
-- The `cas_v0` N layout timed ten bits of its operand input that VVACS now
-  uses with an input delay of 0, so its pass is optimistic on those bits,
-  and every layout has ports whose untimed maximum delay of 0 lies below the
-  5 percent minimum.
-- `make equiv-synth` ran on the netlists of the RTL before VVACS and was not
-  run on the present RTL.
-- No test checks directly that the two decision halfword stores of the
-  Viterbi kernel merge into one DTCM write. Only the kernel's cycle count
-  and `top_vvacs_timing` would show a split write as a stall.
-- At synthesis the fetch unit's paths to its loop registers and its `pc`
-  miss the clock by up to 438 ps (build M) and 664 ps (build N) with ideal
-  clocks and wires by fan-out, although the layout estimate meets it.
-- The loop overhead target is missed by one cycle in the first-run cases of
+- At synthesis the fetch unit's paths from the queue's head and the line's
+  `f2_pc` through the align stage to the line's loop registers, its `pc`
+  and the queue entries miss the clock by up to 458 ps (build M) and 555 ps
+  (build N) with ideal clocks and wires by fan-out. @FETCHNOTE@
+  Restructuring the align stage (carry-select address sums, one-hot queue
+  head, scalar predecode ahead of the stop bits, compares of every END
+  against every bundle length) shortened them by 124 ps (M) and 115 ps (N)
+  at best with identical cycle behaviour, short of what removes them, and is
+  not in the design. A register at the align stage would, at the cost of
+  the zero-overhead loop timing of ISA section 10.1.
+@LAYOUTISSUE@- The loop overhead target is missed by one cycle in the first-run cases of
   a count of 0 listed above, so `top_loop_sweep_strict` and
   `top_n_loop_sweep_strict` and five grid tests of the fetch bench are known
   failures. Two attempts were made at each.
@@ -260,5 +254,21 @@ The known issues are listed below, one line each with its reason.
   loop. The kernel's NumPy model and the VVACS of the ISA model are written
   from the same specification section, so a misreading shared by both is
   caught only by the CRC of the clean blocks.
+- The FFT kernels, their NumPy model, the VFFT4 of the ISA model and the
+  RTL are all written from ISA section 6.7, so a misreading shared by all is
+  caught only by the comparison with the floating-point FFT. The error bound
+  of ISA section 10.4.7 (7.1 LSB) is loose against the 2 LSB seen, the round
+  trip keeps only about 7 bits of each input part, and the kernels are
+  straight-line code for one DTCM layout that runs with no interrupt, DMA
+  transfer or debug halt.
+- VFFT4 is issued by the random bundle generator only in `top_vfft4_random*`
+  and `top_n_vfft4_random*`, whose VFFT4 shares are set by plusargs. The
+  older random tests keep their programs and issue none. No test holds a
+  VFFT4 in EX3 behind a DTCM refusal.
+- The Viterbi and FFT kernel tests run without the turbo kernel's check that
+  the host port refuses transfers during reset.
+- The DMA testbench compiles into one C++ function of about 78,000 lines, so
+  the two DMA benches take about 160 s each to build and the compiler cache
+  does not shorten that on a clean clone.
 - The mutant row M049 (VMUL marked as a sticky writer) survives and is waived
   with its reason in `mutants/README.rst`.
