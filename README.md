@@ -170,7 +170,7 @@ the V0 multiplier, and -508 ps in build N, from the align stage's output
 register to the fetch line's loop registers. The synthesis estimate of the
 layout (wires, clock tree and port buffers) puts the same netlists at +54 ps
 and +6 ps. `make equiv-synth` proved each synthesized netlist equal to its
-RTL in @EQSYNM@ s (build M) and @EQSYNN@ s (build N).
+RTL in 1,378 s (build M) and 654 s (build N).
 
 `make gate-test` runs the top-level test `smoke` on each build's synthesized
 netlist, once for each SRAM fill seed of `GATE_SEEDS` (1, 2 and 3 by
@@ -195,19 +195,34 @@ register of median latency (`syn/time_ports.tcl`). The macros are placed by
 `syn/macros.tcl`, the ITCM and the loop buffer on the west edge beside fetch,
 the DTCM banks in two rows on the east edge around the arbiter and the
 load-store path, and the DMA pools on the south edge between them. Setup is
-repaired to 150 ps above zero after the clock tree and after global routing.
-A layout passes when every net is routed, no DRC violation is left after
-routing, every port but the clock has a minimum and a maximum delay, and
-setup and hold are met at both corners (WC and BC). `make equiv` proves the
-routed netlist equal to the RTL from any power-up state. The results on the
-present RTL are listed below.
+repaired to 150 ps above zero after the clock tree and after global routing,
+and hold to 30 ps (50 ps in build N). A layout passes when every net is
+routed, no DRC violation is left after routing, every port but the clock has a
+minimum and a maximum delay, and setup and hold are met at both corners (WC
+and BC). `make equiv` proves the routed netlist equal to the RTL from any
+power-up state. The results on the present RTL are listed below.
 
 | Build | Cells after routing | Area (um2) | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) | Unrouted nets | DRC violations | Layout | Equivalence |
 |---|---|---|---|---|---|---|---|---|---|---|
-@LAYOUTROWS@
+| M | 326,232 | 118,195 | +264.1 | +85.6 | +398.8 | +11.0 | 0 | 0 | passed | proved (1,287 s) |
+| N | 348,541 | 119,433 | +211.0 | +86.9 | +398.3 | +15.4 | 0 | 0 | passed | proved (1,206 s) |
 
 Cells after routing count the hold and port buffers but no filler or tap
-cells, and the area includes the SRAM macros. @LAYOUTNOTE@
+cells, and the area includes the SRAM macros. The worst setup path of build M
+runs from `rst_n` to `s_axi_arready`, through the port budgets alone. Build
+N's runs from the ITCM macro select through the align stage to the fetch
+line's loop registers. The final reports hold 83 (M) and 92 (N) pins whose
+slew passes the library's 320 ps limit, which the check does not judge, and
+timing on them relies on the tables being extended past their range.
+
+Earlier layouts of this work are listed for the record. Before the align stage
+and the fetch queue were arranged for their long paths (Cascais-DSP
+Microarchitecture, section 3), build M missed setup at WC by 112.0 ps and,
+with the 150 ps setup repair margin, by 106.8 ps, on the path from the fetch
+queue's head through the align stage to the queue entries, while build N met
+setup by 103.9 ps and 199.6 ps. With the present RTL, build N first missed
+hold at BC by 2.7 ps at a DTCM macro input with a 30 ps hold repair margin,
+which is now 50 ps in build N.
 
 ## Known issues
 
@@ -225,17 +240,20 @@ The known issues are listed below, one line each with its reason.
 - A system slave that never accepts a request keeps the DMA's `pending`
   high. An MPU write then waits, and only a block reset releases the channel,
   as the interface specification (section 4.7) states.
-- At synthesis the fetch unit's paths from the queue's head and the line's
-  `f2_pc` through the align stage to the line's loop registers, its `pc`
-  and the queue entries miss the clock by up to 458 ps (build M) and 555 ps
-  (build N) with ideal clocks and wires by fan-out. @FETCHNOTE@
-  Restructuring the align stage (carry-select address sums, one-hot queue
-  head, scalar predecode ahead of the stop bits, compares of every END
-  against every bundle length) shortened them by 124 ps (M) and 115 ps (N)
-  at best with identical cycle behaviour, short of what removes them, and is
-  not in the design. A register at the align stage would, at the cost of
-  the zero-overhead loop timing of ISA section 10.1.
-@LAYOUTISSUE@- The loop overhead target is missed by one cycle in the first-run cases of
+- At synthesis, timed with ideal clocks and wires by fan-out, the fetch
+  unit's paths from the align stage's output register through the loop
+  evaluation to the fetch line's loop registers miss the clock by up to
+  508 ps in build N, and build M's worst path (-258 ps) runs into the V0
+  multiplier. Both layouts meet the clock after repair. A further
+  restructuring of the fetch decisions (worked out for both values of a
+  pending loop count, or a registered reload select in the line fetcher)
+  was not tried.
+- In both layouts the DTCM bank write data meets hold at the BC corner by
+  only 11.0 ps (M) and 15.4 ps (N), after hold repair margins of 30 ps and
+  50 ps, because detailed routing takes 20 to 33 ps of hold slack at those
+  macro inputs. The final reports also hold 83 (M) and 92 (N) pins past the
+  library's 320 ps slew limit, which the layout check does not judge.
+- The loop overhead target is missed by one cycle in the first-run cases of
   a count of 0 listed above, so `top_loop_sweep_strict` and
   `top_n_loop_sweep_strict` and five grid tests of the fetch bench are known
   failures. Two attempts were made at each.
