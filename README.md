@@ -152,15 +152,14 @@ reported 99.3 percent of the RTL's lines and 98.2 percent of its
 branches against a 90 percent target, with all 424 cover bins hit. The bound
 checkers of `rtl/chk` run in every top-level test.
 
-On 8 cores `.ci/run` took 22 min 20 s in that run (`make test` 765 s,
-`make mutants-ci` 450 s, `make formal` 92 s), against 41 min 50 s
-before the compiler cache, the fixed grouping of the generated C++, the
-recorded test times and the merged kernel benches (an idle machine, at the
-landing before VFFT4). The run shared the machine with two of the
-layout runs and one equivalence proof below, and the figure of an idle
-machine was not measured. An earlier run of this session, before the
-kernel benches were merged and with 45 live mutant rows, took 28 min 38 s
-at a load average of about 19.
+On 8 cores `.ci/run` took 22 min 20 s in that run (`make test` 765 s, `make
+mutants-ci` 450 s, `make formal` 92 s), against 41 min 50 s before the
+compiler cache, the fixed grouping of the generated C++, the recorded test
+times and the merged kernel benches (an idle machine, at the landing before
+VFFT4). The run shared the machine with two of the layout runs and one
+equivalence proof below, and the figure of an idle machine was not measured.
+An earlier run, before the kernel benches were merged and with 45 live mutant
+rows, took 28 min 38 s at a load average of about 19.
 
 `make synth` maps build M to 237,564 cells (109,538 um2 with the SRAM macros)
 and build N to 232,126 cells (108,794 um2) at the slow corner. Timed with
