@@ -534,14 +534,7 @@ package cas_decode_tb_gen_pkg;
         emit('{enc_u(S_MOVI, i, rnd(0, 65535))});
         emit('{enc_u(S_MOVHI, i, rnd(0, 65535))});
       end
-      emit('{enc_u(S_MOVI, R_PTR0, 16'h0400)});
-      for (int i = 0; i < 24; i++) begin
-        emit('{enc_u(S_MOVI, 9, rnd(0, 131071))});
-        emit('{enc_v(CLS_V0, V_BCAST, 24, 9, 0, 0, 0), enc_m(LS_VLD, i, R_PTR0, 0, 1, 0)});
-        emit('{enc_v(CLS_V1, V_ADD, i, i, 24, 0, 0)});
-      end
-      emit('{enc_u(S_MOVI, R_PTR0, 16'h0400)});
-      repeat (3) emit('{enc_r(S_NOP, 0, 0, 0)});
+      fill_vectors();
 
       // Sources of a VVACS, the implied va + 4 included
       pair_case("upper from V1 ALU", '{enc_v(CLS_V1, V_ADD, 6, 20, 21, 0, 0)},
@@ -604,10 +597,8 @@ package cas_decode_tb_gen_pkg;
       return enc_v(CLS_V0, V0_FFT4, vd, va, vb, f4, pred);
     endfunction
 
-    function automatic void fft_program();
-      int unsigned at;
-
-      // Samples in v0 to v23, each lane its own value
+    // v0 to v23 loaded from 0x0400 and offset lane by lane, with R_PTR0 back at 0x0400
+    function automatic void fill_vectors();
       emit('{enc_u(S_MOVI, R_PTR0, 16'h0400)});
       for (int i = 0; i < 24; i++) begin
         emit('{enc_u(S_MOVI, 9, rnd(0, 131071))});
@@ -616,6 +607,13 @@ package cas_decode_tb_gen_pkg;
       end
       emit('{enc_u(S_MOVI, R_PTR0, 16'h0400)});
       repeat (3) emit('{enc_r(S_NOP, 0, 0, 0)});
+    endfunction
+
+    function automatic void fft_program();
+      int unsigned at;
+
+      // Samples in v0 to v23, each lane its own value
+      fill_vectors();
 
       // Each of the four sources
       pair_case("x0 from V1 ALU", '{enc_v(CLS_V1, V_ADD, 4, 20, 21, 0, 0)},
