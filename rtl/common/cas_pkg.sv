@@ -281,6 +281,19 @@ package cas_pkg;
   localparam logic [5:0] LS_SW    = 6'h0A;
   localparam logic [5:0] LS_SD    = 6'h0B;
   localparam logic [5:0] LS_VST   = 6'h0C;
+  localparam logic [5:0] LS_VLDQ  = 6'h10;
+  localparam logic [5:0] LS_VSTQ  = 6'h11;
+  localparam logic [5:0] LS_QSETB = 6'h12;
+  localparam logic [5:0] LS_QSETP = 6'h13;
+  localparam logic [5:0] LS_QSETH = 6'h14;
+  localparam logic [5:0] LS_QGETB = 6'h15;
+  localparam logic [5:0] LS_QGETP = 6'h16;
+  localparam logic [5:0] LS_QGETH = 6'h17;
+
+  // QPP engines of the load-store unit
+  localparam int QPP_ENGINES = 2;
+  localparam int QPP_W       = 13;
+  localparam int QPP_ENGINE_BIT = 6;
 
   typedef enum logic [1:0] {
     AM_IMM  = 2'd0,
@@ -330,6 +343,7 @@ package cas_pkg;
   localparam logic [5:0] V0_EXT   = 6'h30;
   localparam logic [5:0] V0_VACS  = 6'h31;
   localparam logic [5:0] V0_FFT4  = 6'h32;
+  localparam logic [5:0] V0_EXTR  = 6'h19;
 
   // V1 permutes, soft bits and ACS
   localparam logic [5:0] V1_ILV   = 6'h20;
@@ -371,7 +385,8 @@ package cas_pkg;
     CAUSE_MMIO_FAULT   = 5'd7,
     CAUSE_TRAP         = 5'd8,
     CAUSE_MPU_CONFLICT = 5'd9,
-    CAUSE_NEST_FAULT   = 5'd10
+    CAUSE_NEST_FAULT   = 5'd10,
+    CAUSE_QPP_FAULT    = 5'd11
   } cause_e;
 
   // --------------------------------------------------------------------------
