@@ -17,6 +17,7 @@ module cas_dec_ls
   logic   [4:0] f_ri;
   logic         f_cimm;
   logic   [2:0] f_pred;
+  logic   [4:0] f_rs2;
 
   assign opcode  = syl[27:22];
   assign f_rt    = syl[21:17];
@@ -25,6 +26,7 @@ module cas_dec_ls
   assign f_ri    = syl[9:5];
   assign f_cimm  = syl[4];
   assign f_pred  = syl[2:0];
+  assign f_rs2   = syl[11:7];
 
   // --------------------------------------------------------------------------
   // Operation kind
@@ -57,6 +59,51 @@ module cas_dec_ls
       AM_CIRC: mode_ok = !syl[3] && !f_rb[0];
       default: mode_ok = (syl[4:3] == '0);
     endcase
+  end
+
+  // --------------------------------------------------------------------------
+  // QPP syllables, format Q
+  // --------------------------------------------------------------------------
+  logic is_qpp;
+  logic qpp_access;
+  logic qpp_gather;
+  logic qpp_set_base;
+  logic qpp_set_lanes;
+  logic qpp_get_base;
+  logic qpp_get_lanes;
+  logic qpp_ok;
+
+  always_comb begin
+    is_qpp        = 1'b1;
+    qpp_access    = 1'b0;
+    qpp_gather    = 1'b0;
+    qpp_set_base  = 1'b0;
+    qpp_set_lanes = 1'b0;
+    qpp_get_base  = 1'b0;
+    qpp_get_lanes = 1'b0;
+    case (opcode)
+      LS_VLDQ: begin
+        qpp_access = 1'b1;
+        qpp_gather = 1'b1;
+      end
+      LS_VSTQ:            qpp_access = 1'b1;
+      LS_QSETB:           qpp_set_base = 1'b1;
+      LS_QSETP, LS_QSETH: qpp_set_lanes = 1'b1;
+      LS_QGETB:           qpp_get_base = 1'b1;
+      LS_QGETP, LS_QGETH: qpp_get_lanes = 1'b1;
+      default:            is_qpp = 1'b0;
+    endcase
+  end
+
+  // Must-be-zero fields, and an even pair for QGETB
+  always_comb begin
+    case (opcode)
+      LS_VLDQ, LS_VSTQ: qpp_ok = (f_rb == '0) && (f_rs2 == '0);
+      LS_QSETB:         qpp_ok = (f_rt == '0) && (f_pred == '0);
+      LS_QGETB:         qpp_ok = (f_rb == '0) && (f_rs2 == '0) && (f_pred == '0) && !f_rt[0];
+      default:          qpp_ok = (f_rb == '0) && (f_rs2 == '0) && (f_pred == '0);
+    endcase
+    qpp_ok = qpp_ok && (syl[5:3] == '0);
   end
 
   // --------------------------------------------------------------------------
@@ -111,6 +158,22 @@ module cas_dec_ls
     dec.vr_addr[0] = f_rt;
     dec.pr_en[0]   = is_vec;
     dec.pr_addr[0] = f_pred;
+
+    // QPP syllables have no base register. VLDQ reads vt to keep its disabled lanes, as VLD
+    // does, and the readbacks return through the load write-back.
+    if (is_qpp) begin
+      dec.legal      = qpp_ok;
+      dec.sr_en      = '0;
+      dec.sr_en[0]   = qpp_set_base;
+      dec.sr_en[1]   = qpp_set_base;
+      dec.sr_addr[1] = f_rs2;
+      dec.sw_en      = 1'b0;
+      dec.ld_en      = qpp_gather || qpp_get_base || qpp_get_lanes;
+      dec.ld_vec     = qpp_gather || qpp_get_lanes;
+      dec.ld_pair    = qpp_get_base;
+      dec.vr_en[0]   = qpp_access || qpp_set_lanes;
+      dec.pr_en[0]   = qpp_access;
+    end
 
     if (!present) dec = '0;
   end
