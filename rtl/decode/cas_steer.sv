@@ -148,12 +148,37 @@ module cas_steer
   end
 
   // --------------------------------------------------------------------------
+  // QPP rules
+  // --------------------------------------------------------------------------
+  // A gather or scatter takes every bank, so the other slot holds no load or store beside it.
+  // The terms come straight from the steered syllables, in parallel with the slot decoders.
+  logic [1:0] ls_memory;
+  logic [1:0] ls_qpp;
+  logic [1:0] ls_qpp_access;
+  logic [1:0] ls_engine;
+  logic       qpp_conflict;
+
+  always_comb begin
+    for (int l = 0; l < 2; l++) begin
+      logic [5:0] opcode;
+      opcode = slot_syl[SLOT_LS0+l][27:22];
+      ls_memory[l] = slot_present[SLOT_LS0+l] && (opcode < LS_VLDQ);
+      ls_qpp[l] = slot_present[SLOT_LS0+l] && (opcode >= LS_VLDQ) && (opcode <= LS_QGETH);
+      ls_qpp_access[l] = slot_present[SLOT_LS0+l] && (opcode == LS_VLDQ || opcode == LS_VSTQ);
+      ls_engine[l] = slot_syl[SLOT_LS0+l][QPP_ENGINE_BIT];
+    end
+    qpp_conflict = (ls_qpp_access[0] && (ls_memory[1] || ls_qpp_access[1])) ||
+        (ls_qpp_access[1] && ls_memory[0]) || (&ls_qpp && (ls_engine[0] == ls_engine[1]));
+  end
+
+  // --------------------------------------------------------------------------
   // Bundle record
   // --------------------------------------------------------------------------
   logic illegal;
   logic bp_match;
 
-  assign illegal = fb.no_stop || class_bad || slot_overflow || syl_bad || double_write;
+  assign illegal = fb.no_stop || class_bad || slot_overflow || syl_bad || double_write ||
+      qpp_conflict;
 
   always_comb begin
     bp_match = 1'b0;
