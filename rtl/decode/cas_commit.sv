@@ -84,11 +84,11 @@ module cas_commit
   logic   [31:0] fault_tval;
 
   always_comb begin
-    logic [2:0] best_rank;
+    logic [CAUSE_RANK_W-1:0] best_rank;
     fault       = 1'b1;
     fault_cause = CAUSE_NONE;
     fault_tval  = ex2.pc;
-    best_rank   = 3'd7;
+    best_rank   = CAUSE_RANK_NONE;
     if (ex2.fetch_fault) begin
       fault_cause = CAUSE_FETCH_FAULT;
     end else if (ex2.illegal) begin

@@ -158,15 +158,19 @@ package cas_decode_pkg;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Rank of a load-store fault cause, lower is taken first
-  function automatic logic [2:0] ls_cause_rank(input cause_e cause);
+  localparam int CAUSE_RANK_W = 4;
+  localparam logic [CAUSE_RANK_W-1:0] CAUSE_RANK_NONE = '1;
+
+  function automatic logic [CAUSE_RANK_W-1:0] ls_cause_rank(input cause_e cause);
     case (cause)
-      CAUSE_PRIVILEGED:   ls_cause_rank = 3'd0;
-      CAUSE_MISALIGNED:   ls_cause_rank = 3'd1;
-      CAUSE_LOAD_FAULT:   ls_cause_rank = 3'd2;
-      CAUSE_STORE_FAULT:  ls_cause_rank = 3'd3;
-      CAUSE_MMIO_FAULT:   ls_cause_rank = 3'd4;
-      CAUSE_MPU_CONFLICT: ls_cause_rank = 3'd5;
-      default:            ls_cause_rank = 3'd6;
+      CAUSE_PRIVILEGED:   ls_cause_rank = 4'd0;
+      CAUSE_MISALIGNED:   ls_cause_rank = 4'd1;
+      CAUSE_QPP_FAULT:    ls_cause_rank = 4'd2;
+      CAUSE_LOAD_FAULT:   ls_cause_rank = 4'd3;
+      CAUSE_STORE_FAULT:  ls_cause_rank = 4'd4;
+      CAUSE_MMIO_FAULT:   ls_cause_rank = 4'd5;
+      CAUSE_MPU_CONFLICT: ls_cause_rank = 4'd6;
+      default:            ls_cause_rank = 4'd7;
     endcase
   endfunction
 
