@@ -235,6 +235,7 @@ module cas_pipe
   // ==========================================================================
   // EX2
   // ==========================================================================
+  logic ex2_v0_lane_q;
   logic ex2_v1_lane_q;
 
   // --------------------------------------------------------------------------
@@ -342,17 +343,22 @@ module cas_pipe
   always_ff @(posedge clk) begin
     if (rst) begin
       ex2_q         <= '0;
+      ex2_v0_lane_q <= 1'b0;
       ex2_v1_lane_q <= 1'b0;
     end else if (flush) begin
       ex2_q         <= '0;
+      ex2_v0_lane_q <= 1'b0;
       ex2_v1_lane_q <= 1'b0;
     end else if (ex1_adv) begin
       ex2_q <= ex1_q;
       // VEXTR writes nothing when its lane is disabled
+      ex2_v0_lane_q <= (ex1_q.slot[SLOT_V0].op[27:22] != V0_EXTR) ||
+          ex1_mask[0][ex1_q.slot[SLOT_V0].op[5:3]];
       ex2_v1_lane_q <= (ex1_q.slot[SLOT_V1].op[27:22] != V1_EXTR) ||
           v1_mask[ex1_q.slot[SLOT_V1].op[5:3]];
     end else if (ex2_commit) begin
       ex2_q         <= '0;
+      ex2_v0_lane_q <= 1'b0;
       ex2_v1_lane_q <= 1'b0;
     end
   end
@@ -443,7 +449,7 @@ module cas_pipe
       s_write[SW_S].addr = dbg_reg.idx;
       s_write[SW_S].data = dbg_reg.wdata;
     end
-    s_write[SW_V0].we   = ex2_commit && ex2_q.slot[SLOT_V0].sw_en;
+    s_write[SW_V0].we   = ex2_commit && ex2_q.slot[SLOT_V0].sw_en && ex2_v0_lane_q;
     s_write[SW_V0].addr = ex2_q.slot[SLOT_V0].sw_addr;
     s_write[SW_V0].data = v0_result.rd;
     s_write[SW_V1].we   = ex2_commit && ex2_q.slot[SLOT_V1].sw_en && ex2_v1_lane_q;

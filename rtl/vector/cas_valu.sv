@@ -23,17 +23,19 @@ module cas_valu
 
   typedef logic signed [LANE_W-1:0] lane_t;
 
-  logic  [OPC_W-1:0] opc;
-  logic  [ F4_W-1:0] shift;
-  lane_t             a      [LANES];
-  lane_t             b      [LANES];
-  lane_t             old    [LANES];
-  lane_t             scalar;
-  lane_t             imm;
+  logic  [     OPC_W-1:0] opc;
+  logic  [      F4_W-1:0] shift;
+  logic  [LANE_IDX_W-1:0] index;
+  lane_t                  a      [LANES];
+  lane_t                  b      [LANES];
+  lane_t                  old    [LANES];
+  lane_t                  scalar;
+  lane_t                  imm;
 
   always_comb begin
     opc    = opcode(issue.op);
     shift  = shift_field(issue.op);
+    index  = shift[LANE_IDX_W-1:0];
     scalar = issue.rs[LANE_W-1:0];
     imm    = LANE_W'(signed'(issue.op[IMM10_LSB+:IMM10_W]));
     for (int lane = 0; lane < LANES; lane++) begin
@@ -158,6 +160,7 @@ module cas_valu
       V_RADD:  next.rd = sum;
       V_RMAX:  next.rd = peak.found ? XLEN'(peak.value) : XLEN'(LANE_MIN);
       V_RMAXI: next.rd = peak.found ? XLEN'(peak.index) : '0;
+      V0_EXTR: next.rd = XLEN'(a[index]);
       default: next.rd = '0;
     endcase
     next.sat[STK_VALU] = |(clip & write);
