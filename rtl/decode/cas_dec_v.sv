@@ -137,12 +137,12 @@ module cas_dec_v
               read_b = 1'b1;
               sat    = 1'b1;
             end
-            // VEXTR writes the scalar port that VVACS uses, in both builds
+            // VEXTR has the fields of its V1 form and writes the scalar port that VVACS uses
             V0_EXTR: begin
               read_d  = 1'b0;
               write_v = 1'b0;
               write_r = 1'b1;
-              mbz_ok  = !f_f4[3] && (f_vb == '0);
+              mbz_ok  = !f_f4[3];
             end
             // VEXT names a lane in the pred field, and its scalar is r16 to r31
             V0_EXT: begin
