@@ -18,6 +18,7 @@ package cas_decode_tb_gen_pkg;
     int                 p_wfi           = 0;
     int                 p_vacs          = 0;
     int                 p_fft           = 0;
+    int                 p_qpp           = 0;
     bit                 use_mem         = 1;
     bit                 use_vec         = 1;
     int                 unit_count      = 60;
@@ -166,6 +167,13 @@ package cas_decode_tb_gen_pkg;
         v_used[vd]   = 1;
         v_used[vd+1] = 1;
         return enc_fft4(vd, 2 * rnd(0, 7), 2 * rnd(0, 7), rnd(0, 15), rnd(0, 7));
+      end
+      // VEXTR in V0 joins the mix with the QPP syllables
+      if (!v1 && p_qpp > 0 && chance(20)) begin
+        int rd;
+        rd = scalar_dest();
+        s_used[rd] = 1;
+        return enc_v(cls, V0_EXTR, rd, rnd(0, 15), 0, rnd(0, 7), rnd(0, 7));
       end
       pick = rnd(0, 9);
       case (pick)
@@ -688,9 +696,283 @@ package cas_decode_tb_gen_pkg;
     endfunction
 
     // ------------------------------------------------------------------------
+    // QPP engines
+    // ------------------------------------------------------------------------
+    // Engine setups use r10, r11 (Q0) and r12, r13 (Q1), and the lane templates v25 to v28 and
+    // the scratch line at 0x0F00 with r21 and r22.
+    localparam int QPP_SCRATCH = 'h0F00;
+    localparam int QPP_BASE[2] = '{'h0200, 'h0802};
+    localparam int QPP_K[2] = '{72, 40};
+    localparam int QPP_F1[2] = '{1, 3};
+    localparam int QPP_F2[2] = '{6, 10};
+
+    function automatic logic [31:0] enc_extr(int rd, int va, int lane, int pred);
+      return enc_v(CLS_V0, V0_EXTR, rd, va, 0, lane, pred);
+    endfunction
+
+    function automatic void set_scalar(int rd, logic [31:0] value);
+      emit('{enc_u(S_MOVI, rd, int'(value[15:0]))});
+      emit('{enc_u(S_MOVHI, rd, int'(value[31:16]))});
+    endfunction
+
+    function automatic void load_lanes(int vreg, int values[8], int scratch);
+      emit('{enc_u(S_MOVI, 22, scratch)});
+      for (int k = 0; k < 4; k++) begin
+        emit('{enc_u(S_MOVI, 21, values[2*k])});
+        emit('{enc_u(S_MOVHI, 21, values[2*k+1])});
+        emit('{enc_m(LS_SW, 21, 22, 0, 1, 0)});
+      end
+      emit('{enc_u(S_MOVI, 22, scratch)});
+      emit('{enc_m(LS_VLD, vreg, 22, 0, 0, 0)});
+    endfunction
+
+    // Lane indices pi(x + j) and increments of the interleaver f1 i + f2 i^2 mod k
+    function automatic void qpp_start(int q, int x, output int lane_p[8], output int lane_h[8],
+                                      output int step);
+      longint k, f1, f2;
+      k  = QPP_K[q];
+      f1 = QPP_F1[q];
+      f2 = QPP_F2[q];
+      for (int j = 0; j < 8; j++) begin
+        longint i;
+        i         = x + j;
+        lane_p[j] = int'((f1 * i + f2 * i * i) % k);
+        lane_h[j] = int'((8 * f1 + 16 * f2 * i + 64 * f2) % k);
+      end
+      step = int'((128 * f2) % k);
+    endfunction
+
+    // The descriptor carries set bits in the fields that QSETB ignores
+    function automatic logic [31:0] qpp_descriptor(int k, int step);
+      return {3'b101, 13'(step), 3'b011, 13'(k)};
+    endfunction
+
+    function automatic void qpp_templates();
+      for (int q = 0; q < 2; q++) begin
+        int lane_p[8], lane_h[8], step;
+        qpp_start(q, 0, lane_p, lane_h, step);
+        load_lanes(25 + 2 * q, lane_p, QPP_SCRATCH + 32 * q);
+        load_lanes(26 + 2 * q, lane_h, QPP_SCRATCH + 32 * q + 16);
+      end
+    endfunction
+
+    function automatic void qpp_setup(int q);
+      int lane_p[8], lane_h[8], step;
+      qpp_start(q, 0, lane_p, lane_h, step);
+      set_scalar(10 + 2 * q, QPP_BASE[q]);
+      set_scalar(11 + 2 * q, qpp_descriptor(QPP_K[q], step));
+      emit('{enc_q(LS_QSETB, 0, 10 + 2 * q, 11 + 2 * q, q, 0)});
+      emit('{enc_q(LS_QSETP, 25 + 2 * q, 0, 0, q, 0)});
+      emit('{enc_q(LS_QSETH, 26 + 2 * q, 0, 0, q, 0)});
+    endfunction
+
+    function automatic void set_predicate(int pd, int value);
+      emit('{enc_u(S_MOVI, 21, value)});
+      emit('{{1'b0, 3'(CLS_S), S_PMOV, 2'd0, 3'(pd), 5'd21, 12'd0}});
+    endfunction
+
+    function automatic void qpp_program();
+      int unsigned        at;
+      logic        [31:0] readback;
+      int                 duplicate[8] = '{1, 2, 3, 4, 5, 6, 7, 9};
+
+      fill_vectors();
+      set_predicate(5, 'hA5);
+      set_predicate(6, 'h0F);
+      set_predicate(7, 'h00);
+      emit('{enc_u(S_MOVI, 15, 1)});
+      qpp_templates();
+      qpp_setup(0);
+      qpp_setup(1);
+      repeat (3) emit('{enc_r(S_NOP, 0, 0, 0)});
+
+      // Sources of the setups
+      pair_case("QSETB base from ALU", '{enc_i(S_ADDI, 10, 10, 0)},
+                '{enc_q(LS_QSETB, 0, 10, 11, 0, 0)}, 1);
+      pair_case("QSETB descriptor from MUL", '{enc_r(S_MUL, 11, 11, 15)},
+                '{enc_q(LS_QSETB, 0, 10, 11, 0, 0)}, 2);
+      pair_case("QSETP lanes from V1 ALU", '{enc_v(CLS_V1, V_MOV, 25, 25, 0, 0, 0)},
+                '{enc_q(LS_QSETP, 25, 0, 0, 0, 0)}, 2);
+      emit('{enc_u(S_MOVI, 22, QPP_SCRATCH + 16)});
+      pair_case("QSETH lanes from VLD", '{enc_m(LS_VLD, 26, 22, 0, 0, 0)},
+                '{enc_q(LS_QSETH, 26, 0, 0, 0, 0)}, 4);
+      repeat (3) emit('{enc_r(S_NOP, 0, 0, 0)});
+
+      // Accesses and readbacks against their neighbours
+      pair_case("VLDQ right after QSETH", '{enc_q(LS_QSETH, 26, 0, 0, 0, 0)},
+                '{enc_q(LS_VLDQ, 1, 0, 0, 0, 0)}, 1);
+      pair_case("VLDQ right after QSETB", '{enc_q(LS_QSETB, 0, 12, 13, 1, 0)},
+                '{enc_q(LS_VLDQ, 2, 0, 0, 1, 5)}, 1);
+      pair_case("reader of VLDQ", '{enc_q(LS_VLDQ, 3, 0, 0, 0, 0)},
+                '{enc_v(CLS_V1, V_ADD, 4, 3, 3, 0, 0)}, 4);
+      pair_case("V0 VEXTR of VLDQ", '{enc_q(LS_VLDQ, 5, 0, 0, 1, 6)}, '{enc_extr(16, 5, 2, 0)}, 4);
+      pair_case("reader of V0 VEXTR", '{enc_extr(17, 5, 6, 0)}, '{enc_r(S_ADD, 18, 17, 15)}, 2);
+      pair_case("VLDQ keeps lanes of an ALU result", '{enc_v(CLS_V1, V_ADD, 6, 7, 8, 0, 0)},
+                '{enc_q(LS_VLDQ, 6, 0, 0, 0, 5)}, 2);
+      pair_case("VSTQ data from V1 ALU", '{enc_v(CLS_V1, V_SUB, 9, 7, 8, 0, 0)},
+                '{enc_q(LS_VSTQ, 9, 0, 0, 1, 0)}, 2);
+      emit('{enc_u(S_MOVI, 22, QPP_SCRATCH)});
+      pair_case("VSTQ data from VLD", '{enc_m(LS_VLD, 10, 22, 0, 0, 0)},
+                '{enc_q(LS_VSTQ, 10, 0, 0, 0, 6)}, 4);
+      pair_case("VLDQ after VSTQ", '{enc_q(LS_VSTQ, 11, 0, 0, 1, 0)},
+                '{enc_q(LS_VLDQ, 12, 0, 0, 1, 0)}, 1);
+      pair_case("reader of QGETB rd + 1", '{enc_q(LS_QGETB, 18, 0, 0, 0, 0)},
+                '{enc_r(S_ADD, 20, 19, 15)}, 4);
+      pair_case("V0 reader of QGETP", '{enc_q(LS_QGETP, 13, 0, 0, 1, 0)},
+                '{enc_v(CLS_V0, V_ADD, 14, 13, 13, 0, 0)}, 4);
+      pair_case("VSTQ of QGETH", '{enc_q(LS_QGETH, 15, 0, 0, 0, 0)},
+                '{enc_q(LS_VSTQ, 15, 0, 0, 1, 7)}, 4);
+      repeat (3) emit('{enc_r(S_NOP, 0, 0, 0)});
+
+      // Both engines in one bundle, beside vector syllables
+      emit('{enc_q(LS_VLDQ, 16, 0, 0, 0, 0), enc_q(LS_QGETB, 18, 0, 0, 1, 0)});
+      readback = enc_q(LS_QGETP, 18, 0, 0, 0, 0);
+      emit('{enc_q(LS_VSTQ, 17, 0, 0, 1, 5), readback, enc_extr(9, 16, 3, 0)});
+      readback = enc_q(LS_QGETH, 19, 0, 0, 1, 0);
+      emit('{readback, enc_q(LS_VLDQ, 20, 0, 0, 0, 6), enc_extr(10, 16, 4, 0)});
+      emit('{enc_extr(7, 20, 1, 5), enc_v(CLS_V1, 6'h26, 8, 20, 0, 2, 5)});
+      emit('{enc_q(LS_QGETB, 18, 0, 0, 0, 0), enc_q(LS_QGETH, 21, 0, 0, 1, 0)});
+      repeat (3) emit('{enc_r(S_NOP, 0, 0, 0)});
+
+      // Masked tail of an element loop: lane 6 of the last pass is off
+      at = addr;
+      emit('{'0});
+      emit('{enc_q(LS_VLDQ, 22, 0, 0, 0, 0)});
+      emit('{enc_q(LS_VSTQ, 22, 0, 0, 1, 5), enc_extr(9, 22, 6, 0)});
+      imem[at[31:2]] = enc_li(0, 1, 13, int'(addr - at) / 4) | 32'h8000_0000;
+      repeat (3) emit('{enc_r(S_NOP, 0, 0, 0)});
+
+      // Faults of Q1 leave it unchanged, and an access without lanes advances it
+      set_scalar(20, QPP_BASE[1] + 1);
+      emit('{enc_q(LS_QSETB, 0, 20, 13, 1, 0)});
+      illegal_case('{enc_q(LS_VLDQ, 22, 0, 0, 1, 0)});
+      illegal_case('{enc_q(LS_VSTQ, 22, 0, 0, 1, 7)});
+      set_scalar(20, QPP_SCRATCH);
+      emit('{enc_q(LS_QSETB, 0, 20, 13, 1, 0)});
+      illegal_case('{enc_q(LS_VLDQ, 22, 0, 0, 1, 6)});
+      illegal_case('{enc_q(LS_VSTQ, 22, 0, 0, 1, 0)});
+      set_scalar(20, qpp_descriptor(5, 0));
+      emit('{enc_q(LS_QSETB, 0, 12, 20, 1, 0)});
+      illegal_case('{enc_q(LS_VLDQ, 22, 0, 0, 1, 0)});
+      illegal_case('{enc_q(LS_VSTQ, 22, 0, 0, 1, 5)});
+      qpp_setup(1);
+      load_lanes(29, duplicate, QPP_SCRATCH + 64);
+      emit('{enc_q(LS_QSETP, 29, 0, 0, 1, 0)});
+      illegal_case('{enc_q(LS_VLDQ, 22, 0, 0, 1, 0)});
+      illegal_case('{enc_q(LS_VSTQ, 22, 0, 0, 1, 6)});
+      qpp_setup(1);
+      repeat (3) emit('{enc_r(S_NOP, 0, 0, 0)});
+
+      // Bundle rules 4, 7 and 8 and the illegal forms
+      illegal_case('{enc_q(LS_VLDQ, 22, 0, 0, 0, 0), enc_q(LS_VSTQ, 23, 0, 0, 1, 0)});
+      illegal_case('{enc_q(LS_VLDQ, 22, 0, 0, 0, 0), enc_q(LS_VLDQ, 23, 0, 0, 1, 0)});
+      illegal_case('{enc_q(LS_VLDQ, 22, 0, 0, 0, 0), enc_m(LS_LW, 3, R_PTR1, 0, 0, 0)});
+      illegal_case('{enc_m(LS_VST, 3, R_PTR1, 0, 0, 0), enc_q(LS_VSTQ, 22, 0, 0, 1, 0)});
+      illegal_case('{enc_q(LS_VSTQ, 22, 0, 0, 0, 0), enc_m(LS_SW, 3, R_PTR1, 0, 0, 0)});
+      illegal_case('{enc_q(LS_QSETB, 0, 10, 11, 0, 0), enc_q(LS_QGETP, 22, 0, 0, 0, 0)});
+      illegal_case('{enc_q(LS_QGETB, 18, 0, 0, 1, 0), enc_q(LS_QGETH, 22, 0, 0, 1, 0)});
+      illegal_case('{enc_q(LS_VLDQ, 22, 0, 0, 1, 0), enc_q(LS_QSETH, 26, 0, 0, 1, 0)});
+      illegal_case('{enc_q(LS_QGETB, 19, 0, 0, 0, 0)});
+      illegal_case('{enc_q(LS_VLDQ, 22, 0, 0, 0, 0) | 32'h0000_0008});
+      illegal_case('{enc_q(LS_VSTQ, 22, 0, 0, 1, 0) | 32'h0000_0020});
+      illegal_case('{enc_q(LS_VLDQ, 22, 4, 0, 0, 0)});
+      illegal_case('{enc_q(LS_VSTQ, 22, 0, 3, 0, 0)});
+      illegal_case('{enc_q(LS_QSETB, 0, 10, 11, 0, 2)});
+      illegal_case('{enc_q(LS_QSETB, 1, 10, 11, 0, 0)});
+      illegal_case('{enc_q(LS_QSETP, 25, 0, 3, 0, 0)});
+      illegal_case('{enc_q(LS_QSETH, 26, 1, 0, 0, 0)});
+      illegal_case('{enc_q(LS_QGETP, 22, 0, 0, 0, 1)});
+      illegal_case('{enc_q(LS_QGETH, 22, 0, 0, 1, 0) | 32'h0000_0010});
+      illegal_case('{enc_q(LS_QGETB, 18, 0, 2, 0, 0)});
+      illegal_case('{enc_q(6'h18, 22, 0, 0, 0, 0)});
+      illegal_case('{enc_q(LS_QGETB, 18, 0, 0, 0, 0), enc_i(S_ADDI, 19, 1, 1)});
+      illegal_case('{enc_q(LS_VLDQ, 3, 0, 0, 0, 0), enc_v(CLS_V1, V_ADD, 3, 1, 2, 0, 0)});
+      illegal_case('{enc_q(LS_QGETP, 4, 0, 0, 0, 0), enc_v(CLS_V0, V_ADD, 4, 1, 2, 0, 0)});
+      illegal_case('{enc_extr(5, 1, 3, 0) | 32'h0000_0040});
+      illegal_case('{enc_extr(5, 1, 3, 0), enc_r(S_ADD, 5, 1, 2)});
+      illegal_case('{enc_extr(5, 1, 3, 0), enc_v(CLS_V1, 6'h26, 5, 2, 0, 1, 0)});
+      illegal_case('{enc_extr(18, 1, 3, 0), enc_q(LS_QGETB, 18, 0, 0, 1, 0)});
+
+      // Legal neighbours
+      emit('{enc_q(LS_VLDQ, 22, 0, 0, 0, 0), enc_q(LS_QSETB, 0, 12, 13, 1, 0)});
+      emit('{enc_q(LS_QGETH, 23, 0, 0, 0, 0), enc_m(LS_LW, 3, R_PTR1, 0, 0, 0)});
+      emit('{enc_m(LS_VST, 3, R_PTR1, 0, 0, 0), enc_q(LS_QGETB, 18, 0, 0, 1, 0)});
+      emit('{enc_extr(5, 1, 3, 0), enc_v(CLS_V1, 6'h26, 6, 2, 0, 1, 0)});
+      emit('{enc_v(CLS_V0, V0_EXTR, 4, 3, 9, 7, 0)});
+      emit('{enc_extr(7, 2, 1, 5)});
+      emit('{enc_extr(8, 2, 2, 5)});
+      repeat (3) emit('{enc_r(S_NOP, 0, 0, 0)});
+
+      // Engines into registers for the final compare
+      emit('{enc_q(LS_QGETB, 10, 0, 0, 0, 0), enc_q(LS_QGETP, 24, 0, 0, 1, 0)});
+      emit('{enc_q(LS_QGETB, 12, 0, 0, 1, 0), enc_q(LS_QGETH, 25, 0, 0, 0, 0)});
+      emit('{enc_q(LS_QGETP, 26, 0, 0, 0, 0), enc_q(LS_QGETH, 27, 0, 0, 1, 0)});
+    endfunction
+
+    // A gather or scatter among random syllables, or a readback or setup beside one. The
+    // engines keep to their interleavers, so only the lane masks vary.
+    function automatic void qpp_unit();
+      logic [31:0] syls   [$];
+      logic [31:0] s;
+      int          engine;
+      int          other;
+      int          kind;
+      s_used = '0;
+      v_used = '0;
+      p_used = '0;
+      s_used[R_PTR0] = 1;
+      s_used[R_PTR1] = 1;
+      engine = rnd(0, 1);
+      kind = rnd(0, 9);
+      other = (kind < 6) ? 1 - engine : engine;
+      if (kind == 9) begin
+        qpp_setup(engine);
+        return;
+      end
+      if (kind < 6) begin
+        int vt;
+        vt = rnd(0, 15);
+        if (rnd(0, 1) == 0) begin
+          v_used[vt] = 1;
+          syls.push_back(enc_q(LS_VLDQ, vt, 0, 0, engine, rnd(0, 7)));
+        end else begin
+          syls.push_back(enc_q(LS_VSTQ, vt, 0, 0, engine, rnd(0, 7)));
+        end
+      end
+      if (kind >= 3) begin
+        int choice;
+        int rd;
+        choice = rnd(0, 2);
+        if (choice == 0) begin
+          do rd = 2 * rnd(1, 10); while (s_used[rd] || s_used[rd+1]);
+          s_used[rd]   = 1;
+          s_used[rd+1] = 1;
+          syls.push_back(enc_q(LS_QGETB, rd, 0, 0, other, 0));
+        end else begin
+          do rd = rnd(0, 15); while (v_used[rd]);
+          v_used[rd] = 1;
+          syls.push_back(enc_q((choice == 1) ? LS_QGETP : LS_QGETH, rd, 0, 0, other, 0));
+        end
+      end
+      if (chance(70)) begin
+        s = scalar_syllable();
+        if (s != 0) syls.push_back(s);
+      end
+      if (chance(p_vec)) begin
+        s = vector_syllable(0);
+        if (s != 0) syls.push_back(s);
+      end
+      if (chance(p_vec)) begin
+        s = vector_syllable(1);
+        if (s != 0) syls.push_back(s);
+      end
+      shuffle_emit(syls);
+    endfunction
+
+    // ------------------------------------------------------------------------
     // Whole program
     // ------------------------------------------------------------------------
-    function automatic void build(bit vvacs = 0, bit fft = 0);
+    function automatic void build(bit vvacs = 0, bit fft = 0, bit qpp = 0);
       foreach (imem[i]) imem[i] = 32'h8000_0000;
       addr = START_PC;
       emit('{enc_u(S_MOVI, R_EPCA, 16'h5000)});
@@ -705,7 +987,13 @@ package cas_decode_tb_gen_pkg;
 
       if (vvacs) vvacs_program();
       if (fft) fft_program();
-      for (int u = 0; u < unit_count && addr < TVEC - 32'h400 && !vvacs && !fft; u++) begin
+      if (qpp) qpp_program();
+      if (p_qpp > 0 && !qpp) begin
+        qpp_templates();
+        qpp_setup(0);
+        qpp_setup(1);
+      end
+      for (int u = 0; u < unit_count && addr < TVEC - 32'h400 && !vvacs && !fft && !qpp; u++) begin
         int pick;
         pick = rnd(0, 99);
         if (u % 8 == 7) begin
@@ -716,6 +1004,7 @@ package cas_decode_tb_gen_pkg;
         else if (pick < p_branch + p_loop) loop_unit();
         else if (pick < p_branch + p_loop + p_fault) fault_unit();
         else if (pick < p_branch + p_loop + p_fault + p_wfi) wfi_unit();
+        else if (chance(p_qpp)) qpp_unit();
         else plain_bundle();
       end
       end_pc = addr;

@@ -65,6 +65,12 @@ package cas_decode_tb_pkg;
     return {1'b0, 3'(CLS_LS), op, 5'(rt), 5'(rb), 2'(amode), 7'(mode), 3'(pred)};
   endfunction
 
+  // Format Q: vt, rd or vs in 21:17, rs1 16:12, rs2 11:7, engine 6, pred 2:0
+  function automatic logic [31:0] enc_q(logic [5:0] op, int vt, int rs1, int rs2, int engine,
+                                        int pred);
+    return {1'b0, 3'(CLS_LS), op, 5'(vt), 5'(rs1), 5'(rs2), 1'(engine), 3'd0, 3'(pred)};
+  endfunction
+
   function automatic logic [31:0] enc_v(syl_class_e cls, logic [5:0] op, int vd, int va, int vb,
                                         int f4, int pred);
     return {1'b0, 3'(cls), op, 5'(vd), 5'(va), 5'(vb), 4'(f4), 3'(pred)};
@@ -163,6 +169,114 @@ package cas_decode_tb_pkg;
   endfunction
 
   // --------------------------------------------------------------------------
+  // QPP engines
+  // --------------------------------------------------------------------------
+  localparam int QPP_LANES = 8;
+
+  typedef struct {
+    logic [31:0] base;
+    logic [12:0] k;
+    logic [12:0] e;
+    logic [12:0] p[QPP_LANES];
+    logic [12:0] h[QPP_LANES];
+  } qpp_engine_t;
+
+  function automatic bit is_qpp_op(logic [5:0] op);
+    return op >= LS_VLDQ && op <= LS_QGETH;
+  endfunction
+
+  function automatic bit is_memory_op(logic [5:0] op);
+    return op inside {LS_LB, LS_LBU, LS_LH, LS_LHU, LS_LW, LS_LD, LS_VLD, LS_SB, LS_SH, LS_SW,
+                      LS_SD, LS_VST};
+  endfunction
+
+  // Both lane adds take the old H, and each sum is reduced once by K
+  function automatic void qpp_advance(inout qpp_engine_t q);
+    for (int j = 0; j < QPP_LANES; j++) begin
+      int sum;
+      int step;
+      sum  = int'(q.p[j]) + int'(q.h[j]);
+      step = int'(q.h[j]) + int'(q.e);
+      if (sum >= int'(q.k)) sum -= int'(q.k);
+      if (step >= int'(q.k)) step -= int'(q.k);
+      q.p[j] = 13'(sum);
+      q.h[j] = 13'(step);
+    end
+  endfunction
+
+  // Checks of a gather or scatter on its enabled lanes. The window must lie in the bench's
+  // data memory.
+  function automatic void qpp_check(input qpp_engine_t q, input logic [7:0] mask, input bit store,
+                                    output bit fault, output cause_e cause,
+                                    output logic [31:0] tval);
+    longint last;
+    fault = 0;
+    cause = CAUSE_NONE;
+    tval  = q.base;
+    if (mask == 0) return;
+    if (q.base[0]) begin
+      fault = 1;
+      cause = CAUSE_MISALIGNED;
+      return;
+    end
+    for (int j = 0; j < QPP_LANES; j++) begin
+      bit bad;
+      if (!mask[j]) continue;
+      bad = q.p[j] >= q.k;
+      for (int i = 0; i < j; i++) begin
+        if (mask[i] && q.p[i][2:0] == q.p[j][2:0]) bad = 1;
+      end
+      if (bad) begin
+        fault = 1;
+        cause = CAUSE_QPP_FAULT;
+        tval  = q.base + 32'(q.p[j]) * 8;
+        return;
+      end
+    end
+    last = longint'(q.base) + 8 * longint'(q.k) - 7;
+    if (last >= DMEM_BYTES) begin
+      fault = 1;
+      cause = store ? CAUSE_STORE_FAULT : CAUSE_LOAD_FAULT;
+    end
+  endfunction
+
+  function automatic logic [31:0] qpp_lane_address(qpp_engine_t q, int j);
+    return q.base + 32'(q.p[j]) * 8;
+  endfunction
+
+  // Debug word of an engine: BASE, {E, K}, then P and H two lanes a word
+  function automatic logic [31:0] qpp_debug_word(qpp_engine_t q, int index);
+    if (index == 0) return q.base;
+    if (index == 1) return {3'd0, q.e, 3'd0, q.k};
+    if (index >= 2 && index < 6) return {3'd0, q.p[2*(index-2)+1], 3'd0, q.p[2*(index-2)]};
+    if (index >= 6 && index < 10) return {3'd0, q.h[2*(index-6)+1], 3'd0, q.h[2*(index-6)]};
+    return '0;
+  endfunction
+
+  function automatic void qpp_debug_write(inout qpp_engine_t q, input int index,
+                                          input logic [31:0] data);
+    if (index == 0) q.base = data;
+    if (index == 1) begin
+      q.k = data[12:0];
+      q.e = data[28:16];
+    end
+    if (index >= 2 && index < 6) begin
+      q.p[2*(index-2)]   = data[12:0];
+      q.p[2*(index-2)+1] = data[28:16];
+    end
+    if (index >= 6 && index < 10) begin
+      q.h[2*(index-6)]   = data[12:0];
+      q.h[2*(index-6)+1] = data[28:16];
+    end
+  endfunction
+
+  function automatic logic [127:0] qpp_lanes(logic [12:0] lanes[QPP_LANES]);
+    logic [127:0] value;
+    for (int j = 0; j < QPP_LANES; j++) value[16*j+:16] = {3'd0, lanes[j]};
+    return value;
+  endfunction
+
+  // --------------------------------------------------------------------------
   // Reference model
   // --------------------------------------------------------------------------
   typedef struct {
@@ -188,30 +302,31 @@ package cas_decode_tb_pkg;
   } step_t;
 
   class isa_model;
-    logic [ 31:0] r             [        32];
-    logic [127:0] v             [        32];
-    logic [  7:0] p             [         8];
-    logic [  4:0] sticky;
-    logic [ 31:0] pc;
-    logic [  7:0] mem           [DMEM_BYTES];
+    logic        [ 31:0] r             [        32];
+    logic        [127:0] v             [        32];
+    logic        [  7:0] p             [         8];
+    logic        [  4:0] sticky;
+    logic        [ 31:0] pc;
+    logic        [  7:0] mem           [DMEM_BYTES];
     // loop state
-    logic [ 31:0] lstart        [         2];
-    logic [ 31:0] lend          [         2];
-    logic [ 31:0] lcount        [         2];
-    bit           lactive       [         2];
-    bit           lelem         [         2];
+    logic        [ 31:0] lstart        [         2];
+    logic        [ 31:0] lend          [         2];
+    logic        [ 31:0] lcount        [         2];
+    bit                  lactive       [         2];
+    bit                  lelem         [         2];
     // trap state
-    logic [ 31:0] epc;
-    bit           ie;
-    bit           pie;
-    bit           priv;
-    bit           ppriv;
-    bit           stopped;
-    bit           build_m;
+    logic        [ 31:0] epc;
+    bit                  ie;
+    bit                  pie;
+    bit                  priv;
+    bit                  ppriv;
+    bit                  stopped;
+    bit                  build_m;
     // interrupt state: CAUSE.INTERRUPT and the depth of the priority stack
-    bit           cause_int;
-    int           depth;
-    bit           trap_sets_int;
+    bit                  cause_int;
+    int                  depth;
+    bit                  trap_sets_int;
+    qpp_engine_t         qpp           [         2];
 
     function new(bit ie_reset, bit priv_reset);
       foreach (r[i]) r[i] = '0;
@@ -235,6 +350,15 @@ package cas_decode_tb_pkg;
       cause_int     = 1'b0;
       depth         = 0;
       trap_sets_int = 1'b0;
+      foreach (qpp[q]) begin
+        qpp[q].base = '0;
+        qpp[q].k    = '0;
+        qpp[q].e    = '0;
+        foreach (qpp[q].p[j]) begin
+          qpp[q].p[j] = '0;
+          qpp[q].h[j] = '0;
+        end
+      end
     endfunction
 
     function automatic logic [7:0] tail_mask(logic [31:0] addr);
@@ -329,6 +453,15 @@ package cas_decode_tb_pkg;
           bit store;
           bit pair;
           bit vec;
+          if (is_qpp_op(op)) begin
+            if (s[5:3] != 0) return 0;
+            case (op)
+              LS_VLDQ, LS_VSTQ: return s[16:12] == 0 && s[11:7] == 0;
+              LS_QSETB: return s[21:17] == 0 && s[2:0] == 0;
+              LS_QGETB: return s[16:12] == 0 && s[11:7] == 0 && s[2:0] == 0 && !s[17];
+              default: return s[16:12] == 0 && s[11:7] == 0 && s[2:0] == 0;
+            endcase
+          end
           if (!(op inside {LS_LW, LS_LD, LS_VLD, LS_SW, LS_SD, LS_VST, LS_LB, LS_LBU, LS_LH,
                             LS_LHU, LS_SB, LS_SH})) begin
             return 0;
@@ -352,6 +485,7 @@ package cas_decode_tb_pkg;
             V_BCAST, V_MOV, V_RADD: return s[11:7] == 0;
             6'h20: return s[30:28] == 3'd2 && !s[17];
             6'h26: return s[30:28] == 3'd3 && !s[6];
+            V0_EXTR: return s[30:28] == 3'd2 && !s[6];
             6'h30: return s[30:28] == 3'd2 && build_m;
             V0_VACS: return s[30:28] == 3'd2 && !s[17] && s[16:12] < 28 && !s[2];
             V0_FFT4: return s[30:28] == 3'd2 && !s[17] && !s[12] && !s[7];
@@ -381,8 +515,16 @@ package cas_decode_tb_pkg;
           if (op inside {S_PAND, S_POR, S_PXOR, S_PANDN, S_PMOV}) bits_p[s[19:17]] = 1;
         end
         3'd1: begin
-          bits_s[s[16:12]] = 1;
-          if (!op[3]) begin
+          if (is_qpp_op(op)) begin
+            if (op == LS_VLDQ || op == LS_QGETP || op == LS_QGETH) bits_v[s[21:17]] = 1;
+            if (op == LS_QGETB) begin
+              bits_s[s[21:17]]      = 1;
+              bits_s[s[21:17]|5'd1] = 1;
+            end
+          end else begin
+            bits_s[s[16:12]] = 1;
+          end
+          if (!is_qpp_op(op) && !op[3]) begin
             if (op == LS_VLD) begin
               bits_v[s[21:17]] = 1;
             end else begin
@@ -395,6 +537,7 @@ package cas_decode_tb_pkg;
         default: begin
           if (op == V_CMPEQ) bits_p[s[19:17]] = 1;
           else if (op == V_RADD || op == 6'h26 && s[30:28] == 3'd3) bits_s[s[21:17]] = 1;
+          else if (op == V0_EXTR && s[30:28] == 3'd2) bits_s[s[21:17]] = 1;
           else if (op == 6'h20 && s[30:28] == 3'd2) begin
             bits_v[s[21:17]] = 1;
             bits_v[s[21:17]|5'd1] = 1;
@@ -553,6 +696,19 @@ package cas_decode_tb_pkg;
         writes(syl[i], wr_s, wr_v, wr_p, dup);
       end
       if (n_s > 1 || n_ls > 2 || n_v0 > 1 || n_v1 > 1 || dup) bad = 1;
+      // A gather or scatter stands alone among the accesses, and engines differ
+      if (n_ls == 2) begin
+        bit access [2];
+        bit memory [2];
+        bit qpp_syl[2];
+        for (int l = 0; l < 2; l++) begin
+          access[l]  = ls_syl[l][27:22] inside {LS_VLDQ, LS_VSTQ};
+          memory[l]  = is_memory_op(ls_syl[l][27:22]);
+          qpp_syl[l] = is_qpp_op(ls_syl[l][27:22]);
+        end
+        if (access[0] && (access[1] || memory[1]) || access[1] && memory[0]) bad = 1;
+        if (qpp_syl[0] && qpp_syl[1] && ls_syl[0][6] == ls_syl[1][6]) bad = 1;
+      end
       if (bad) begin
         enter_trap(CAUSE_ILLEGAL, pc, pc, 1);
         return;
@@ -574,26 +730,28 @@ package cas_decode_tb_pkg;
     function automatic void execute(bit has_s, logic [31:0] s, int n_ls, logic [31:0] ls[2],
                                     bit has_v0, logic [31:0] v0s, bit has_v1, logic [31:0] v1s,
                                     logic [31:0] fall, logic [7:0] tail);
-      logic   [ 31:0] nr          [32];
-      logic   [127:0] nv          [32];
-      logic   [  7:0] np          [ 8];
-      logic   [  4:0] nsticky;
-      logic   [ 31:0] next;
-      bit             redirect;
-      bit             is_trap;
-      bit             is_rett;
-      bit             setup;
-      int             setup_loop;
-      bit             setup_elem;
-      logic   [ 31:0] setup_count;
-      logic   [ 31:0] setup_end;
-      logic   [ 31:0] new_epc;
-      bit             epc_write;
+      logic        [ 31:0] nr          [32];
+      logic        [127:0] nv          [32];
+      logic        [  7:0] np          [ 8];
+      logic        [  4:0] nsticky;
+      logic        [ 31:0] next;
+      bit                  redirect;
+      bit                  is_trap;
+      bit                  is_rett;
+      bit                  setup;
+      int                  setup_loop;
+      bit                  setup_elem;
+      logic        [ 31:0] setup_count;
+      logic        [ 31:0] setup_end;
+      logic        [ 31:0] new_epc;
+      bit                  epc_write;
       // load-store results
-      logic   [ 31:0] ls_addr     [ 2];
-      logic   [ 31:0] ls_ptr      [ 2];
-      bit             ls_fault    [ 2];
-      cause_e         ls_cause    [ 2];
+      logic        [ 31:0] ls_addr     [ 2];
+      logic        [ 31:0] ls_ptr      [ 2];
+      bit                  ls_fault    [ 2];
+      cause_e              ls_cause    [ 2];
+      logic        [ 31:0] ls_tval     [ 2];
+      qpp_engine_t         nqpp        [ 2];
 
       nr          = r;
       nv          = v;
@@ -610,6 +768,7 @@ package cas_decode_tb_pkg;
       setup_elem  = 0;
       setup_count = 0;
       setup_end   = 0;
+      nqpp        = qpp;
 
       // Load-store address checks first, a fault commits nothing
       for (int l = 0; l < n_ls; l++) begin
@@ -618,6 +777,16 @@ package cas_decode_tb_pkg;
         logic [7:0] m;
         int first, last;
         op = ls[l][27:22];
+        if (is_qpp_op(op)) begin
+          ls_fault[l] = 0;
+          ls_cause[l] = CAUSE_NONE;
+          ls_tval[l]  = '0;
+          if (op == LS_VLDQ || op == LS_VSTQ) begin
+            qpp_check(qpp[ls[l][6]], p[ls[l][2:0]] & tail, op == LS_VSTQ, ls_fault[l], ls_cause[l],
+                      ls_tval[l]);
+          end
+          continue;
+        end
         case (op)
           LS_LB, LS_LBU, LS_SB: size = 1;
           LS_LH, LS_LHU, LS_SH: size = 2;
@@ -652,6 +821,7 @@ package cas_decode_tb_pkg;
           ls_fault[l] = 1;
           ls_cause[l] = op[3] ? CAUSE_STORE_FAULT : CAUSE_LOAD_FAULT;
         end
+        ls_tval[l] = ls_addr[l];
       end
       begin
         int best;
@@ -661,13 +831,14 @@ package cas_decode_tb_pkg;
           case (ls_cause[l])
             CAUSE_PRIVILEGED: rank[l] = 0;
             CAUSE_MISALIGNED: rank[l] = 1;
-            CAUSE_LOAD_FAULT: rank[l] = 2;
-            default:          rank[l] = 3;
+            CAUSE_QPP_FAULT:  rank[l] = 2;
+            CAUSE_LOAD_FAULT: rank[l] = 3;
+            default:          rank[l] = 4;
           endcase
           if (ls_fault[l] && (best < 0 || rank[l] < rank[best])) best = l;
         end
         if (best >= 0) begin
-          enter_trap(ls_cause[best], (ls_cause[best] == CAUSE_PRIVILEGED) ? pc : ls_addr[best], pc,
+          enter_trap(ls_cause[best], (ls_cause[best] == CAUSE_PRIVILEGED) ? pc : ls_tval[best], pc,
                      1);
           return;
         end
@@ -922,7 +1093,43 @@ package cas_decode_tb_pkg;
         logic [127:0] data;
         logic [  7:0] m;
         op = ls[l][27:22];
-        m = p[ls[l][2:0]] & tail;
+        m  = p[ls[l][2:0]] & tail;
+        if (is_qpp_op(op)) begin
+          qpp_engine_t q;
+          int          rd;
+          q = qpp[ls[l][6]];
+          rd = ls[l][21:17];
+          rec.loads[l].rd = rd;
+          case (op)
+            LS_VLDQ: begin
+              data = v[rd];
+              for (int j = 0; j < QPP_LANES; j++) begin
+                if (m[j]) begin
+                  logic [31:0] a;
+                  a = qpp_lane_address(q, j);
+                  data[16*j+:16] = {mem[a+1], mem[a]};
+                end
+              end
+            end
+            LS_QGETB: data = {64'd0, 3'd0, q.e, 3'd0, q.k, q.base};
+            LS_QGETP: data = qpp_lanes(q.p);
+            LS_QGETH: data = qpp_lanes(q.h);
+            default:  data = '0;
+          endcase
+          if (op inside {LS_VLDQ, LS_QGETB, LS_QGETP, LS_QGETH}) begin
+            rec.loads[l].valid = 1;
+            rec.loads[l].vec   = (op != LS_QGETB);
+            rec.loads[l].pair  = (op == LS_QGETB);
+            rec.loads[l].data  = data;
+            if (op == LS_QGETB) begin
+              nr[rd]   = data[31:0];
+              nr[rd|1] = data[63:32];
+            end else begin
+              nv[rd] = data;
+            end
+          end
+          continue;
+        end
         nr[ls[l][16:12]] = ls_ptr[l];
         add_sw(ls[l][16:12], ls_ptr[l]);
         if (!op[3]) begin
@@ -955,7 +1162,31 @@ package cas_decode_tb_pkg;
         logic [7:0] m;
         op = ls[l][27:22];
         m  = p[ls[l][2:0]] & tail;
-        if (op[3]) begin
+        if (is_qpp_op(op)) begin
+          int q;
+          q = ls[l][6];
+          case (op)
+            LS_VSTQ: begin
+              for (int j = 0; j < QPP_LANES; j++) begin
+                if (m[j]) begin
+                  logic [31:0] a;
+                  a        = qpp_lane_address(qpp[q], j);
+                  mem[a]   = v[ls[l][21:17]][16*j+:8];
+                  mem[a+1] = v[ls[l][21:17]][16*j+8+:8];
+                end
+              end
+            end
+            LS_QSETB: begin
+              nqpp[q].base = r[ls[l][16:12]];
+              nqpp[q].k    = r[ls[l][11:7]][12:0];
+              nqpp[q].e    = r[ls[l][11:7]][28:16];
+            end
+            LS_QSETP: foreach (nqpp[q].p[j]) nqpp[q].p[j] = v[ls[l][21:17]][16*j+:13];
+            LS_QSETH: foreach (nqpp[q].h[j]) nqpp[q].h[j] = v[ls[l][21:17]][16*j+:13];
+            default:  ;
+          endcase
+          if (op == LS_VLDQ || op == LS_VSTQ) qpp_advance(nqpp[q]);
+        end else if (op[3]) begin
           if (ls_addr[l] == EPC_ADDR) begin
             epc_write = 1;
             new_epc   = r[ls[l][21:17]];
@@ -982,6 +1213,7 @@ package cas_decode_tb_pkg;
       p      = np;
       p[0]   = 8'hFF;
       sticky = nsticky;
+      qpp    = nqpp;
       if (epc_write) epc = new_epc;
 
       if (is_rett) begin

@@ -287,6 +287,8 @@ module tb_decode #(
     logic [7:0]   mask;
     logic [63:0]  sdata;
     logic [127:0] vdata;
+    logic         engine;
+    logic [31:0]  desc;
   } ls_stage_t;
 
   ls_stage_t       ls2 [         2];
@@ -299,6 +301,19 @@ module tb_decode #(
     int              size;
     logic      [5:0] op;
     op = is.op[27:22];
+    // QPP syllables are checked in EX2 against the engines
+    if (is_qpp_op(op)) begin
+      st        = '0;
+      st.valid  = is.valid;
+      st.op     = op;
+      st.rt     = is.op[21:17];
+      st.addr   = is.base;
+      st.desc   = is.desc;
+      st.mask   = is.mask;
+      st.vdata  = is.vdata;
+      st.engine = is.op[QPP_ENGINE_BIT];
+      return st;
+    end
     case (op)
       LS_LW, LS_SW: size = 4;
       LS_LD, LS_SD: size = 8;
@@ -332,16 +347,29 @@ module tb_decode #(
     return st;
   endfunction
 
+  // Engines of the stand-in, updated when a QPP syllable commits. A bundle in EX2 has every
+  // older bundle committed, so the checks read them there.
+  qpp_engine_t qpp_state[2];
+
   always_comb begin
     for (int l = 0; l < 2; l++) begin
       ls_ex2[l].ptr   = ls2[l].ptr;
       ls_ex2[l].fault = ls2[l].valid && ls2[l].fault;
       ls_ex2[l].cause = ls2[l].cause;
       ls_ex2[l].tval  = ls2[l].addr;
-      ls_wb[l]        = ls4[l];
-      ld_tags[l][0]   = '{valid: ls3[l].valid, vec: ls3[l].vec, pair: ls3[l].pair, rd: ls3[l].rd};
-      ld_tags[l][1]   = '0;
-      ld_tags[l][2]   = '{valid: ls4[l].valid, vec: ls4[l].vec, pair: ls4[l].pair, rd: ls4[l].rd};
+      if (ls2[l].valid && ls2[l].op inside {LS_VLDQ, LS_VSTQ}) begin
+        bit            fault;
+        cause_e        cause;
+        logic   [31:0] tval;
+        qpp_check(qpp_state[ls2[l].engine], ls2[l].mask, ls2[l].op == LS_VSTQ, fault, cause, tval);
+        ls_ex2[l].fault = fault;
+        ls_ex2[l].cause = cause;
+        ls_ex2[l].tval  = tval;
+      end
+      ls_wb[l]      = ls4[l];
+      ld_tags[l][0] = '{valid: ls3[l].valid, vec: ls3[l].vec, pair: ls3[l].pair, rd: ls3[l].rd};
+      ld_tags[l][1] = '0;
+      ld_tags[l][2] = '{valid: ls4[l].valid, vec: ls4[l].vec, pair: ls4[l].pair, rd: ls4[l].rd};
     end
     ls_sync = (ls2[0].valid && ls2[0].op == LS_SW && ls2[0].addr == EPC_ADDR) ||
         (ls2[1].valid && ls2[1].op == LS_SW && ls2[1].addr == EPC_ADDR);
@@ -358,6 +386,15 @@ module tb_decode #(
         ls4[l] <= '0;
       end
       for (int i = 0; i < DMEM_BYTES; i++) dmem[i] <= 8'(i * 7 + 3);
+      for (int q = 0; q < 2; q++) begin
+        qpp_state[q].base <= '0;
+        qpp_state[q].k    <= '0;
+        qpp_state[q].e    <= '0;
+        for (int j = 0; j < QPP_LANES; j++) begin
+          qpp_state[q].p[j] <= '0;
+          qpp_state[q].h[j] <= '0;
+        end
+      end
       epc_write <= 1'b0;
       epc_data  <= '0;
       ls_hold   <= 1'b0;
@@ -371,7 +408,34 @@ module tb_decode #(
       // Loads read before the stores of the same bundle write
       for (int l = 0; l < 2; l++) begin
         ls3[l] <= '0;
-        if (ex2_commit && ls2[l].valid && !ls2[l].op[3]) begin
+        if (ex2_commit && ls2[l].valid && is_qpp_op(ls2[l].op)) begin
+          qpp_engine_t q;
+          logic [127:0] data;
+          q    = qpp_state[ls2[l].engine];
+          data = ls2[l].vdata;
+          for (int j = 0; j < QPP_LANES; j++) begin
+            if (ls2[l].mask[j]) begin
+              logic [31:0] a;
+              a = qpp_lane_address(q, j);
+              data[16*j+:16] = {dmem[a+1], dmem[a]};
+            end
+          end
+          case (ls2[l].op)
+            LS_QGETB: data = {64'd0, 3'd0, q.e, 3'd0, q.k, q.base};
+            LS_QGETP: data = qpp_lanes(q.p);
+            LS_QGETH: data = qpp_lanes(q.h);
+            default:  ;
+          endcase
+          if (ls2[l].op inside {LS_VLDQ, LS_QGETB, LS_QGETP, LS_QGETH}) begin
+            ls3[l] <= '{
+                valid: 1'b1,
+                vec: (ls2[l].op != LS_QGETB),
+                pair: (ls2[l].op == LS_QGETB),
+                rd: ls2[l].rt,
+                data: data
+            };
+          end
+        end else if (ex2_commit && ls2[l].valid && !ls2[l].op[3]) begin
           logic [127:0] data;
           data = '0;
           if (ls2[l].op == LS_VLD) begin
@@ -393,7 +457,32 @@ module tb_decode #(
         end
       end
       for (int l = 0; l < 2; l++) begin
-        if (ex2_commit && ls2[l].valid && ls2[l].op[3]) begin
+        if (ex2_commit && ls2[l].valid && is_qpp_op(ls2[l].op)) begin
+          qpp_engine_t q;
+          q = qpp_state[ls2[l].engine];
+          case (ls2[l].op)
+            LS_VSTQ: begin
+              for (int j = 0; j < QPP_LANES; j++) begin
+                if (ls2[l].mask[j]) begin
+                  logic [31:0] a;
+                  a = qpp_lane_address(q, j);
+                  dmem[a]   <= ls2[l].vdata[16*j+:8];
+                  dmem[a+1] <= ls2[l].vdata[16*j+8+:8];
+                end
+              end
+            end
+            LS_QSETB: begin
+              q.base = ls2[l].addr;
+              q.k    = ls2[l].desc[12:0];
+              q.e    = ls2[l].desc[28:16];
+            end
+            LS_QSETP: for (int j = 0; j < QPP_LANES; j++) q.p[j] = ls2[l].vdata[16*j+:13];
+            LS_QSETH: for (int j = 0; j < QPP_LANES; j++) q.h[j] = ls2[l].vdata[16*j+:13];
+            default:  ;
+          endcase
+          if (ls2[l].op inside {LS_VLDQ, LS_VSTQ}) qpp_advance(q);
+          qpp_state[ls2[l].engine] <= q;
+        end else if (ex2_commit && ls2[l].valid && ls2[l].op[3]) begin
           if (ls2[l].addr == EPC_ADDR) begin
             epc_write <= 1'b1;
             epc_data  <= ls2[l].sdata[31:0];
@@ -497,6 +586,10 @@ module tb_decode #(
   int                 vacs_commits;
   int                 fft_commits;
   int                 fft_masked;
+  int                 qpp_accesses;
+  int                 qpp_others;
+  int                 extr_writes;
+  int                 qpp_cause        [32];
   bit                 was_waiting;
   bit                 was_offered;
   cause_e             last_cause;
@@ -531,6 +624,17 @@ module tb_decode #(
     return 0;
   endfunction
 
+  // A gather or scatter in the bundle at pc
+  function automatic bit find_qpp(logic [31:0] pc);
+    for (int k = 0; k < MAX_SYL; k++) begin
+      logic [31:0] word;
+      word = imem[pc[31:2]+k];
+      if (word[30:28] == 3'(CLS_LS) && word[27:22] inside {LS_VLDQ, LS_VSTQ}) return 1;
+      if (word[STOP_BIT]) break;
+    end
+    return 0;
+  endfunction
+
   task automatic fail(string text);
     errors++;
     if (errors <= 20) $display("[%0t] ERROR %s", $time, text);
@@ -546,6 +650,20 @@ module tb_decode #(
         if (u_dut.u_pipe.keep_mask_q[0] != '1) fft_masked++;
       end
       if (redirect) redirects++;
+      if (u_dut.u_pipe.ex2_commit) begin
+        for (int l = 0; l < 2; l++) begin
+          if (u_dut.u_pipe.ex2_q.slot[cas_decode_pkg::SLOT_LS0+l].present && is_qpp_op(
+                  u_dut.u_pipe.ex2_q.slot[cas_decode_pkg::SLOT_LS0+l].op[27:22]
+              )) begin
+            if (u_dut.u_pipe.ex2_q.slot[cas_decode_pkg::SLOT_LS0+l].op[27:22] inside
+                {LS_VLDQ, LS_VSTQ})
+              qpp_accesses++;
+            else qpp_others++;
+          end
+        end
+      end
+      if (trace.sw[1].we && u_dut.u_pipe.ex2_q.slot[cas_decode_pkg::SLOT_V0].op[27:22] == V0_EXTR)
+        extr_writes++;
 
       // A wait ends only on an offered interrupt or a halt
       if (u_dut.u_pipe.waiting && !was_waiting) waits++;
@@ -632,6 +750,9 @@ module tb_decode #(
           fail($sformatf("pc %h commit %0d with cause %0d", trace.pc, trace.commit, rec.cause));
         model_stopped = rec.stop;
         if (trace.trap) last_cause = trace.cause;
+        if (trace.trap && !trace.intr && find_qpp(trace.pc)) begin
+          qpp_cause[trace.cause]++;
+        end
         if (rec.trap && (trap_req.epc != rec.epc || trap_req.tval != rec.tval ||
                          trap_req.cause != rec.cause || !trap_req.trap))
           fail($sformatf(
@@ -861,6 +982,7 @@ module tb_decode #(
     void'($value$plusargs("fault_kind=%d", gen.fault_kind));
     void'($value$plusargs("vacs=%d", gen.p_vacs));
     void'($value$plusargs("fft=%d", gen.p_fft));
+    void'($value$plusargs("qpp=%d", gen.p_qpp));
     case (test)
       "scalar": begin
         gen.use_mem  = 0;
@@ -902,7 +1024,7 @@ module tb_decode #(
         nest_mode      = 1;
       end
       // Issue distances are exact only with fetch never empty and no hold
-      "vvacs", "vfft4": begin
+      "vvacs", "vfft4", "qpp": begin
         p_bubble  = 0;
         p_mispred = 0;
         p_hold    = 0;
@@ -913,7 +1035,7 @@ module tb_decode #(
     endcase
     gen.user_mode = !priv_reset;
     gen.build_n   = !BUILD_M;
-    gen.build(test == "vvacs", test == "vfft4");
+    gen.build(test == "vvacs", test == "vfft4", test == "qpp");
     if ($test$plusargs("dump")) begin
       for (int a = START_PC / 4; a < gen.end_pc / 4 + 2; a++) $display("%h: %h", a * 4, imem[a]);
     end
@@ -996,7 +1118,7 @@ module tb_decode #(
         fail($sformatf("halt cause %0d, expected BREAK", halt_cause));
       if (halt_pc != gen.end_pc) fail($sformatf("halted at %h, expected %h", halt_pc, gen.end_pc));
       compare_state();
-      if (test == "vvacs" || test == "vfft4") check_gaps();
+      if (test == "vvacs" || test == "vfft4" || test == "qpp") check_gaps();
     end
 
     $display("test %s: %0d commits, %0d traps, %0d cycles, %0d redirects, %0d mask refetches",
@@ -1004,9 +1126,20 @@ module tb_decode #(
     $display("loop count forwards %0d, %0d interrupts, %0d waits, %0d VVACS", count_forwards,
              interrupts, waits, vacs_commits);
     $display("%0d VFFT4, %0d of them with disabled lanes", fft_commits, fft_masked);
+    $display("%0d QPP accesses, %0d QPP setups and readbacks, %0d V0 VEXTR writes", qpp_accesses,
+             qpp_others, extr_writes);
+    $display("QPP traps: %0d QPP_FAULT, %0d MISALIGNED, %0d LOAD_FAULT, %0d STORE_FAULT",
+             qpp_cause[CAUSE_QPP_FAULT], qpp_cause[CAUSE_MISALIGNED], qpp_cause[CAUSE_LOAD_FAULT],
+             qpp_cause[CAUSE_STORE_FAULT]);
     if ((test == "vvacs" || gen.p_vacs > 0) && vacs_commits == 0) fail("no VVACS committed");
     if ((test == "vfft4" || gen.p_fft > 0) && fft_masked == 0) fail("no VFFT4 with disabled lanes");
     if (test == "loop" && count_forwards == 0) fail("no LOOPR count was forwarded");
+    if ((test == "qpp" || gen.p_qpp > 0) && (qpp_accesses == 0 || qpp_others == 0))
+      fail("no QPP access, setup or readback committed");
+    if ((test == "qpp" || gen.p_qpp > 0) && extr_writes == 0) fail("no VEXTR in V0 wrote");
+    if (test == "qpp" && (qpp_cause[CAUSE_QPP_FAULT] == 0 || qpp_cause[CAUSE_MISALIGNED] == 0 ||
+                          qpp_cause[CAUSE_LOAD_FAULT] == 0 || qpp_cause[CAUSE_STORE_FAULT] == 0))
+      fail("a QPP fault cause was never taken");
     if ((test == "irq" || test == "debug_irq") && interrupts == 0) fail("no interrupt was taken");
     if (test == "wfi" && waits == 0) fail("no wait for interrupt was entered");
     if (test == "wfi" && ie_reset && interrupts == 0) fail("no interrupt was taken");

@@ -73,7 +73,7 @@ module tb_decode_vslot
                                   result.vd1, clamp);
       flag = |(clamp & held.mask);
     end
-    if (IS_V1 && opcode == 6'h26) begin
+    if ((IS_V1 && opcode == 6'h26) || (!IS_V1 && opcode == V0_EXTR)) begin
       result.rd = {{16{held.va[16*held.op[5:3]+15]}}, held.va[16*held.op[5:3]+:16]};
     end
     result.sat[STK_VALU] = flag;
