@@ -30,11 +30,15 @@ CYCLE                  Free-running cycle count, read only.
 Loop state             Two hardware loops (section 7), memory-mapped.
 Privilege, domain      User or supervisor mode, and a domain 0 to 7.
 Trap state             EPC, CAUSE, TVAL, STATUS, TVEC, SCRATCH (section 9).
+QPP engines Q0, Q1     Each holds BASE (32 bits), K and E (13 bits each), and
+                       the lane indices ``P[0]`` to ``P[7]`` and lane increments
+                       ``H[0]`` to ``H[7]`` (13 bits each), section 5.5.
 =====================  ==========================================================
 
 Block reset and core reset clear the scalar, vector and predicate registers,
-STICKY and CYCLE, deactivate both loops, and enter supervisor mode in domain 0
-with interrupts disabled (STATUS.IE = 0).
+STICKY and CYCLE and every field of both QPP engines, deactivate both loops,
+and enter supervisor mode in domain 0 with interrupts disabled
+(STATUS.IE = 0).
 
 1.2 Memory
 ----------
@@ -78,12 +82,19 @@ illegal-instruction trap (cause ILLEGAL) and commits nothing.
 4. No two syllables of a bundle write the same register. Pair writes count
    for both registers, a post-increment counts as a write of the base
    register, and VVACS counts as a write of its vector pair and of its scalar
-   destination. The same applies to predicate registers (``p0`` included).
+   destination. QGETB counts as a write of ``rd`` and ``rd + 1``, and VLDQ,
+   QGETP and QGETH as a write of ``vt``. The same applies to predicate
+   registers (``p0`` included).
 5. A syllable stays within its read-port limit (section 2.4).
 6. In build N, VACSF, VACSB and VEXT are illegal.
+7. A bundle holds at most one VLDQ or VSTQ. A bundle that holds one has no
+   other load or store (LB to VST) in its other load-store slot. A QPP setup
+   or readback may sit there.
+8. No two QPP syllables of a bundle name the same engine.
 
 Two syllables of one bundle may read the same register. A syllable that both
-loads into and post-increments the same register is illegal.
+loads into and post-increments the same register is illegal. A QPP syllable
+(section 5.5) may sit in either load-store slot.
 
 2.3 Operand formats
 -------------------
@@ -105,6 +116,8 @@ P        zero 21:20, ``pd`` 19:17, zero 16:15, ``pa`` 14:12, zero 11:10, ``pb`` 
 C        ``rd`` 21:17 (CSRR) or zero, ``rs1`` 16:12 (CSRW) or zero, ``csr`` 11:0
 M        ``rt`` 21:17, ``rb`` 16:12, ``amode`` 11:10, mode fields 9:3, ``pred`` 2:0
 V        ``vd`` 21:17, ``va`` 16:12, ``vb`` 11:7, ``f4`` 6:3, ``pred`` 2:0
+Q        ``vt``, ``vs`` or ``rd`` 21:17, ``rs1`` 16:12, ``rs2`` 11:7, ``q`` 6, zero 5:3,
+         ``pred`` 2:0
 =======  ===============================================================================
 
 The M format's mode fields depend on ``amode``:
@@ -142,17 +155,30 @@ and one scalar register. VFFT4 uses every vector port of V0: it reads the two
 pairs ``va``, ``va + 1`` and ``vb``, ``vb + 1`` and writes the pair ``vd``,
 ``vd + 1``.
 
+The QPP syllables use the ports of their load-store slot as listed below.
+None of them writes a base register.
+
+=====================  ==============================================
+Syllable               Ports
+=====================  ==============================================
+QSETB                  Two scalar reads (``rs1``, ``rs2``)
+QSETP, QSETH, VSTQ     One vector read (bits 21:17)
+QGETB                  Scalar pair write (``rd``, ``rd + 1``)
+VLDQ, QGETP, QGETH     One vector write (``vt``)
+=====================  ==============================================
+
 3 Predication and tail masks
 ============================
 
-Every vector syllable (all V0 and V1 syllables but VEXT and VVACS, VLD and
-VST) carries a ``pred`` field naming ``p0`` to ``p7``. Its effective lane mask
-is the predicate register ANDed with the tail mask of the bundle (section
-7.3). Unless
-an instruction says otherwise, a lane whose mask bit is 0 keeps its old
-destination value, sets no sticky flag and, for VLD and VST, is not accessed in
-memory. Scalar syllables have no predication, and the ``pred`` field of a
-scalar load or store must be zero.
+Every vector syllable (all V0 and V1 syllables but VEXT and VVACS, VLD, VST,
+VLDQ and VSTQ) carries a ``pred`` field naming ``p0`` to ``p7``. Its effective
+lane mask is the predicate register ANDed with the tail mask of the bundle
+(section 7.3). Unless an instruction says otherwise, a lane whose mask bit is
+0 keeps its old destination value, sets no sticky flag and, for VLD, VST, VLDQ
+and VSTQ, is not accessed in memory. Scalar syllables have no predication, and
+the ``pred`` field of a scalar load or store must be zero. The QPP setups and
+readbacks have neither predication nor a tail mask. Their ``pred`` field must
+be zero, and they read or write all eight lanes.
 
 4 Scalar slot
 =============
@@ -277,7 +303,8 @@ Flags set by other syllables of the same bundle are ORed in after the write.
 5.1 Operations
 --------------
 
-The load-store operations use the M format. ``rt`` is the data register: the
+The load-store operations use the M format, except the QPP operations of
+section 5.5, which use the Q format. ``rt`` is the data register: the
 destination of a load or the source of a store. ``rb`` is the base register,
 and the access address is ``rb`` before its post-increment.
 
@@ -355,6 +382,11 @@ Each access is checked in order. The first failing check decides the fault.
 
 TVAL receives the access address of the faulting syllable (LS0 before LS1).
 
+VLDQ and VSTQ are checked in the order of section 5.5.3 instead, with the
+TVAL given there. Checks 4 and 5 above never apply to them, because a QPP
+access never reaches the control page and rule 7 of section 2.2 keeps any
+other load or store out of its bundle.
+
 5.4 Ordering within a bundle
 ----------------------------
 
@@ -363,6 +395,184 @@ Where the stores of LS0 and LS1 overlap, the bytes of LS1 are written. A
 control-register write of a bundle takes effect when the bundle commits,
 after every DTCM store of older bundles has been performed. A DTCM store in
 the same bundle as a control-register write is not ordered before it.
+
+5.5 QPP engines
+---------------
+
+5.5.1 Engine state
+~~~~~~~~~~~~~~~~~~
+
+The two QPP engines Q0 and Q1 generate the addresses of a gather (VLDQ) and a
+scatter (VSTQ) that follow a quadratic permutation polynomial interleaver,
+``pi(i) = (f1 i + f2 i^2) mod K``. The fields of one engine are listed
+below.
+
+=======  =====  ==============================================================
+Field    Bits   Meaning
+=======  =====  ==============================================================
+BASE     32     Byte address of element 0
+K        13     Block size
+E        13     Step of the lane increments
+P[j]     13     Element index of lane *j* at the next access (*j* = 0 to 7)
+H[j]     13     Increment of ``P[j]``
+=======  =====  ==============================================================
+
+Lane *j* of an access addresses the halfword at ``BASE + 8 P[j]``, modulo
+2^32. Elements are therefore 8 bytes apart, and element *e* lies in DTCM bank
+``(BASE[5:3] + e) mod 8``. The other six bytes of each element slot are free
+for other data.
+
+After every committed VLDQ or VSTQ, whatever its lane mask, each lane of the
+engine advances as below. ``P[j]`` is updated first, with the old ``H[j]``,
+and both sums are 14-bit unsigned values.
+
+::
+
+    s    = P[j] + H[j]
+    P[j] = (s >= K ? s - K : s) mod 2^13
+    t    = H[j] + E
+    H[j] = (t >= K ? t - K : t) mod 2^13
+
+When ``P[j]``, ``H[j]`` and E are all below K they stay below K. Setups and
+readbacks do not advance an engine, and a bundle that does not commit changes
+neither engine.
+
+5.5.2 Operations
+~~~~~~~~~~~~~~~~
+
+The QPP syllables use the Q format and are listed below. VLDQ and VSTQ are
+the accesses, QSETB, QSETP and QSETH the setups, and QGETB, QGETP and QGETH
+the readbacks. Each names its engine with ``q`` (0 for Q0, 1 for Q1).
+Operand fields not named for an operation must be zero.
+
+======  ======  ==================  ==========================================================
+OP      Name    Fields              Operation on engine ``q``
+======  ======  ==================  ==========================================================
+0x10    VLDQ    ``vt``, ``pred``    ``vt`` lane *j* ``= mem16[BASE + 8 P[j]]`` where enabled
+0x11    VSTQ    ``vt``, ``pred``    ``mem16[BASE + 8 P[j]] = vt`` lane *j* where enabled
+0x12    QSETB   ``rs1``, ``rs2``    ``BASE = rs1``, ``K = rs2[12:0]``, ``E = rs2[28:16]``
+0x13    QSETP   ``vs``              ``P[j] = vs`` lane *j* bits 12:0, every lane
+0x14    QSETH   ``vs``              ``H[j] = vs`` lane *j* bits 12:0, every lane
+0x15    QGETB   ``rd``              ``rd = BASE``, ``rd + 1 = {3'b0, E, 3'b0, K}``; ``rd`` even
+0x16    QGETP   ``vt``              ``vt`` lane *j* ``= zext(P[j])``, every lane
+0x17    QGETH   ``vt``              ``vt`` lane *j* ``= zext(H[j])``, every lane
+======  ======  ==================  ==========================================================
+
+QSETB ignores bits 15:13 and 31:29 of ``rs2``, and QSETP and QSETH ignore bits
+15:13 of each lane, so the word that QGETB writes to ``rd + 1`` can be given
+back to QSETB unchanged. A QGETB with an odd ``rd`` is illegal. A setup takes
+effect for every QPP syllable of later bundles.
+
+VLDQ and VSTQ use the effective lane mask of section 3. A disabled lane of a
+VLDQ keeps its value in ``vt``, and a disabled lane of a VSTQ writes nothing.
+An access with no enabled lane makes no memory request and cannot fault, and
+it still advances the engine. The whole access is one DTCM request with one
+bank for each enabled lane (Cascais-DSP Interface Specification, section 8).
+
+5.5.3 Address checks
+~~~~~~~~~~~~~~~~~~~~
+
+A VLDQ or VSTQ with at least one enabled lane is checked in the order below,
+and the first failing check decides the fault. Disabled lanes take no part in
+checks 1 and 2. A faulting access changes no engine.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 46 22 24
+
+   * - Check
+     - Condition
+     - Cause
+     - TVAL
+   * - 1
+     - BASE is odd
+     - MISALIGNED
+     - BASE
+   * - 2
+     - An enabled lane has ``P[j] >= K``, or ``P[j] mod 8`` equal to that of
+       a lower enabled lane
+     - QPP_FAULT
+     - ``BASE + 8 P[j]`` of the lowest such lane, modulo 2^32
+   * - 3
+     - The window from BASE to ``BASE + 8K - 7``, computed without wrap, is
+       not wholly inside the DTCM of the build
+     - LOAD_FAULT (VLDQ) or STORE_FAULT (VSTQ)
+     - BASE
+   * - 4
+     - No single enabled MPU region holds both BASE and ``BASE + 8K - 7`` and
+       grants the access (read for VLDQ, write for VSTQ) to the current mode
+       and domain
+     - LOAD_FAULT (VLDQ) or STORE_FAULT (VSTQ)
+     - BASE
+
+Every lane that passes check 2 lies inside the window, and checks 3 and 4
+cover the whole window whatever the mask. A window split over two regions is
+refused even when both grant the access. While the MPU is disabled every
+access passes check 4 (Cascais-DSP Interface Specification, section 4.4).
+Check 2 keeps the eight lanes in eight different banks.
+
+5.5.4 Start values
+~~~~~~~~~~~~~~~~~~
+
+Firmware computes the start values, and the engine never multiplies or
+divides. For an LTE interleaver K is a multiple of 8, f1 is odd and f2 is
+even, so any eight consecutive indices give eight different values of
+``pi(i) mod 8`` and every access below passes check 2. The three sequences
+that a turbo decoder uses start as listed below, with lane *j* at index
+``x + j``. ``H[j]`` is the difference mod K between the element index of lane
+*j* at the next access and at this one, and E is the change of that
+difference mod K from one access to the next.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 26 34 18
+
+   * - Sequence
+     - ``P[j]``
+     - ``H[j]``
+     - E
+   * - Ascending, ``x`` steps by +8
+     - ``pi(x + j)``
+     - ``(8 f1 + 16 f2 (x + j) + 64 f2) mod K``
+     - ``128 f2 mod K``
+   * - Descending, ``x`` steps by -8
+     - ``pi(x + j)``
+     - ``(64 f2 - 8 f1 - 16 f2 (x + j)) mod K``
+     - ``128 f2 mod K``
+   * - Stride 8
+     - ``x + j``
+     - 8
+     - 0
+
+Take K = 1,008, f1 = 55 and f2 = 84, for which E = 672 in both QPP
+sequences, so QSETB takes ``rs2 = 0x02A0_03F0``. The start values are those
+below, the ascending and stride-8 sequences from ``x = 0`` and the descending
+one from ``x = 1,000``, the last eight indices of the block.
+
+=============  ========================================  ========================================
+Sequence       ``P[0]`` to ``P[7]``                      ``H[0]`` to ``H[7]``
+=============  ========================================  ========================================
+Ascending      0, 139, 446, 921, 556, 359, 330, 469      776, 104, 440, 776, 104, 440, 776, 104
+Descending     904, 707, 678, 817, 116, 591, 226, 29     568, 232, 904, 568, 232, 904, 568, 232
+Stride 8       0, 1, 2, 3, 4, 5, 6, 7                    8, 8, 8, 8, 8, 8, 8, 8
+=============  ========================================  ========================================
+
+With ``BASE = 0x0000_2012`` the window runs to ``0x0000_3F8B``, inside the
+DTCM of both builds. The first three accesses of the ascending sequence use
+the lane indices below. Every ``H[j]`` and E is a multiple of 8, so each lane
+keeps its bank, and the bank row holds for all three.
+
+======  ======  ======  ======  ======  ======  ======  ======  ======
+Access  Lane 0  Lane 1  Lane 2  Lane 3  Lane 4  Lane 5  Lane 6  Lane 7
+======  ======  ======  ======  ======  ======  ======  ======  ======
+1       0       139     446     921     556     359     330     469
+2       776     243     886     689     660     799     98      573
+3       208     11      990     121     428     903     538     341
+Bank    2       5       0       3       6       1       4       7
+======  ======  ======  ======  ======  ======  ======  ======  ======
+
+Lane 2 of the first access, for example, reads the halfword at
+``0x0000_2012 + 8 * 446 = 0x0000_2E02``, in bank 0.
 
 6 Vector slots
 ==============
@@ -873,6 +1083,7 @@ Code   Name          Condition
 2      PRIVILEGED    RETT, WFI or a control-register access outside the LOOP page in user mode
 10     NEST_FAULT    RETT while ``TRAP_CAUSE.INTERRUPT`` is 1 and the priority stack is empty
 4      MISALIGNED    A misaligned data access
+11     QPP_FAULT     A VLDQ or VSTQ lane outside the block or sharing a bank (section 5.5.3)
 5      LOAD_FAULT    A load denied by the MPU or outside DTCM and the control page
 6      STORE_FAULT   A store denied by the MPU or outside DTCM and the control page
 7      MMIO_FAULT    An unmapped or refused control-register access, or two in one bundle
@@ -887,8 +1098,8 @@ in bits 4:0 (section 9.4). Interrupts are not faults.
 -------------------------
 
 A faulting bundle commits nothing. Trap entry sets ``EPC`` to the faulting
-bundle's address, ``CAUSE``, and ``TVAL`` (the data address for causes 4 to 7
-and 9, the bundle address otherwise), saves the mode in STATUS.PPRIV, STATUS.IE
+bundle's address, ``CAUSE``, and ``TVAL`` (the data address of section 5.3 or
+5.5.3 for causes 4 to 7, 9 and 11, the bundle address otherwise), saves the mode in STATUS.PPRIV, STATUS.IE
 in STATUS.PIE and the domain in STATUS.PDOMAIN, clears STATUS.IE, enters
 supervisor mode and continues at ``TVEC``. The domain is unchanged.
 
