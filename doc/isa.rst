@@ -614,10 +614,15 @@ OP      Name      Operation per enabled lane *i*
                   ``rd`` in the ``vd`` field, ``vb`` zero
 0x17    VRMAX     Scalar ``rd = sext(max of enabled lanes)``, -32768 when none is enabled
 0x18    VRMAXI    Scalar ``rd`` = lowest lane index holding the maximum, 0 when none is enabled
+0x19    VEXTR     V0 only. Scalar ``rd = sext(va[f4[2:0]])`` as VEXTR of V1 (section 6.3)
 ======  ========  ================================================================================
 
 The compares write every bit of ``pd``. VRADD, VRMAX and VRMAXI write ``rd``
 whatever the mask.
+
+VEXTR is defined in both vector slots, as OP 0x19 in V0 and OP 0x26 in V1,
+with the same fields and result. In V0 it writes ``rd`` through the slot's
+scalar write port. OP 0x19 is illegal in V1.
 
 6.2 Multiply-accumulate (V0)
 ----------------------------
@@ -674,7 +679,7 @@ OP      Name      Operation
 0x24    VROT      ``vd[i] = va[(i + f4[2:0]) mod 8]``
 0x25    VSPLAT    ``vd[i] = va[f4[2:0]]``
 0x26    VEXTR     Scalar ``rd = sext(va[f4[2:0]])``, ``rd`` in the ``vd`` field; no write when lane
-                  ``f4[2:0]`` is disabled
+                  ``f4[2:0]`` is disabled (also in V0, section 6.1)
 0x27    VINS      ``vd[f4[2:0]] = rs[15:0]``, scalar ``rs`` in the ``va`` field; other lanes kept
 0x28    VPERM     ``vd[i] = va[vb[i][2:0]]``
 0x29    VREV      ``vd[i] = va[7 - i]``
@@ -1241,7 +1246,12 @@ Vector ALU, MAC, permute, pack, turbo, vector compares     2
 VVACS (metrics and decisions)                              2
 VFFT4                                                      2
 Loads (DTCM and control registers)                         4
+VLDQ, QGETB, QGETP, QGETH                                  4
 =========================================================  =======
+
+A QPP setup takes effect for the next QPP syllable in program order with no
+stall, so a VLDQ or VSTQ may sit in the bundle right after the setup of its
+engine.
 
 A branch predicted correctly costs no cycle after a taken prediction in the
 align stage beyond one fetch bubble. A mispredicted branch costs five cycles.
@@ -1303,8 +1313,8 @@ eight backward trellis steps.
 The DTCM layout spreads the streams over the eight banks. Each 64-bit bank
 word holds two steps of ``{Lp, Ls}`` (banks chosen by address bits 5:3). The
 alpha store of a window is 16 bytes a step, so consecutive steps use bank
-pairs {0,1}, {2,3}, {4,5}, {6,7}. The a-priori array is read by the QPP
-gather, one 16-bit value a step at a pseudo-random bank.
+pairs {0,1}, {2,3}, {4,5}, {6,7}. The a-priori array is read by LH at the
+interleaver addresses, one 16-bit value a step at a pseudo-random bank.
 
 The load-store work for eight forward and eight backward steps is listed
 below.
