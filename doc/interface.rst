@@ -235,8 +235,8 @@ Offset     Name                   Access  Reset            Fields
 =========  =====================  ======  ===============  =================================
 
 While ``SYS_CTRL.CORE_RESET`` is 1 the core is held in reset. The core reset
-clears the pipeline, the loop registers, the trap registers and the privilege
-state. It leaves the TCM contents, the MPU, the DMA and the host port alone.
+clears the pipeline, the loop registers, the trap registers, the QPP engines
+and the privilege state. It leaves the TCM contents, the MPU, the DMA and the host port alone.
 The core enters reset two cycles after the cycle of the write and leaves it
 two cycles after ``CORE_RESET`` is written back to 0.
 
@@ -289,7 +289,7 @@ Offset     Name                 Access  Reset        Fields
 0x008      ``DBG_PC``           RW      see text     31:2 next bundle address, 1:0 zero
 0x010+8i   ``DBG_BP_ADDR[i]``   RW      0            31:2 bundle address, 1:0 zero
 0x014+8i   ``DBG_BP_CTRL[i]``   RW      0            0 ENABLE
-0x040      ``DBG_REG_SEL``      RW      0            1:0 CLASS, 8:4 INDEX, 13:12 WORD
+0x040      ``DBG_REG_SEL``      RW      0            2:0 CLASS, 8:4 INDEX, 13:12 WORD
 0x044      ``DBG_REG_DATA``     RW      n/a          31:0 selected register
 =========  ===================  ======  ===========  ====================================
 
@@ -334,7 +334,32 @@ CLASS  Name        INDEX        Contents of DBG_REG_DATA
 1      VECTOR      0 to 31      32-bit word WORD of the vector register
 2      PRED        0 to 7       Predicate register in bits 7:0
 3      CSR         CSR number   Control and status register of the ISA
+4      QPP         0 to 31      Word of a QPP engine, see below
 =====  ==========  ===========  ==================================================
+
+CLASS 5 to 7 select no register. ``DBG_REG_DATA`` then reads 0, and a write
+is accepted and changes nothing.
+
+For CLASS 4, INDEX bit 4 selects the engine (0 for Q0, 1 for Q1) and INDEX
+bits 3:0 select the word as listed below. WORD is not used. The fields are
+those of the Cascais-DSP Instruction Set, section 5.5. Bits of a word outside
+its fields read 0 and ignore writes.
+
+===========  ==========================================
+INDEX[3:0]   Contents of DBG_REG_DATA
+===========  ==========================================
+0            BASE
+1            E in bits 28:16, K in bits 12:0
+2 to 5       ``P[2i+1]`` in bits 28:16, ``P[2i]`` in bits 12:0,
+             for i = INDEX[3:0] - 2
+6 to 9       ``H[2i+1]`` in bits 28:16, ``H[2i]`` in bits 12:0,
+             for i = INDEX[3:0] - 6
+10 to 15     None, reads 0 and ignores writes
+===========  ==========================================
+
+A debug read returns the engine state of the last committed bundle, and a
+debug write sets the state that the first bundle after the resume or step
+uses.
 
 ``DBG_REG_DATA`` is accessible only while the core is halted, which includes
 the fault state. An access while the core runs or is in reset gets SLVERR, and
@@ -399,6 +424,13 @@ overlap, a byte is allowed if any enabled region covering it allows it. While
 ``MPU_CTRL.ENABLE`` is 0 every access is granted, which is the reset state.
 The core uses its current privilege and domain. The host and each DMA channel
 use their own domain with user permissions.
+
+A QPP gather or scatter (VLDQ or VSTQ, Cascais-DSP Instruction Set, section
+5.5) is checked as one window, from BASE to ``BASE + 8K - 7``. It is granted
+only if one enabled region holds the whole window and grants the access, read
+for a gather and write for a scatter. A window split over two regions that
+both grant the access is refused. While ``MPU_CTRL.ENABLE`` is 0 the window is
+granted.
 
 LOCK can only be set. It is cleared by a block reset and by nothing else.
 While LOCK is 1 a host write to any MPU register, to ``SYS_HOST_DOMAIN`` or to
@@ -861,12 +893,18 @@ core is in reset
 
 The DTCM has eight interleaved 64-bit banks, and address bits 5:3 select the
 bank. Four requesters share them, numbered as in ``SYS_ARB_WEIGHT``. Each
-requester presents at most one request a cycle, for one to three banks, and
+requester presents at most one request a cycle, for one to eight banks, and
 all banks of a request are granted in the same cycle. A request that merges
 the two load-store accesses of one bundle (section 7) is presented by LS0 and
 covers the banks of both accesses. A write of less than a
 32-bit half of a bank word is a read-modify-write and holds its bank for two
 cycles.
+
+A QPP gather or scatter is one request on the port of its slot, with one bank
+for each enabled lane and its own row in each bank. Its lanes always fall in
+different banks. A scatter writes a halfword to each bank, so every bank of a
+scatter is a read-modify-write held for two cycles. A gather or scatter with
+no enabled lane makes no request.
 
 Each cycle the arbiter serves urgent requesters first, oldest first, and the
 others by weighted round-robin on ``SYS_ARB_WEIGHT``. A requester becomes
@@ -874,7 +912,8 @@ urgent when its wait reaches its bound (``SYS_ARB_BOUND``) less 6 cycles. An urg
 so no later requester takes them. Every request is granted within its bound
 as long as every bound is at least 7, which is the smallest legal bound.
 With the reset settings no requester waits more than 8 cycles. The wait of an
-LS request is counted from the cycle its bundle enters EX3.
+LS request is counted from the cycle its bundle enters EX3. These bounds hold
+for gather and scatter requests as for any other.
 
 Appendix A. Control register bus
 ================================
