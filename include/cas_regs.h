@@ -105,7 +105,7 @@
 #define CAS_DBG_BP_ENABLE         (1u << 0)
 
 #define CAS_DBG_REG_CLASS_SHIFT   0
-#define CAS_DBG_REG_CLASS_MASK    0x3u
+#define CAS_DBG_REG_CLASS_MASK    0x7u
 #define CAS_DBG_REG_INDEX_SHIFT   4
 #define CAS_DBG_REG_INDEX_MASK    (0x1Fu << 4)
 #define CAS_DBG_REG_WORD_SHIFT    12
@@ -114,8 +114,24 @@
 #define CAS_DBG_REG_VECTOR        1u
 #define CAS_DBG_REG_PRED          2u
 #define CAS_DBG_REG_CSR           3u
+#define CAS_DBG_REG_QPP           4u
 #define CAS_DBG_REG_SEL_VALUE(cls, idx, word) \
-  (((cls) & 0x3u) | (((idx) & 0x1Fu) << 4) | (((word) & 0x3u) << 12))
+  (((cls) & 0x7u) | (((idx) & 0x1Fu) << 4) | (((word) & 0x3u) << 12))
+
+/* QPP engine words, CLASS 4 */
+#define CAS_DBG_QPP_ENGINE_SHIFT  4
+#define CAS_DBG_QPP_INDEX(q, w)   ((((q) & 0x1u) << 4) | ((w) & 0xFu))
+#define CAS_DBG_QPP_BASE          0u
+#define CAS_DBG_QPP_KE            1u
+#define CAS_DBG_QPP_P(i)          (2u + (i))
+#define CAS_DBG_QPP_H(i)          (6u + (i))
+#define CAS_DBG_QPP_WORDS         10u
+
+/* Two 13-bit fields a word, as in QSETB rs2 and QGETB rd+1 */
+#define CAS_QPP_FIELD_MASK        0x1FFFu
+#define CAS_QPP_HIGH_SHIFT        16
+#define CAS_QPP_PAIR(high, low) \
+  ((((high) & CAS_QPP_FIELD_MASK) << CAS_QPP_HIGH_SHIFT) | ((low) & CAS_QPP_FIELD_MASK))
 
 /* -------------------------------------------------------------------------- */
 /* LOOP page                                                                  */
@@ -184,6 +200,7 @@
 #define CAS_CAUSE_TRAP            8u
 #define CAS_CAUSE_MPU_CONFLICT    9u
 #define CAS_CAUSE_NEST_FAULT      10u
+#define CAS_CAUSE_QPP_FAULT       11u
 
 /* -------------------------------------------------------------------------- */
 /* IRQ page                                                                   */
