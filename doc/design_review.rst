@@ -289,3 +289,58 @@ way before their design. The findings are listed below.
        ``top_vfft4_hazards`` (VCMULR into odd registers), their build N
        versions, and the inverse kernel tests ``fft_kernel_*`` for the
        conjugated table and the output order
+
+5 Review of the QPP address generator plan
+==========================================
+
+The QPP engines, VLDQ, VSTQ and VEXTR in V0 (ISA sections 5.5 and 6.1) were
+reviewed in the same way before their design. The findings are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - Q1
+     - With K = 40, f1 = 3, f2 = 10 and Q0 at ``x = 0``, the bundle
+       {BNEZ with a not-taken hint, taken; VLDQ ``v1``, Q0} commits and
+       mispredicts on one edge. If the flush reloads the working copy from the
+       old committed value ``P = 0, 13, 6, ...``, the next VLDQ gathers
+       elements 0, 13 and 6 again instead of 24, 37 and 30, and the engine
+       stays one access behind with no check firing. An engine setup in a
+       RETT bundle, a VLDQ beside a TRAP, a single step and a debug write
+       that reaches only the committed copy fail in the same way.
+     - High
+     - Every flush reloads the working copies from the state the committed
+       copies take on that edge, which includes what the flushing bundle
+       commits (mispredict, TRAP, RETT, synchronizing write, single step). A
+       debug write updates both copies.
+     - ``top_qpp_flush_branch``, ``top_qpp_flush_rett``,
+       ``top_qpp_flush_trap``, ``top_qpp_step``, ``top_qpp_debug_write`` and
+       their build N versions ``top_n_qpp_*``
+   * - Q2
+     - The ACS takes its systematic-plus-a-priori operand from a scalar
+       register, but VLDQ leaves the eight a-priori values in vector lanes.
+       With VEXTR only in V1, eight more V1 operations per eight steps give
+       24 V1 operations, 3.0 cycles a bit.
+     - Medium
+     - VEXTR is also legal in V0, which has a scalar write port. The
+       interleaved half-iteration issues 16 V1, 16 V0, 8 scalar and 30
+       load-store operations in 16 bundles.
+     - The whole-decode kernel tests ``turbo_decode_*`` (cycles a bit of each
+       half-iteration against 2.5) and ``top_vextr_v0*``
+   * - Q3
+     - K = 40, 1,024 and 6,144 all give ``E = 128 f2 mod K = 0``, and K = 40
+       and 1,024 also give the same H in every lane. A model and a design
+       that both update H before P, or both drop E, then agree over whole
+       blocks. At K = 1,008 (f1 = 55, f2 = 84, E = 672) the swapped order
+       changes P at the second access and a dropped E at the third.
+     - Low
+     - The whole-decode runs include K = 1,008, and the random bundle
+       generator covers E not 0 and H that differs across lanes.
+     - ``turbo_decode_k1008`` and the cover points for E not 0 and for
+       lane-varying H in the random tests
