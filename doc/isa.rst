@@ -334,9 +334,10 @@ check of section 5.3 applies to the enabled bytes only.
 5.2 Addressing modes
 --------------------
 
-Every load and store post-increments ``rb``, and counts as a write of ``rb``
-even when the increment is zero, so the two load-store syllables of a bundle
-need different base registers. The new base is formed as listed below, where
+Every load and store of section 5.1 post-increments ``rb``, and counts as a
+write of ``rb`` even when the increment is zero, so the two load-store
+syllables of a bundle need different base registers. VLDQ and VSTQ have no
+base register. The new base is formed as listed below, where
 ``size`` is the access size in bytes.
 
 =======  =============================================================================
@@ -465,16 +466,17 @@ effect for every QPP syllable of later bundles.
 
 VLDQ and VSTQ use the effective lane mask of section 3. A disabled lane of a
 VLDQ keeps its value in ``vt``, and a disabled lane of a VSTQ writes nothing.
-An access with no enabled lane makes no memory request and cannot fault, and
-it still advances the engine. The whole access is one DTCM request with one
-bank for each enabled lane (Cascais-DSP Interface Specification, section 8).
+An access with no enabled lane makes no memory request and takes none of the
+checks of section 5.5.3, and it still advances the engine. Any other access
+is one DTCM request with one bank for each enabled lane (Cascais-DSP
+Interface Specification, section 8).
 
 5.5.3 Address checks
 ~~~~~~~~~~~~~~~~~~~~
 
 A VLDQ or VSTQ with at least one enabled lane is checked in the order below,
 and the first failing check decides the fault. Disabled lanes take no part in
-checks 1 and 2. A faulting access changes no engine.
+check 2. A faulting access changes no engine.
 
 .. list-table::
    :header-rows: 1
@@ -509,7 +511,7 @@ Every lane that passes check 2 lies inside the window, and checks 3 and 4
 cover the whole window whatever the mask. A window split over two regions is
 refused even when both grant the access. While the MPU is disabled every
 access passes check 4 (Cascais-DSP Interface Specification, section 4.4).
-Check 2 keeps the eight lanes in eight different banks.
+Check 2 keeps the enabled lanes in different banks.
 
 5.5.4 Start values
 ~~~~~~~~~~~~~~~~~~
