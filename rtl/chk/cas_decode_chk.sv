@@ -351,4 +351,86 @@ module cas_decode_chk
       ex2_fft4 && !ex2_commit && !dbg_access |-> !v_write[VW_V0].we && !v_write[VW_V0_HI].we)
   else $error("VFFT4 at %h wrote a register without committing", ex2.pc);
 
+  // --------------------------------------------------------------------------
+  // QPP syllables
+  // --------------------------------------------------------------------------
+  // A bundle in EX1 passed the bundle rules, so a gather or scatter there has no other access
+  // beside it and the two load-store slots never name one engine.
+  localparam int LS_OPCODE_LSB = 22;
+  localparam int LS_OPCODE_W = 6;
+
+  logic [1:0] ex1_ls_memory;
+  logic [1:0] ex1_ls_qpp;
+  logic [1:0] ex1_ls_access;
+  logic [1:0] ex1_ls_getb;
+  logic [1:0] ex1_ls_engine;
+
+  always_comb begin
+    for (int l = 0; l < 2; l++) begin
+      logic [LS_OPCODE_W-1:0] ls_opcode;
+      ls_opcode = ex1.slot[SLOT_LS0+l].op[LS_OPCODE_LSB+:LS_OPCODE_W];
+      ex1_ls_memory[l] = ex1.valid && ex1.slot[SLOT_LS0+l].present &&
+          ls_opcode inside {LS_LB, LS_LBU, LS_LH, LS_LHU, LS_LW, LS_LD, LS_VLD, LS_SB, LS_SH,
+                            LS_SW, LS_SD, LS_VST};
+      ex1_ls_qpp[l] = ex1.valid && ex1.slot[SLOT_LS0+l].present &&
+          ls_opcode inside {[LS_VLDQ : LS_QGETH]};
+      ex1_ls_access[l] = ex1_ls_qpp[l] && ls_opcode inside {LS_VLDQ, LS_VSTQ};
+      ex1_ls_getb[l] = ex1_ls_qpp[l] && ls_opcode == LS_QGETB;
+      ex1_ls_engine[l] = ex1.slot[SLOT_LS0+l].op[QPP_ENGINE_BIT];
+    end
+  end
+
+  a_qpp_access_alone :
+  assert property (@(posedge clk) disable iff (rst)
+      ex1_ls_access[0] || ex1_ls_access[1] |->
+      !(ex1_ls_memory[0] || ex1_ls_memory[1]) && !(ex1_ls_access[0] && ex1_ls_access[1]))
+  else $error("bundle at %h issued a gather or scatter beside another access", ex1.pc);
+
+  a_qpp_engines_differ :
+  assert property (@(posedge clk) disable iff (rst)
+      ex1_ls_qpp[0] && ex1_ls_qpp[1] |-> ex1_ls_engine[0] != ex1_ls_engine[1])
+  else $error("bundle at %h issued two QPP syllables of one engine", ex1.pc);
+
+  a_qpp_no_base_write :
+  assert property (@(posedge clk) disable iff (rst)
+      ex1_ls_qpp[0] || ex1_ls_qpp[1] |->
+      !(ex1_ls_qpp[0] && ex1.slot[SLOT_LS0].sw_en) && !(ex1_ls_qpp[1] && ex1.slot[SLOT_LS1].sw_en))
+  else $error("QPP syllable at %h writes a base register", ex1.pc);
+
+  a_qpp_getb_pair :
+  assert property (@(posedge clk) disable iff (rst)
+      ex1_ls_getb[0] || ex1_ls_getb[1] |->
+      !(ex1_ls_getb[0] && !(ex1.slot[SLOT_LS0].ld_en && ex1.slot[SLOT_LS0].ld_pair &&
+                            !ex1.slot[SLOT_LS0].ld_vec && !ex1.slot[SLOT_LS0].ld_addr[0])) &&
+      !(ex1_ls_getb[1] && !(ex1.slot[SLOT_LS1].ld_en && ex1.slot[SLOT_LS1].ld_pair &&
+                            !ex1.slot[SLOT_LS1].ld_vec && !ex1.slot[SLOT_LS1].ld_addr[0])))
+  else $error("QGETB at %h without an even scalar pair destination", ex1.pc);
+
+  // --------------------------------------------------------------------------
+  // VEXTR in V0
+  // --------------------------------------------------------------------------
+  // VEXTR reads va alone and writes one scalar, rd in the vd field, through the V0 port.
+  logic ex1_extr;
+  logic ex2_extr;
+
+  always_comb begin
+    ex1_extr = ex1.valid && ex1.slot[SLOT_V0].present && opcode(ex1.slot[SLOT_V0].op) == V0_EXTR;
+    ex2_extr = ex2.valid && ex2.slot[SLOT_V0].present && opcode(ex2.slot[SLOT_V0].op) == V0_EXTR;
+  end
+
+  a_extr_record :
+  assert property (@(posedge clk) disable iff (rst)
+      ex1_extr |-> ex1.slot[SLOT_V0].sw_en && ex1.slot[SLOT_V0].sw_slow &&
+      ex1.slot[SLOT_V0].sw_addr == ex1_vd && !ex1.slot[SLOT_V0].vw_en &&
+      !ex1.slot[SLOT_V0].pw_en && ex1.slot[SLOT_V0].vr_en == 4'b0001 &&
+      !ex1_f4[F4_W-1])
+  else $error("VEXTR in V0 at %h without its one scalar destination", ex1.pc);
+
+  a_extr_one_scalar :
+  assert property (@(posedge clk) disable iff (rst)
+      ex2_extr && !dbg_access |->
+      !v_write[VW_V0].we && !v_write[VW_V0_HI].we &&
+      (!s_write[SW_V0].we || (ex2_commit && s_write[SW_V0].addr == ex2.slot[SLOT_V0].sw_addr)))
+  else $error("VEXTR in V0 at %h wrote more than its scalar destination", ex2.pc);
+
 endmodule

@@ -120,6 +120,29 @@ module cas_vector_chk
   else $error("VVACS set a sticky flag");
 
   // --------------------------------------------------------------------------
+  // VEXTR in V0
+  // --------------------------------------------------------------------------
+  logic                     extr_issue;
+  logic signed [LANE_W-1:0] extr_lane;
+  logic        [  XLEN-1:0] extr_value;
+
+  always_comb begin
+    extr_issue = SLOT == 0 && en && issue.valid && opc == V0_EXTR;
+    extr_lane  = issue.va[issue.op[F4_LSB+:LANE_IDX_W]*LANE_W+:LANE_W];
+    extr_value = XLEN'(extr_lane);
+  end
+
+  a_extr_form :
+  assert property (@(posedge clk) disable iff (rst) extr_issue |-> !issue.op[F4_LSB+F4_W-1])
+  else $error("VEXTR issued to V0 with f4 bit 3 set");
+
+  a_extr_result :
+  assert property (@(posedge clk) disable iff (rst) extr_issue |=> result.rd == $past(
+      extr_value
+  ) && result.sat == '0)
+  else $error("VEXTR in V0 returned other than the sign-extended lane of va");
+
+  // --------------------------------------------------------------------------
   // VFFT4 and the V0 unit select
   // --------------------------------------------------------------------------
   if (SLOT == 0) begin : g_v0_units
