@@ -19,5 +19,6 @@ bind cas_mpu cas_mpu_chk u_cas_mpu_chk (
     .stopped(stopped_q),
     .first({host.addr_first, dma.addr_first, ls1.addr_first, ls0.addr_first, fetch.addr_first}),
     .last({host.addr_last, dma.addr_last, ls1.addr_last, ls0.addr_last, fetch.addr_last}),
-    .valid({host.valid, dma.valid, ls1.valid, ls0.valid, fetch.valid})
+    .valid({host.valid, dma.valid, ls1.valid, ls0.valid, fetch.valid}),
+    .window({1'b0, 1'b0, ls1.window, ls0.window, 1'b0})
 );

@@ -21,7 +21,8 @@ module cas_mpu_chk
     input logic                   stopped,
     input logic [4:0][ADDR_W-1:0] first,
     input logic [4:0][ADDR_W-1:0] last,
-    input logic [4:0]             valid
+    input logic [4:0]             valid,
+    input logic [4:0]             window
 );
 
   // --------------------------------------------------------------------------
@@ -64,11 +65,12 @@ module cas_mpu_chk
   assert property (@(posedge clk) disable iff (rst || core_rst) stopped |=> stopped)
   else $error("fault state left without a reset");
 
-  // The two-granule rule of the lookup holds only for ranges under 64 bytes
+  // The two-granule rule of the lookup holds only for ranges under 64 bytes.
+  // A QPP window asks for one region that holds both ends instead.
   for (genvar port = 0; port < 5; port++) begin : g_port
     a_short_range :
     assert property (@(posedge clk) disable iff (rst)
-        valid[port] |-> last[port] - first[port] < GRANULE)
+        valid[port] && !window[port] |-> last[port] - first[port] < GRANULE)
     else
       $error(
           "lookup port %0d range %h..%h spans more than one granule step",

@@ -7,6 +7,7 @@ interface cas_mpu_if;
   logic                     valid;
   logic [ADDR_W-1:0]        addr_first;
   logic [ADDR_W-1:0]        addr_last;
+  logic                     window;
   mpu_access_e              access;
   logic                     priv;
   logic [DOMAIN_W-1:0]      domain;
@@ -17,6 +18,7 @@ interface cas_mpu_if;
       output valid,
       output addr_first,
       output addr_last,
+      output window,
       output access,
       output priv,
       output domain,
@@ -27,6 +29,7 @@ interface cas_mpu_if;
       input  valid,
       input  addr_first,
       input  addr_last,
+      input  window,
       input  access,
       input  priv,
       input  domain,

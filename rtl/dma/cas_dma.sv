@@ -163,8 +163,9 @@ module cas_dma
   assign tcm_lookup_gnt = tcm_lookup_req && !rd_lookup_req && !wr_lookup_req;
 
   always_comb begin
-    mpu.valid = rd_lookup_req || wr_lookup_req || tcm_lookup_req;
-    mpu.priv  = 1'b0;
+    mpu.valid  = rd_lookup_req || wr_lookup_req || tcm_lookup_req;
+    mpu.priv   = 1'b0;
+    mpu.window = 1'b0;
     if (rd_lookup_req) begin
       mpu.addr_first = rd_lookup_addr;
       mpu.addr_last  = rd_lookup_last;

@@ -187,6 +187,7 @@ module cas_fetch_line
   assign mpu.valid = active && credit;
   assign mpu.addr_first = pc;
   assign mpu.addr_last = range_end - ADDR_W'(1);
+  assign mpu.window = 1'b0;
   assign mpu.access = MPU_EXEC;
   assign mpu.priv = priv;
   assign mpu.domain = domain;

@@ -392,7 +392,8 @@ module cas_mpu
   );
 
   cas_mpu_lookup #(
-      .GRAN_W(GRAN_W)
+      .GRAN_W(GRAN_W),
+      .WINDOW(1'b1)
   ) u_ls0 (
       .enable   (enable_q),
       .rgn_en   (rgn_en_q),
@@ -404,7 +405,8 @@ module cas_mpu
   );
 
   cas_mpu_lookup #(
-      .GRAN_W(GRAN_W)
+      .GRAN_W(GRAN_W),
+      .WINDOW(1'b1)
   ) u_ls1 (
       .enable   (enable_q),
       .rgn_en   (rgn_en_q),

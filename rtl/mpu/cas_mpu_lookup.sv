@@ -4,7 +4,8 @@
 module cas_mpu_lookup
   import cas_pkg::*;
 #(
-    parameter int GRAN_W = 26
+    parameter int GRAN_W = 26,
+    parameter bit WINDOW = 1'b0
 ) (
     input logic                                           enable,
     input logic          [MPU_REGIONS-1:0]                rgn_en,
@@ -45,8 +46,14 @@ module cas_mpu_lookup
     end
   end
 
+  // A window may span many granules, so one region must hold both its ends
+  logic window;
+  logic covered;
+
+  assign window = WINDOW && port.window;
+  assign covered = window ? |(first_ok & last_ok) : |first_ok && |last_ok;
+
   // A range that wraps past the top of the address space is refused
-  assign port.allow = !port.valid || !enable ||
-      (port.addr_last >= port.addr_first && |first_ok && |last_ok);
+  assign port.allow = !port.valid || !enable || (port.addr_last >= port.addr_first && covered);
 
 endmodule

@@ -119,6 +119,7 @@ module cas_host_access
   assign mpu_host.valid = check_valid && (is_dtcm || is_itcm) && !check_beat.illegal && !no_access;
   assign mpu_host.addr_first = ADDR_W'({check_beat.addr[HOST_ADDR_W-1:2], first_lane});
   assign mpu_host.addr_last = ADDR_W'({check_beat.addr[HOST_ADDR_W-1:2], last_lane});
+  assign mpu_host.window = 1'b0;
   assign mpu_host.access = check_beat.we ? MPU_WRITE : MPU_READ;
   assign mpu_host.priv = 1'b0;
   assign mpu_host.domain = host_domain;
