@@ -43,6 +43,7 @@ rtl/lsu/cas_lsu_pkg.sv
 rtl/lsu/cas_lsu_agu.sv
 rtl/lsu/cas_lsu_req.sv
 rtl/lsu/cas_lsu_align.sv
+rtl/lsu/cas_qpp.sv
 rtl/lsu/cas_lsu.sv
 rtl/mpu/cas_mpu_lookup.sv
 rtl/mpu/cas_irq.sv

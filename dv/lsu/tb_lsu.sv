@@ -77,7 +77,11 @@ module tb_lsu
       .mpu_ls1   (mpu_if[1]),
       .dtcm_ls0  (dtcm_if[0]),
       .dtcm_ls1  (dtcm_if[1]),
-      .core_rb   (core_rb)
+      .core_rb      (core_rb),
+      .dbg_qpp_we   (1'b0),
+      .dbg_qpp_idx  ('0),
+      .dbg_qpp_wdata('0),
+      .dbg_qpp_rdata()
   );
 
   cas_mpu u_mpu (
@@ -168,6 +172,7 @@ module tb_lsu
     assign mpu_if[port+2].valid      = lk_valid[port];
     assign mpu_if[port+2].addr_first = lk_first[port];
     assign mpu_if[port+2].addr_last  = lk_last[port];
+    assign mpu_if[port+2].window     = 1'b0;
     assign mpu_if[port+2].access     = lk_access[port];
     assign mpu_if[port+2].priv       = lk_priv[port];
     assign mpu_if[port+2].domain     = lk_domain[port];

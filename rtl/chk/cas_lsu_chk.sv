@@ -144,7 +144,7 @@ module cas_lsu_chk
 
     a_load_data_returned :
     assert property (@(posedge clk) disable iff (rst)
-        ex4_valid[slot] && !ex4_info[slot].ctrl |->
+        ex4_valid[slot] && !ex4_info[slot].ctrl && !ex4_info[slot].readback |->
         rvalid[(slot == 1 && ex4_port0) ? 0 : slot])
     else $error("slot %0d writes back a load without read data", slot);
   end

@@ -27,7 +27,11 @@ module cas_lsu
            cas_mpu_if.requester                              mpu_ls1,
            cas_dtcm_if.requester                             dtcm_ls0,
            cas_dtcm_if.requester                             dtcm_ls1,
-           cas_regbus_if.master                              core_rb
+           cas_regbus_if.master                              core_rb,
+    input  logic                                             dbg_qpp_we,
+    input  logic                 [         4:0]              dbg_qpp_idx,
+    input  logic                 [        31:0]              dbg_qpp_wdata,
+    output logic                 [        31:0]              dbg_qpp_rdata
 );
 
   localparam int SLOTS = 2;
@@ -57,6 +61,19 @@ module cas_lsu
     );
   end
 
+  // --------------------------------------------------------------------------
+  // QPP syllables
+  // --------------------------------------------------------------------------
+  logic [SLOTS-1:0]               ex1_qpp;
+  logic [SLOTS-1:0][  ADDR_W-1:0] window_first;
+  logic [SLOTS-1:0][WINDOW_W-1:0] window_last;
+
+  always_comb begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      ex1_qpp[slot] = is_qpp(issue[slot].op[OPC_LSB+:6]);
+    end
+  end
+
   // ==========================================================================
   // EX2
   // ==========================================================================
@@ -66,6 +83,7 @@ module cas_lsu
   logic [SLOTS-1:0][ADDR_W-1:0] ex2_ptr;
   logic [SLOTS-1:0][ADDR_W-1:0] ex2_first;
   logic [SLOTS-1:0][ADDR_W-1:0] ex2_last;
+  logic [SLOTS-1:0]             ex2_last_top;
   logic [SLOTS-1:0]             ex2_none;
   logic [SLOTS-1:0][      63:0] ex2_sdata;
   logic [SLOTS-1:0][  VLEN-1:0] ex2_vdata;
@@ -84,12 +102,20 @@ module cas_lsu
   always_ff @(posedge clk) begin
     if (ex1_adv) begin
       for (int slot = 0; slot < SLOTS; slot++) begin
-        ex2_op[slot]    <= issue[slot].op;
-        ex2_addr[slot]  <= issue[slot].base;
-        ex2_ptr[slot]   <= agu_ptr[slot];
-        ex2_first[slot] <= agu_first[slot];
-        ex2_last[slot]  <= agu_last[slot];
-        ex2_none[slot]  <= agu_none[slot];
+        ex2_op[slot]   <= issue[slot].op;
+        ex2_ptr[slot]  <= agu_ptr[slot];
+        ex2_none[slot] <= agu_none[slot];
+        if (ex1_qpp[slot]) begin
+          ex2_addr[slot]     <= window_first[slot];
+          ex2_first[slot]    <= window_first[slot];
+          ex2_last[slot]     <= window_last[slot][ADDR_W-1:0];
+          ex2_last_top[slot] <= window_last[slot][ADDR_W];
+        end else begin
+          ex2_addr[slot]     <= issue[slot].base;
+          ex2_first[slot]    <= agu_first[slot];
+          ex2_last[slot]     <= agu_last[slot];
+          ex2_last_top[slot] <= 1'b0;
+        end
         ex2_sdata[slot] <= issue[slot].sdata;
         ex2_vdata[slot] <= issue[slot].vdata;
         ex2_mask[slot]  <= issue[slot].mask;
@@ -98,10 +124,52 @@ module cas_lsu
   end
 
   // --------------------------------------------------------------------------
+  // QPP engines
+  // --------------------------------------------------------------------------
+  logic                            lane_fault;
+  logic [ADDR_W-1:0]               lane_tval;
+  logic [ LANES-1:0][  BANK_W-1:0] lane_bank;
+  logic [ LANES-1:0][   ROW_W-1:0] lane_row;
+  logic [ SLOTS-1:0][    VLEN-1:0] qpp_readback;
+  logic [ SLOTS-1:0][WINDOW_W-1:0] ex2_window_last;
+
+  always_comb begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      ex2_window_last[slot] = {ex2_last_top[slot], ex2_last[slot]};
+    end
+  end
+
+  cas_qpp #(
+      .ROW_W(ROW_W)
+  ) u_qpp (
+      .clk         (clk),
+      .rst         (rst),
+      .issue       (issue),
+      .ex1_adv     (ex1_adv),
+      .ex2_commit  (ex2_commit),
+      .flush       (flush),
+      .window_first(window_first),
+      .window_last (window_last),
+      .ex2_first   (ex2_first),
+      .ex2_last    (ex2_window_last),
+      .ex2_vdata   (ex2_vdata),
+      .lane_fault  (lane_fault),
+      .lane_tval   (lane_tval),
+      .lane_bank   (lane_bank),
+      .lane_row    (lane_row),
+      .readback    (qpp_readback),
+      .dbg_we      (dbg_qpp_we),
+      .dbg_idx     (dbg_qpp_idx),
+      .dbg_wdata   (dbg_qpp_wdata),
+      .dbg_rdata   (dbg_qpp_rdata)
+  );
+
+  // --------------------------------------------------------------------------
   // Per-slot checks and requests
   // --------------------------------------------------------------------------
   ls_kind_t  [SLOTS-1:0]                            kind;
   logic      [SLOTS-1:0]                            misaligned;
+  logic      [SLOTS-1:0]                            qpp_fault;
   logic      [SLOTS-1:0]                            target_fault;
   logic      [SLOTS-1:0]                            dtcm;
   logic      [SLOTS-1:0]                            ctrl;
@@ -120,12 +188,17 @@ module cas_lsu
         .addr        (ex2_addr[slot]),
         .first       (ex2_first[slot]),
         .last        (ex2_last[slot]),
+        .last_top    (ex2_last_top[slot]),
         .none        (ex2_none[slot]),
         .sdata       (ex2_sdata[slot]),
         .vdata       (ex2_vdata[slot]),
         .mask        (ex2_mask[slot]),
+        .lane_fault  (lane_fault),
+        .lane_bank   (lane_bank),
+        .lane_row    (lane_row),
         .kind        (kind[slot]),
         .misaligned  (misaligned[slot]),
+        .qpp_fault   (qpp_fault[slot]),
         .target_fault(target_fault[slot]),
         .dtcm        (dtcm[slot]),
         .ctrl        (ctrl[slot]),
@@ -141,6 +214,7 @@ module cas_lsu
   assign mpu_ls0.valid      = dtcm[0];
   assign mpu_ls0.addr_first = ex2_first[0];
   assign mpu_ls0.addr_last  = ex2_last[0];
+  assign mpu_ls0.window     = kind[0].qpp;
   assign mpu_ls0.access     = kind[0].store ? MPU_WRITE : MPU_READ;
   assign mpu_ls0.priv       = priv;
   assign mpu_ls0.domain     = domain;
@@ -149,6 +223,7 @@ module cas_lsu
   assign mpu_ls1.valid      = dtcm[1];
   assign mpu_ls1.addr_first = ex2_first[1];
   assign mpu_ls1.addr_last  = ex2_last[1];
+  assign mpu_ls1.window     = kind[1].qpp;
   assign mpu_ls1.access     = kind[1].store ? MPU_WRITE : MPU_READ;
   assign mpu_ls1.priv       = priv;
   assign mpu_ls1.domain     = domain;
@@ -223,10 +298,12 @@ module cas_lsu
       cause_e access_fault;
       access_fault    = kind[slot].store ? CAUSE_STORE_FAULT : CAUSE_LOAD_FAULT;
       ex2[slot].ptr   = ex2_ptr[slot];
-      ex2[slot].tval  = ex2_addr[slot];
+      ex2[slot].tval  = qpp_fault[slot] ? lane_tval : ex2_addr[slot];
       ex2[slot].fault = 1'b1;
       if (misaligned[slot]) begin
         ex2[slot].cause = CAUSE_MISALIGNED;
+      end else if (qpp_fault[slot]) begin
+        ex2[slot].cause = CAUSE_QPP_FAULT;
       end else if (target_fault[slot] || (dtcm[slot] && !allow[slot])) begin
         ex2[slot].cause = access_fault;
       end else if (priv_fault[slot]) begin
@@ -280,21 +357,36 @@ module cas_lsu
   ld_info_t  [SLOTS-1:0]                            new_info;
   logic                                             push;
 
+  // QPP readbacks take the load path with their value in old
   always_comb begin
     for (int slot = 0; slot < SLOTS; slot++) begin
-      logic ctrl_read;
-      ctrl_read               = ctrl[slot] && kind[slot].load;
-      new_wait[slot]          = dtcm[slot] || ctrl_read;
-      new_info[slot].load     = kind[slot].load;
-      new_info[slot].ctrl     = ctrl[slot];
-      new_info[slot].vec      = kind[slot].vec;
-      new_info[slot].pair     = kind[slot].pair;
-      new_info[slot].sign     = kind[slot].sign;
+      logic    ctrl_read;
+      logic    readback;
+      qpp_op_e op;
+      op = qpp_op(ex2_op[slot][OPC_LSB+:6]);
+      ctrl_read = ctrl[slot] && kind[slot].load;
+      readback = ex2_valid[slot] && is_qpp(ex2_op[slot][OPC_LSB+:6]) &&
+          (op == QOP_GETB || op == QOP_GETP || op == QOP_GETH);
+      new_wait[slot] = dtcm[slot] || ctrl_read || readback;
+      new_info[slot].load = kind[slot].load || readback;
+      new_info[slot].ctrl = ctrl[slot];
+      new_info[slot].readback = readback;
+      new_info[slot].gather = kind[slot].qpp;
+      new_info[slot].vec = kind[slot].vec || (readback && op != QOP_GETB);
+      new_info[slot].pair = kind[slot].pair || (readback && op == QOP_GETB);
+      new_info[slot].sign = kind[slot].sign;
       new_info[slot].size_log = kind[slot].size_log;
-      new_info[slot].rd       = ex2_op[slot][RT_LSB+:5];
-      new_info[slot].offset   = ex2_addr[slot][5:0];
-      new_info[slot].mask     = ex2_mask[slot];
-      new_info[slot].old      = ctrl[slot] ? VLEN'(ctrl_rdata_q) : ex2_vdata[slot];
+      new_info[slot].rd = ex2_op[slot][RT_LSB+:5];
+      new_info[slot].offset = ex2_addr[slot][5:0];
+      new_info[slot].mask = ex2_mask[slot];
+      new_info[slot].lane_bank = lane_bank;
+      if (ctrl[slot]) begin
+        new_info[slot].old = VLEN'(ctrl_rdata_q);
+      end else if (readback) begin
+        new_info[slot].old = qpp_readback[slot];
+      end else begin
+        new_info[slot].old = ex2_vdata[slot];
+      end
     end
 
     new_present[0] = dtcm[0];
@@ -366,7 +458,7 @@ module cas_lsu
   // younger bundle is presented before an older one of the other slot.
   always_comb begin
     for (int slot = 0; slot < SLOTS; slot++) begin
-      if (ex3_info[slot].ctrl) begin
+      if (ex3_info[slot].ctrl || ex3_info[slot].readback) begin
         done[slot] = ex3_wait[slot];
       end else if (ex3_merged[slot]) begin
         done[slot] = ex3_wait[slot] && gnt[0];

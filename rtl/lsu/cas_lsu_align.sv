@@ -13,8 +13,6 @@ module cas_lsu_align
     output logic     [      VLEN-1:0]             data
 );
 
-  localparam int LANE_W = VLEN / LANES;
-
   logic [BANK_W-1:0] first_bank;
   logic [SPAN_W-1:0] span;
   logic [  VLEN-1:0] raw;
@@ -33,11 +31,31 @@ module cas_lsu_align
   assign raw = VLEN'(span >> {info.offset[OFFSET_W-1:0], 3'b000});
 
   // --------------------------------------------------------------------------
+  // QPP gather, each lane from its own bank
+  // --------------------------------------------------------------------------
+  logic [VLEN-1:0] gathered;
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      logic [WORD_W-1:0] word;
+      word = rdata[info.lane_bank[lane]];
+      gathered[lane*LANE_W+:LANE_W] = word[info.offset[OFFSET_W-1:1]*LANE_W+:LANE_W];
+    end
+  end
+
+  // --------------------------------------------------------------------------
   // Size, sign and lanes
   // --------------------------------------------------------------------------
   always_comb begin
     if (info.ctrl) begin
       data = VLEN'(info.old[31:0]);
+    end else if (info.readback) begin
+      data = info.old;
+    end else if (info.gather) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        data[lane*LANE_W+:LANE_W] = info.mask[lane] ? gathered[lane*LANE_W+:LANE_W] :
+            info.old[lane*LANE_W+:LANE_W];
+      end
     end else if (info.vec) begin
       for (int lane = 0; lane < LANES; lane++) begin
         data[lane*LANE_W+:LANE_W] = info.mask[lane] ? raw[lane*LANE_W+:LANE_W] :

@@ -17,6 +17,9 @@ package cas_lsu_pkg;
   localparam int OFFSET_W = $clog2(WORD_BYTES);
   localparam int SIZE_LOG_W = 3;
   localparam int PAGE_W = 4;
+  localparam int LANE_W = VLEN / LANES;
+  localparam int WINDOW_W = ADDR_W + 1;
+  localparam int QPP_WORD_W = 4;
 
   // --------------------------------------------------------------------------
   // Syllable fields, as bit positions in ls_issue_t.op
@@ -38,21 +41,25 @@ package cas_lsu_pkg;
     logic                  vec;
     logic                  pair;
     logic                  sign;
+    logic                  qpp;
     logic [SIZE_LOG_W-1:0] size_log;
   } ls_kind_t;
 
   // Load write-back information carried from EX2 to EX4
   typedef struct packed {
-    logic                  load;
-    logic                  ctrl;
-    logic                  vec;
-    logic                  pair;
-    logic                  sign;
-    logic [SIZE_LOG_W-1:0] size_log;
-    logic [4:0]            rd;
-    logic [5:0]            offset;
-    logic [LANES-1:0]      mask;
-    logic [VLEN-1:0]       old;
+    logic                         load;
+    logic                         ctrl;
+    logic                         readback;
+    logic                         gather;
+    logic                         vec;
+    logic                         pair;
+    logic                         sign;
+    logic [SIZE_LOG_W-1:0]        size_log;
+    logic [4:0]                   rd;
+    logic [5:0]                   offset;
+    logic [LANES-1:0]             mask;
+    logic [LANES-1:0][BANK_W-1:0] lane_bank;
+    logic [VLEN-1:0]              old;
   } ld_info_t;
 
   // DTCM request of one slot, rows kept apart because ROW_W is a parameter
@@ -83,6 +90,8 @@ package cas_lsu_pkg;
       LS_SW:   {kind.store, kind.size_log} = {1'b1, 3'd2};
       LS_SD:   {kind.store, kind.pair, kind.size_log} = {1'b1, 1'b1, 3'd3};
       LS_VST:  {kind.store, kind.vec, kind.size_log} = {1'b1, 1'b1, 3'd4};
+      LS_VLDQ: {kind.load, kind.vec, kind.qpp, kind.size_log} = {1'b1, 1'b1, 1'b1, 3'd4};
+      LS_VSTQ: {kind.store, kind.vec, kind.qpp, kind.size_log} = {1'b1, 1'b1, 1'b1, 3'd4};
       default: kind.legal = 1'b0;
     endcase
     return kind;
@@ -105,6 +114,130 @@ package cas_lsu_pkg;
       endcase
     end
     return bytes;
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // QPP engines
+  // --------------------------------------------------------------------------
+  typedef enum logic [2:0] {
+    QOP_VLDQ = 3'd0,
+    QOP_VSTQ = 3'd1,
+    QOP_SETB = 3'd2,
+    QOP_SETP = 3'd3,
+    QOP_SETH = 3'd4,
+    QOP_GETB = 3'd5,
+    QOP_GETP = 3'd6,
+    QOP_GETH = 3'd7
+  } qpp_op_e;
+
+  typedef struct packed {
+    logic [ADDR_W-1:0]           base;
+    logic [WINDOW_W-1:0]         last;
+    logic [QPP_W-1:0]            k;
+    logic [QPP_W-1:0]            e;
+    logic [LANES-1:0][QPP_W-1:0] p;
+    logic [LANES-1:0][QPP_W-1:0] h;
+  } qpp_state_t;
+
+  // Debug words of one engine
+  localparam logic [QPP_WORD_W-1:0] QWORD_BASE = 4'd0;
+  localparam logic [QPP_WORD_W-1:0] QWORD_KE = 4'd1;
+  localparam logic [QPP_WORD_W-1:0] QWORD_P = 4'd2;
+  localparam logic [QPP_WORD_W-1:0] QWORD_H = 4'd6;
+  localparam int QWORD_LANE_WORDS = LANES / 2;
+
+  function automatic logic is_qpp(input logic [5:0] opcode);
+    return opcode >= LS_VLDQ && opcode <= LS_QGETH;
+  endfunction
+
+  function automatic qpp_op_e qpp_op(input logic [5:0] opcode);
+    return qpp_op_e'(3'(opcode - LS_VLDQ));
+  endfunction
+
+  // Last byte of the window BASE .. BASE + 8K - 7, one bit wider than an
+  // address so that it never wraps
+  function automatic logic [WINDOW_W-1:0] window_end(input logic [ADDR_W-1:0] base,
+                                                     input logic [QPP_W-1:0] k);
+    return {1'b0, base} + WINDOW_W'({k, 3'b000}) - WINDOW_W'(7);
+  endfunction
+
+  // One lane step, at most one subtraction of K
+  function automatic logic [QPP_W-1:0] lane_step(
+      input logic [QPP_W-1:0] value, input logic [QPP_W-1:0] add, input logic [QPP_W-1:0] k);
+    logic [QPP_W:0] sum;
+    sum = {1'b0, value} + {1'b0, add};
+    return (sum >= {1'b0, k}) ? QPP_W'(sum - {1'b0, k}) : QPP_W'(sum);
+  endfunction
+
+  function automatic logic [LANES-1:0][QPP_W-1:0] vector_lanes(input logic [VLEN-1:0] data);
+    logic [LANES-1:0][QPP_W-1:0] lanes;
+    for (int lane = 0; lane < LANES; lane++) begin
+      lanes[lane] = data[lane*LANE_W+:QPP_W];
+    end
+    return lanes;
+  endfunction
+
+  function automatic logic [VLEN-1:0] lanes_vector(input logic [LANES-1:0][QPP_W-1:0] lanes);
+    logic [VLEN-1:0] data;
+    for (int lane = 0; lane < LANES; lane++) begin
+      data[lane*LANE_W+:LANE_W] = LANE_W'(lanes[lane]);
+    end
+    return data;
+  endfunction
+
+  function automatic logic [31:0] pair_word(input logic [QPP_W-1:0] high,
+                                            input logic [QPP_W-1:0] low);
+    return {3'b000, high, 3'b000, low};
+  endfunction
+
+  // verilator lint_off UNUSEDSIGNAL
+  // The stored window end is no debug word
+  function automatic logic [31:0] qpp_word(input qpp_state_t state,
+                                           input logic [QPP_WORD_W-1:0] word);
+    logic [31:0] data;
+    data = '0;
+    if (word == QWORD_BASE) begin
+      data = state.base;
+    end else if (word == QWORD_KE) begin
+      data = pair_word(state.e, state.k);
+    end
+    for (int pair = 0; pair < QWORD_LANE_WORDS; pair++) begin
+      if (word == QWORD_P + QPP_WORD_W'(pair)) begin
+        data = pair_word(state.p[2*pair+1], state.p[2*pair]);
+      end
+      if (word == QWORD_H + QPP_WORD_W'(pair)) begin
+        data = pair_word(state.h[2*pair+1], state.h[2*pair]);
+      end
+    end
+    return data;
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  // Debug write of one word. BASE and K also renew the stored window end.
+  function automatic qpp_state_t qpp_write(
+      input qpp_state_t state, input logic [QPP_WORD_W-1:0] word, input logic [31:0] data);
+    qpp_state_t next;
+    next = state;
+    if (word == QWORD_BASE) begin
+      next.base = data;
+    end else if (word == QWORD_KE) begin
+      next.k = data[QPP_W-1:0];
+      next.e = data[16+:QPP_W];
+    end
+    if (word == QWORD_BASE || word == QWORD_KE) begin
+      next.last = window_end(next.base, next.k);
+    end
+    for (int pair = 0; pair < QWORD_LANE_WORDS; pair++) begin
+      if (word == QWORD_P + QPP_WORD_W'(pair)) begin
+        next.p[2*pair]   = data[QPP_W-1:0];
+        next.p[2*pair+1] = data[16+:QPP_W];
+      end
+      if (word == QWORD_H + QPP_WORD_W'(pair)) begin
+        next.h[2*pair]   = data[QPP_W-1:0];
+        next.h[2*pair+1] = data[16+:QPP_W];
+      end
+    end
+    return next;
   endfunction
 
 endpackage
