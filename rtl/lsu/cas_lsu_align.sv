@@ -33,13 +33,16 @@ module cas_lsu_align
   // --------------------------------------------------------------------------
   // QPP gather, each lane from its own bank
   // --------------------------------------------------------------------------
-  logic [VLEN-1:0] gathered;
+  // Every bank's halfword is picked once, and the lanes select among the eight
+  logic [DTCM_BANKS-1:0][LANE_W-1:0] bank_half;
+  logic [      VLEN-1:0]             gathered;
 
   always_comb begin
+    for (int bank = 0; bank < DTCM_BANKS; bank++) begin
+      bank_half[bank] = rdata[bank][info.offset[OFFSET_W-1:1]*LANE_W+:LANE_W];
+    end
     for (int lane = 0; lane < LANES; lane++) begin
-      logic [WORD_W-1:0] word;
-      word = rdata[info.lane_bank[lane]];
-      gathered[lane*LANE_W+:LANE_W] = word[info.offset[OFFSET_W-1:1]*LANE_W+:LANE_W];
+      gathered[lane*LANE_W+:LANE_W] = bank_half[info.lane_bank[lane]];
     end
   end
 

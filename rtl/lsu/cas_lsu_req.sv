@@ -111,25 +111,28 @@ module cas_lsu_req
   // The lane checks leave at most one enabled lane on each bank, so the lanes
   // are ORed onto the banks. A QPP store writes the halfword at BASE[2:1] of
   // each bank word, and the arbiter makes every bank of it a read-modify-write.
-  bank_req_t                             lane_req;
-  logic      [DTCM_BANKS-1:0][ROW_W-1:0] lane_rows;
-  logic      [WORD_BYTES-1:0]            half_bytes;
+  bank_req_t                              lane_req;
+  logic      [DTCM_BANKS-1:0][ ROW_W-1:0] lane_rows;
+  logic      [DTCM_BANKS-1:0][LANE_W-1:0] lane_half;
+  logic      [WORD_BYTES-1:0]             half_bytes;
 
   assign half_bytes = WORD_BYTES'(2'b11) << {addr[OFFSET_W-1:1], 1'b0};
 
   always_comb begin
     lane_req  = '0;
     lane_rows = '0;
+    lane_half = '0;
     for (int bank = 0; bank < DTCM_BANKS; bank++) begin
       for (int lane = 0; lane < LANES; lane++) begin
         logic hit;
-        hit = dtcm && mask[lane] && lane_bank[lane] == BANK_W'(bank);
-        lane_req.sel[bank] |= hit;
-        lane_req.wdata[bank] |= {WORD_W{hit}} & {(WORD_W / LANE_W) {vdata[lane*LANE_W+:LANE_W]}};
+        hit = mask[lane] && lane_bank[lane] == BANK_W'(bank);
+        lane_req.sel[bank] |= dtcm && hit;
+        lane_half[bank] |= {LANE_W{hit}} & vdata[lane*LANE_W+:LANE_W];
         lane_rows[bank] |= {ROW_W{hit}} & lane_row[lane];
       end
-      lane_req.rd[bank] = lane_req.sel[bank] && kind.load;
-      lane_req.be[bank] = (lane_req.sel[bank] && kind.store) ? half_bytes : '0;
+      lane_req.rd[bank]    = lane_req.sel[bank] && kind.load;
+      lane_req.be[bank]    = (lane_req.sel[bank] && kind.store) ? half_bytes : '0;
+      lane_req.wdata[bank] = {(WORD_W / LANE_W) {lane_half[bank]}};
     end
   end
 
