@@ -34,5 +34,16 @@ bind cas_lsu cas_lsu_chk #(
     .ctrl_we       (ctrl_we),
     .ctrl_done_q   (ctrl_done_q),
     .ctrl_err_q    (ctrl_err_q),
-    .stores_pending(stores_pending)
+    .stores_pending(stores_pending),
+    .flush         (flush),
+    .issue         (issue),
+    .ex2_valid     (ex2_valid),
+    .ex2_op        (ex2_op),
+    .ex2_mask      (ex2_mask),
+    .dtcm          (dtcm),
+    .slot_req      (slot_req),
+    .window        ({mpu_ls1.window, mpu_ls0.window}),
+    .qpp_ex2       (u_qpp.ex2_qpp),
+    .qpp_working   (u_qpp.working_q),
+    .qpp_committed (u_qpp.committed_q)
 );

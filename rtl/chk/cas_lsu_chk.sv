@@ -7,37 +7,48 @@ module cas_lsu_chk
 #(
     parameter int ROW_W = DTCM_ROW_W_M
 ) (
-    input logic                                       clk,
-    input logic                                       rst_in,
-    input logic                                       ex2_commit,
-    input ls_ex2_t   [1:0]                            ex2,
-    input logic                                       hold,
-    input logic                                       stall,
-    input logic                                       push,
-    input logic      [1:0]                            new_present,
-    input logic      [1:0]                            ex3_wait,
-    input logic      [1:0]                            ex3_present,
-    input bank_req_t [1:0]                            ex3_req,
-    input logic      [1:0][DTCM_BANKS-1:0][ROW_W-1:0] ex3_rows,
-    input logic      [1:0]                            skid_wait,
-    input logic      [1:0]                            skid_present,
-    input logic                                       ex3_free,
-    input logic      [1:0]                            gnt,
-    input logic      [1:0]                            ex4_valid,
-    input ld_info_t  [1:0]                            ex4_info,
-    input logic                                       ex4_port0,
-    input logic      [1:0]                            rvalid,
-    input logic                                       rb_req,
-    input logic                                       rb_we,
-    input logic                                       rb_commit,
-    input logic                                       rb_ready,
-    input logic                                       rb_err,
-    input logic                                       rb_promise,
-    input logic                                       ctrl_go,
-    input logic                                       ctrl_we,
-    input logic                                       ctrl_done_q,
-    input logic                                       ctrl_err_q,
-    input logic                                       stores_pending
+    input logic                                                    clk,
+    input logic                                                    rst_in,
+    input logic                                                    ex2_commit,
+    input ls_ex2_t    [            1:0]                            ex2,
+    input logic                                                    hold,
+    input logic                                                    stall,
+    input logic                                                    push,
+    input logic       [            1:0]                            new_present,
+    input logic       [            1:0]                            ex3_wait,
+    input logic       [            1:0]                            ex3_present,
+    input bank_req_t  [            1:0]                            ex3_req,
+    input logic       [            1:0][DTCM_BANKS-1:0][ROW_W-1:0] ex3_rows,
+    input logic       [            1:0]                            skid_wait,
+    input logic       [            1:0]                            skid_present,
+    input logic                                                    ex3_free,
+    input logic       [            1:0]                            gnt,
+    input logic       [            1:0]                            ex4_valid,
+    input ld_info_t   [            1:0]                            ex4_info,
+    input logic                                                    ex4_port0,
+    input logic       [            1:0]                            rvalid,
+    input logic                                                    rb_req,
+    input logic                                                    rb_we,
+    input logic                                                    rb_commit,
+    input logic                                                    rb_ready,
+    input logic                                                    rb_err,
+    input logic                                                    rb_promise,
+    input logic                                                    ctrl_go,
+    input logic                                                    ctrl_we,
+    input logic                                                    ctrl_done_q,
+    input logic                                                    ctrl_err_q,
+    input logic                                                    stores_pending,
+    input logic                                                    flush,
+    input ls_issue_t  [            1:0]                            issue,
+    input logic       [            1:0]                            ex2_valid,
+    input logic       [            1:0][    OPND_W-1:0]            ex2_op,
+    input logic       [            1:0][     LANES-1:0]            ex2_mask,
+    input logic       [            1:0]                            dtcm,
+    input bank_req_t  [            1:0]                            slot_req,
+    input logic       [            1:0]                            window,
+    input logic       [            1:0]                            qpp_ex2,
+    input qpp_state_t [QPP_ENGINES-1:0]                            qpp_working,
+    input qpp_state_t [QPP_ENGINES-1:0]                            qpp_committed
 );
 
   // --------------------------------------------------------------------------
@@ -99,6 +110,35 @@ module cas_lsu_chk
   else $error("control write committed before older DTCM stores were granted");
 
   // --------------------------------------------------------------------------
+  // QPP accesses and engines
+  // --------------------------------------------------------------------------
+  logic [1:0] qpp_access;
+  logic [1:0] qpp_ex1;
+
+  always_comb begin
+    for (int slot = 0; slot < 2; slot++) begin
+      logic [5:0] opcode;
+      logic [5:0] ex1_opcode;
+      opcode           = ex2_op[slot][OPC_LSB+:6];
+      ex1_opcode       = issue[slot].op[OPC_LSB+:6];
+      qpp_access[slot] = opcode == LS_VLDQ || opcode == LS_VSTQ;
+      qpp_ex1[slot]    = issue[slot].valid && ex1_opcode >= LS_VLDQ && ex1_opcode <= LS_QGETH;
+    end
+  end
+
+  a_qpp_one_access :
+  assert property (@(posedge clk) disable iff (rst)
+      ex2_commit |-> !(ex2_valid[0] && qpp_access[0] && ex2_valid[1] && qpp_access[1]))
+  else $error("bundle with two QPP accesses committed");
+
+  // Between commits of the QPP syllables in flight, the working copies run
+  // ahead. With none in EX1 or EX2 they must match the committed copies.
+  a_qpp_copies_agree :
+  assert property (@(posedge clk) disable iff (rst)
+      !flush && !(|qpp_ex1) && !(|qpp_ex2) |-> qpp_working == qpp_committed)
+  else $error("QPP working copy differs from the committed copy with nothing in flight");
+
+  // --------------------------------------------------------------------------
   // Per slot
   // --------------------------------------------------------------------------
   for (genvar slot = 0; slot < 2; slot++) begin : g_slot
@@ -141,6 +181,18 @@ module cas_lsu_chk
           count_out,
           outstanding
       );
+
+    a_qpp_banks_distinct :
+    assert property (@(posedge clk) disable iff (rst) dtcm[slot] && qpp_access[slot] |-> $countones(
+        slot_req[slot].sel
+    ) == $countones(
+        ex2_mask[slot]
+    ))
+    else $error("slot %0d QPP request puts two lanes on one bank", slot);
+
+    a_window_only_qpp :
+    assert property (@(posedge clk) disable iff (rst) window[slot] |-> qpp_access[slot])
+    else $error("slot %0d asked for the window form outside a QPP access", slot);
 
     a_load_data_returned :
     assert property (@(posedge clk) disable iff (rst)
