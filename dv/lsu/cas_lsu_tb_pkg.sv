@@ -23,6 +23,7 @@ package cas_lsu_tb_pkg;
     bit [63:0]  sdata;
     bit [127:0] vdata;
     bit [7:0]   mask;
+    bit         q;
   } syl_t;
 
   typedef enum {
@@ -69,6 +70,15 @@ package cas_lsu_tb_pkg;
 
   function automatic bit op_pair(bit [5:0] opcode);
     return opcode inside {LS_LD, LS_SD};
+  endfunction
+
+  function automatic bit op_qpp(bit [5:0] opcode);
+    return opcode inside {LS_VLDQ, LS_VSTQ, LS_QSETB, LS_QSETP, LS_QSETH, LS_QGETB, LS_QGETP,
+                          LS_QGETH};
+  endfunction
+
+  function automatic bit op_qpp_access(bit [5:0] opcode);
+    return opcode inside {LS_VLDQ, LS_VSTQ};
   endfunction
 
   function automatic int unsigned op_align(bit [5:0] opcode);
@@ -159,6 +169,13 @@ package cas_lsu_tb_pkg;
 
     int unsigned         dtcm_size;
 
+    // QPP engines, as the instruction set defines them
+    bit           [31:0] q_base     [         2];
+    bit           [12:0] q_k        [         2];
+    bit           [12:0] q_e        [         2];
+    bit           [12:0] q_p        [2][       8];
+    bit           [12:0] q_h        [2][       8];
+
     function new(int unsigned size);
       priv      = 1'b1;
       dtcm_size = size;
@@ -186,6 +203,158 @@ package cas_lsu_tb_pkg;
         if (!byte_allowed(a[31:0], access, as_priv, dom)) return 1'b0;
       end
       return 1'b1;
+    endfunction
+
+    // One region that holds both ends and grants the access
+    function automatic bit window_allowed(bit [31:0] first, bit [31:0] last, int access);
+      if (!mpu_enable) return 1'b1;
+      for (int r = 0; r < 16; r++) begin
+        bit [2:0] rights;
+        rights = priv ? rgn_sup[r] : rgn_user[r][3*domain+:3];
+        if (rgn_en[r] && rights[access] && first[31:6] >= rgn_first[r] &&
+            first[31:6] <= rgn_last[r] && last[31:6] >= rgn_first[r] && last[31:6] <= rgn_last[r])
+        begin
+          return 1'b1;
+        end
+      end
+      return 1'b0;
+    endfunction
+
+    // ------------------------------------------------------------------------
+    // QPP engines
+    // ------------------------------------------------------------------------
+    function automatic bit [31:0] lane_address(bit q, int lane);
+      return q_base[q] + 32'(q_p[q][lane]) * 8;
+    endfunction
+
+    function automatic bit [12:0] wrap_add(bit [12:0] a, bit [12:0] b, bit [12:0] k);
+      bit [13:0] sum;
+      sum = 14'(a) + 14'(b);
+      return (sum >= 14'(k)) ? 13'(sum - 14'(k)) : 13'(sum);
+    endfunction
+
+    function automatic void qpp_advance(bit q);
+      for (int lane = 0; lane < 8; lane++) begin
+        q_p[q][lane] = wrap_add(q_p[q][lane], q_h[q][lane], q_k[q]);
+        q_h[q][lane] = wrap_add(q_h[q][lane], q_e[q], q_k[q]);
+      end
+    endfunction
+
+    function automatic cause_e qpp_check(syl_t syl, output bit to_dtcm, output bit [31:0] value);
+      bit [32:0] last;
+      bit        store;
+      bit        seen   [8];
+      to_dtcm = 1'b0;
+      value   = q_base[syl.q];
+      store   = syl.opcode == LS_VSTQ;
+      if (!op_qpp_access(syl.opcode) || syl.mask == 0) return CAUSE_NONE;
+      if (q_base[syl.q][0]) return CAUSE_MISALIGNED;
+      foreach (seen[r]) seen[r] = 1'b0;
+      for (int lane = 0; lane < 8; lane++) begin
+        if (!syl.mask[lane]) continue;
+        if (q_p[syl.q][lane] >= q_k[syl.q] || seen[q_p[syl.q][lane]%8]) begin
+          value = lane_address(syl.q, lane);
+          return CAUSE_QPP_FAULT;
+        end
+        seen[q_p[syl.q][lane]%8] = 1'b1;
+      end
+      last = 33'(q_base[syl.q]) + 33'(q_k[syl.q]) * 8 - 7;
+      if (!(q_base[syl.q] < dtcm_size && last < 33'(dtcm_size))) begin
+        return store ? CAUSE_STORE_FAULT : CAUSE_LOAD_FAULT;
+      end
+      to_dtcm = 1'b1;
+      if (!window_allowed(q_base[syl.q], last[31:0], store ? 1 : 0)) begin
+        return store ? CAUSE_STORE_FAULT : CAUSE_LOAD_FAULT;
+      end
+      return CAUSE_NONE;
+    endfunction
+
+    function automatic void qpp_commit(syl_t syl, ref wb_exp_t expected[$]);
+      wb_exp_t wb;
+      bit      q;
+      q       = syl.q;
+      wb.rd   = syl.rt;
+      wb.vec  = 1'b1;
+      wb.pair = 1'b0;
+      wb.data = '0;
+      case (syl.opcode)
+        LS_VLDQ: begin
+          if (syl.mask != 0) begin
+            for (int lane = 0; lane < 8; lane++) begin
+              bit [31:0] addr;
+              addr = lane_address(q, lane);
+              wb.data[16*lane+:16] = syl.mask[lane] ? {mem[addr+1], mem[addr]} :
+                  syl.vdata[16*lane+:16];
+            end
+            expected.push_back(wb);
+          end
+          qpp_advance(q);
+        end
+        LS_VSTQ: begin
+          for (int lane = 0; lane < 8; lane++) begin
+            bit [31:0] addr;
+            addr = lane_address(q, lane);
+            if (syl.mask[lane]) {mem[addr+1], mem[addr]} = syl.vdata[16*lane+:16];
+          end
+          qpp_advance(q);
+        end
+        LS_QSETB: begin
+          q_base[q] = syl.base;
+          q_k[q]    = syl.desc[12:0];
+          q_e[q]    = syl.desc[28:16];
+        end
+        LS_QSETP: for (int lane = 0; lane < 8; lane++) q_p[q][lane] = syl.vdata[16*lane+:13];
+        LS_QSETH: for (int lane = 0; lane < 8; lane++) q_h[q][lane] = syl.vdata[16*lane+:13];
+        LS_QGETB: begin
+          wb.vec  = 1'b0;
+          wb.pair = 1'b1;
+          wb.data = {64'b0, 3'b0, q_e[q], 3'b0, q_k[q], q_base[q]};
+          expected.push_back(wb);
+        end
+        default: begin
+          for (int lane = 0; lane < 8; lane++) begin
+            wb.data[16*lane+:16] = 16'((syl.opcode == LS_QGETP) ? q_p[q][lane] : q_h[q][lane]);
+          end
+          expected.push_back(wb);
+        end
+      endcase
+    endfunction
+
+    function automatic bit [31:0] qpp_debug_read(bit [4:0] index);
+      bit q;
+      int pair;
+      q = index[4];
+      if (index[3:0] == 0) return q_base[q];
+      if (index[3:0] == 1) return {3'b0, q_e[q], 3'b0, q_k[q]};
+      if (index[3:0] < 6) begin
+        pair = int'(index[3:0]) - 2;
+        return {3'b0, q_p[q][2*pair+1], 3'b0, q_p[q][2*pair]};
+      end
+      if (index[3:0] < 10) begin
+        pair = int'(index[3:0]) - 6;
+        return {3'b0, q_h[q][2*pair+1], 3'b0, q_h[q][2*pair]};
+      end
+      return '0;
+    endfunction
+
+    function automatic void qpp_debug_write(bit [4:0] index, bit [31:0] data);
+      bit q;
+      int pair;
+      q = index[4];
+      if (index[3:0] == 0) begin
+        q_base[q] = data;
+      end else if (index[3:0] == 1) begin
+        q_k[q] = data[12:0];
+        q_e[q] = data[28:16];
+      end else if (index[3:0] < 6) begin
+        pair = int'(index[3:0]) - 2;
+        q_p[q][2*pair]   = data[12:0];
+        q_p[q][2*pair+1] = data[28:16];
+      end else if (index[3:0] < 10) begin
+        pair = int'(index[3:0]) - 6;
+        q_h[q][2*pair]   = data[12:0];
+        q_h[q][2*pair+1] = data[28:16];
+      end
     endfunction
 
     // ------------------------------------------------------------------------
@@ -271,7 +440,8 @@ package cas_lsu_tb_pkg;
     // ------------------------------------------------------------------------
     // Address checks of one syllable, cause or CAUSE_NONE
     // ------------------------------------------------------------------------
-    function automatic cause_e check(syl_t syl, output bit to_dtcm, output bit to_ctrl);
+    function automatic cause_e check(syl_t syl, output bit to_dtcm, output bit to_ctrl,
+                                     output bit [31:0] value);
       bit [15:0] bytes;
       bit [31:0] first;
       bit [31:0] last;
@@ -279,7 +449,9 @@ package cas_lsu_tb_pkg;
       bit        store;
       to_dtcm = 1'b0;
       to_ctrl = 1'b0;
+      value   = syl.base;
       if (!syl.valid) return CAUSE_NONE;
+      if (op_qpp(syl.opcode)) return qpp_check(syl, to_dtcm, value);
       bytes = touched(syl);
       if (bytes == 0) return CAUSE_NONE;
       if (syl.base % op_align(syl.opcode) != 0) return CAUSE_MISALIGNED;
@@ -311,12 +483,13 @@ package cas_lsu_tb_pkg;
 
     // Bundle result: the first cause in priority order, LS0 before LS1
     function automatic cause_e bundle_check(bundle_t bundle, output bit [31:0] fault_tval);
-      cause_e cause_of[2];
-      bit     dtcm_of [2];
-      bit     ctrl_of [2];
-      cause_e order   [6];
+      cause_e        cause_of[2];
+      bit            dtcm_of [2];
+      bit            ctrl_of [2];
+      bit     [31:0] value_of[2];
+      cause_e        order   [7];
       for (int s = 0; s < 2; s++) begin
-        cause_of[s] = check(bundle.slot[s], dtcm_of[s], ctrl_of[s]);
+        cause_of[s] = check(bundle.slot[s], dtcm_of[s], ctrl_of[s], value_of[s]);
       end
       for (int s = 0; s < 2; s++) begin
         if (cause_of[s] == CAUSE_NONE && ctrl_of[s]) begin
@@ -334,6 +507,7 @@ package cas_lsu_tb_pkg;
       order = '{
           CAUSE_PRIVILEGED,
           CAUSE_MISALIGNED,
+          CAUSE_QPP_FAULT,
           CAUSE_LOAD_FAULT,
           CAUSE_STORE_FAULT,
           CAUSE_MMIO_FAULT,
@@ -343,7 +517,7 @@ package cas_lsu_tb_pkg;
       foreach (order[i]) begin
         for (int s = 0; s < 2; s++) begin
           if (cause_of[s] == order[i]) begin
-            fault_tval = bundle.slot[s].base;
+            fault_tval = value_of[s];
             return order[i];
           end
         end
@@ -357,15 +531,21 @@ package cas_lsu_tb_pkg;
     function automatic void commit(bundle_t bundle, ref wb_exp_t expected[2][$]);
       bit dtcm_of;
       bit ctrl_of;
+      bit [31:0] unused_value;
       cause_e unused_cause;
+      for (int s = 0; s < 2; s++) begin
+        if (bundle.slot[s].valid && op_qpp(bundle.slot[s].opcode)) begin
+          qpp_commit(bundle.slot[s], expected[s]);
+        end
+      end
       for (int s = 0; s < 2; s++) begin
         syl_t    syl;
         wb_exp_t wb;
         bit [15:0] bytes;
         bit [127:0] data;
         syl = bundle.slot[s];
-        if (!syl.valid || op_store(syl.opcode)) continue;
-        unused_cause = check(syl, dtcm_of, ctrl_of);
+        if (!syl.valid || op_store(syl.opcode) || op_qpp(syl.opcode)) continue;
+        unused_cause = check(syl, dtcm_of, ctrl_of, unused_value);
         bytes = touched(syl);
         if (bytes == 0) continue;
         wb.rd   = syl.rt;
@@ -399,7 +579,7 @@ package cas_lsu_tb_pkg;
         bit [127:0] data;
         syl = bundle.slot[s];
         if (!syl.valid || !op_store(syl.opcode)) continue;
-        unused_cause = check(syl, dtcm_of, ctrl_of);
+        unused_cause = check(syl, dtcm_of, ctrl_of, unused_value);
         if (ctrl_of) begin
           ctrl_write(syl.base[15:0], syl.sdata[31:0]);
           continue;

@@ -16,6 +16,8 @@ module tb_lsu
   localparam int SUPER_BUNDLES = 15000;
   localparam int USER_BUNDLES = 10000;
   localparam int USER_DOMAIN = 2;
+  localparam int QPP_BUNDLES = 6000;
+  localparam int QPP_DEBUG_WRITES = 40;
 
   // --------------------------------------------------------------------------
   // Clock, reset and units
@@ -53,6 +55,10 @@ module tb_lsu
   logic                          fault;
   logic      [31:0]              fault_addr;
   logic      [31:0]              fault_synd;
+  logic                          dbg_qpp_we;
+  logic      [ 4:0]              dbg_qpp_idx;
+  logic      [31:0]              dbg_qpp_wdata;
+  logic      [31:0]              dbg_qpp_rdata;
 
   cas_lsu #(
       .BUILD_M(BUILD_M),
@@ -78,10 +84,10 @@ module tb_lsu
       .dtcm_ls0  (dtcm_if[0]),
       .dtcm_ls1  (dtcm_if[1]),
       .core_rb      (core_rb),
-      .dbg_qpp_we   (1'b0),
-      .dbg_qpp_idx  ('0),
-      .dbg_qpp_wdata('0),
-      .dbg_qpp_rdata()
+      .dbg_qpp_we   (dbg_qpp_we),
+      .dbg_qpp_idx  (dbg_qpp_idx),
+      .dbg_qpp_wdata(dbg_qpp_wdata),
+      .dbg_qpp_rdata(dbg_qpp_rdata)
   );
 
   cas_mpu u_mpu (
@@ -124,6 +130,11 @@ module tb_lsu
   int unsigned count_mpu_write;
   int unsigned count_directed;
   int unsigned count_status;
+  int unsigned count_qpp_access;
+  int unsigned count_qpp_partial;
+  int unsigned count_qpp_readback;
+  int unsigned count_qpp_commit_flush;
+  int unsigned count_qpp_debug;
 
   function automatic void fail(string text);
     if (errors == 0) first_error = text;
@@ -293,6 +304,7 @@ module tb_lsu
   bundle_t        stream    [$];
   bit      [31:0] next_pc;
   bit      [31:0] last_base;
+  int unsigned    commit_flush_pct;
 
   function automatic int unsigned roll(int unsigned top);
     return $urandom_range(top);
@@ -535,7 +547,9 @@ module tb_lsu
     issued       = '0;
     issued.valid = syl.valid;
     issued.op    = {syl.opcode, syl.rt, 5'd0, syl.amode, syl.imm7, 3'd0};
-    if (syl.amode == 2'd2) begin
+    if (op_qpp(syl.opcode)) begin
+      issued.op = {syl.opcode, syl.rt, 10'd0, syl.q, 6'd0};
+    end else if (syl.amode == 2'd2) begin
       issued.op[4] = syl.cimm;
       issued.op[3] = 1'b0;
     end
@@ -559,10 +573,11 @@ module tb_lsu
   int unsigned idle_cycles;
 
   function automatic cause_e dut_bundle_cause(output bit [31:0] value);
-    cause_e order[6];
+    cause_e order[7];
     order = '{
         CAUSE_PRIVILEGED,
         CAUSE_MISALIGNED,
+        CAUSE_QPP_FAULT,
         CAUSE_LOAD_FAULT,
         CAUSE_STORE_FAULT,
         CAUSE_MMIO_FAULT,
@@ -642,7 +657,9 @@ module tb_lsu
         ex2_commit = 1'b1;
         count_commit++;
         for (int s = 0; s < 2; s++) begin
-          if (ex2_bundle.slot[s].valid && ex2[s].ptr != new_base(ex2_bundle.slot[s])) begin
+          // QPP syllables write no base register
+          if (ex2_bundle.slot[s].valid && !op_qpp(ex2_bundle.slot[s].opcode) &&
+              ex2[s].ptr != new_base(ex2_bundle.slot[s])) begin
             fail($sformatf(
                  "pc %h slot %0d: pointer %h, expected %h",
                  ex2_bundle.pc,
@@ -656,6 +673,23 @@ module tb_lsu
         end
         if (u_lsu.merge) count_merge++;
         if (core_rb.req) count_ctrl++;
+        for (int s = 0; s < 2; s++) begin
+          if (ex2_bundle.slot[s].valid && op_qpp_access(ex2_bundle.slot[s].opcode)) begin
+            count_qpp_access++;
+            if (ex2_bundle.slot[s].mask != 8'hFF) count_qpp_partial++;
+          end
+          if (ex2_bundle.slot[s].valid && ex2_bundle.slot[s].opcode inside {LS_QGETB, LS_QGETP,
+                                                                           LS_QGETH}) begin
+            count_qpp_readback++;
+          end
+        end
+        // A committing bundle may also flush, as a taken branch or a TRAP does
+        if (roll(99) < commit_flush_pct) begin
+          flush = 1'b1;
+          if (bundle_has_qpp(ex2_bundle)) count_qpp_commit_flush++;
+          if (ex1_valid) stream.push_front(ex1_bundle);
+          ex1_valid = 1'b0;
+        end
         model.commit(ex2_bundle, expected);
         if (ex2_bundle.kind == BUNDLE_RETT) begin
           trap_req.rett = 1'b1;
@@ -772,6 +806,189 @@ module tb_lsu
              ));
       end
     end
+  endtask
+
+  // --------------------------------------------------------------------------
+  // QPP stimulus
+  // --------------------------------------------------------------------------
+  // Valid engine states keep every residue mod 8 apart: K and E are multiples
+  // of 8, the lanes of P hold eight different residues and all lanes of H
+  // share one. Some setups break each rule, so that every check is reached.
+  bit [12:0] gen_k[2];
+
+  function automatic bit bundle_has_qpp(bundle_t bundle);
+    return (bundle.slot[0].valid && op_qpp(bundle.slot[0].opcode)) ||
+        (bundle.slot[1].valid && op_qpp(bundle.slot[1].opcode));
+  endfunction
+
+  function automatic bit [12:0] below_k(bit q);
+    return (gen_k[q] >= 8) ? 13'(8 * $urandom_range(gen_k[q] / 8 - 1)) : 13'($urandom);
+  endfunction
+
+  function automatic syl_t qpp_syl(bit [5:0] opcode, bit q);
+    syl_t syl;
+    syl        = '{default: '0};
+    syl.valid  = 1'b1;
+    syl.opcode = opcode;
+    syl.q      = q;
+    syl.rt     = 5'($urandom);
+    syl.mask   = 8'hFF;
+    syl.vdata  = {$urandom, $urandom, $urandom, $urandom};
+    case (opcode)
+      LS_VLDQ, LS_VSTQ: begin
+        case (roll(9))
+          0, 1, 2, 3, 4: syl.mask = 8'hFF;
+          5:             syl.mask = 8'h00;
+          default:       syl.mask = 8'($urandom);
+        endcase
+      end
+      LS_QSETB: begin
+        bit [12:0] k;
+        bit [12:0] e;
+        int unsigned choice;
+        k = 13'(8 * $urandom_range(1, 256));
+        choice = roll(39);
+        if (choice == 0) k = '0;
+        if (choice == 1) k = 13'($urandom_range(1, 2047));
+        gen_k[q] = k;
+        e = (roll(9) == 0) ? 13'($urandom_range(k)) : below_k(q);
+        syl.base = 32'($urandom_range(0, (DTCM_SIZE - 8 * int'(k)) / 2)) * 2;
+        choice = roll(19);
+        if (choice == 0) syl.base[0] = 1'b1;
+        if (choice == 1) syl.base = DTCM_SIZE - 8 * int'(k) + 2 * $urandom_range(4, 12);
+        if (choice == 2) syl.base = 32'h0004_0000 + 32'($urandom_range(255)) * 2;
+        syl.desc = {3'($urandom), e, 3'($urandom), k};
+      end
+      LS_QSETP, LS_QSETH: begin
+        bit [2:0] order[$];
+        bit [2:0] shift;
+        for (int lane = 0; lane < 8; lane++) order.push_back(3'(lane));
+        order.shuffle();
+        shift = 3'($urandom);
+        for (int lane = 0; lane < 8; lane++) begin
+          bit [12:0] value;
+          value = below_k(q) | 13'((opcode == LS_QSETP) ? order[lane] : shift);
+          if (roll(199) == 0) value = 13'($urandom);
+          syl.vdata[16*lane+:16] = {3'($urandom), value};
+        end
+      end
+      LS_QGETB: syl.rt[0] = 1'b0;
+      default: ;
+    endcase
+    return syl;
+  endfunction
+
+  function automatic bundle_t qpp_bundle();
+    bundle_t bundle;
+    bit      q;
+    int      slot;
+    bundle.kind = BUNDLE_NORMAL;
+    bundle.pc   = next_pc;
+    next_pc += 8;
+    bundle.slot[0].valid = 1'b0;
+    bundle.slot[1].valid = 1'b0;
+    q = 1'($urandom);
+    slot = $urandom_range(1);
+    case (roll(19))
+      0, 1, 2, 3, 4, 5, 6, 7: begin
+        bundle.slot[slot] = qpp_syl(($urandom_range(1) == 0) ? LS_VLDQ : LS_VSTQ, q);
+        case (roll(3))
+          0: bundle.slot[1-slot] = qpp_syl(LS_QGETB + 6'($urandom_range(2)), !q);
+          1: bundle.slot[1-slot] = qpp_syl(LS_QSETP + 6'($urandom_range(1)), !q);
+          default: ;
+        endcase
+      end
+      8, 9, 10: begin
+        bundle.slot[slot] = qpp_syl(LS_QGETB + 6'($urandom_range(2)), q);
+        if (roll(1) == 0) bundle.slot[1-slot] = random_syl(1'b0);
+      end
+      11, 12: bundle.slot[slot] = qpp_syl(LS_QSETB, q);
+      13, 14: begin
+        bundle.slot[slot] = qpp_syl(LS_QSETP + 6'($urandom_range(1)), q);
+        if (roll(1) == 0) bundle.slot[1-slot] = qpp_syl(LS_QSETP + 6'($urandom_range(1)), !q);
+      end
+      default: bundle = random_bundle();
+    endcase
+    return bundle;
+  endfunction
+
+  function automatic bundle_t qpp_setup(bit [5:0] opcode, bit q);
+    bundle_t bundle;
+    bundle         = mode_bundle(BUNDLE_NORMAL);
+    bundle.slot[0] = qpp_syl(opcode, q);
+    return bundle;
+  endfunction
+
+  task automatic qpp_debug_check(string where);
+    for (int index = 0; index < 32; index++) begin
+      @(negedge clk);
+      dbg_qpp_idx = 5'(index);
+      #1;
+      if (dbg_qpp_rdata != model.qpp_debug_read(5'(index))) begin
+        fail($sformatf("%s: QPP debug word %0d reads %h, expected %h", where, index,
+                       dbg_qpp_rdata, model.qpp_debug_read(5'(index))));
+      end
+    end
+  endtask
+
+  task automatic qpp_debug_write(bit [4:0] index, bit [31:0] data);
+    @(negedge clk);
+    dbg_qpp_we    = 1'b1;
+    dbg_qpp_idx   = index;
+    dbg_qpp_wdata = data;
+    @(negedge clk);
+    dbg_qpp_we = 1'b0;
+    model.qpp_debug_write(index, data);
+    count_qpp_debug++;
+  endtask
+
+  task automatic qpp_phase();
+    syl_t none;
+    none = '{default: '0};
+
+    // Reset state: every field 0, so an enabled lane faults
+    qpp_debug_check("after reset");
+    begin
+      syl_t access;
+      syl_t base_setup;
+      syl_t lane_setup;
+      access      = qpp_syl(LS_VLDQ, 1'b0);
+      access.mask = 8'hFF;
+      directed(access, none, CAUSE_QPP_FAULT);
+      access      = qpp_syl(LS_VSTQ, 1'b1);
+      access.mask = 8'h00;
+      directed(access, none, CAUSE_NONE);
+
+      // A window over regions 0 and 1, which both grant it, is still refused
+      base_setup      = qpp_syl(LS_QSETB, 1'b0);
+      base_setup.base = 32'h0F00;
+      base_setup.desc = 32'd64;
+      lane_setup      = qpp_syl(LS_QSETP, 1'b0);
+      for (int lane = 0; lane < 8; lane++) lane_setup.vdata[16*lane+:16] = 16'(lane);
+      directed(base_setup, none, CAUSE_NONE);
+      directed(lane_setup, none, CAUSE_NONE);
+      access      = qpp_syl(LS_VLDQ, 1'b0);
+      access.mask = 8'hFF;
+      directed(access, none, CAUSE_LOAD_FAULT);
+    end
+    for (int q = 0; q < 2; q++) begin
+      stream.push_back(qpp_setup(LS_QSETB, 1'(q)));
+      stream.push_back(qpp_setup(LS_QSETP, 1'(q)));
+      stream.push_back(qpp_setup(LS_QSETH, 1'(q)));
+    end
+    commit_flush_pct = 12;
+    repeat (QPP_BUNDLES) stream.push_back(qpp_bundle());
+    run_stream();
+    qpp_debug_check("after the QPP stream");
+
+    // Debug writes reach both copies, so the accesses after them agree
+    for (int n = 0; n < QPP_DEBUG_WRITES; n++) begin
+      qpp_debug_write(5'($urandom), $urandom);
+      repeat (20) stream.push_back(qpp_bundle());
+      run_stream();
+    end
+    qpp_debug_check("after debug writes");
+    commit_flush_pct = 0;
   endtask
 
   // --------------------------------------------------------------------------
@@ -974,6 +1191,10 @@ module tb_lsu
     ex1_valid    = 1'b0;
     ex2_valid    = 1'b0;
     lk_valid     = '0;
+    dbg_qpp_we   = 1'b0;
+    dbg_qpp_idx  = '0;
+    dbg_qpp_wdata = '0;
+    commit_flush_pct = 0;
 
     rst          = 1'b1;
     repeat (4) @(posedge clk);
@@ -990,6 +1211,10 @@ module tb_lsu
     end
     run_stream();
     check_trap_state("supervisor phase");
+
+    // QPP engines, gathers and scatters among other traffic
+    qpp_phase();
+    check_trap_state("QPP phase");
 
     // User traffic in one domain
     stream.push_back(ctrl_bundle(16'h500C, 32'((USER_DOMAIN << 8) | 3)));
@@ -1062,8 +1287,15 @@ module tb_lsu
              count_load, count_merge, count_refused, count_skid);
     $display("control accesses %0d, MPU writes %0d, waits on LSU drain %0d, lookups %0d",
              count_ctrl, count_mpu_write, count_drain, count_lookup);
+    $display("QPP accesses %0d (partial masks %0d), readbacks %0d, flushes at a QPP commit %0d",
+             count_qpp_access, count_qpp_partial, count_qpp_readback, count_qpp_commit_flush);
     foreach (count_fault[cause]) $display("  fault %s: %0d", cause.name(), count_fault[cause]);
-    if (count_directed != 37) fail($sformatf("%0d directed bundles reached EX2", count_directed));
+    if (count_directed != 42) fail($sformatf("%0d directed bundles reached EX2", count_directed));
+    if (count_qpp_access == 0 || count_qpp_partial == 0 || count_qpp_readback == 0 ||
+        count_qpp_commit_flush == 0 || count_qpp_debug == 0 || !count_fault.exists(CAUSE_QPP_FAULT))
+    begin
+      fail("QPP traffic missed a case it must reach");
+    end
     if (count_merge == 0 || count_skid == 0 || count_drain == 0 || count_load == 0 ||
         count_fault.size() < 6) begin
       fail("random traffic missed a case it must reach");
