@@ -16,6 +16,7 @@ module cas_mpu_lookup_prop
     input logic                                         valid,
     input logic        [     ADDR_W-1:0]                addr_first,
     input logic        [     ADDR_W-1:0]                addr_last,
+    input logic                                         window,
     input mpu_access_e                                  access,
     input logic                                         priv,
     input logic        [   DOMAIN_W-1:0]                domain,
@@ -35,13 +36,15 @@ module cas_mpu_lookup_prop
   assign port_if.valid      = valid;
   assign port_if.addr_first = addr_first;
   assign port_if.addr_last  = addr_last;
+  assign port_if.window     = window;
   assign port_if.access     = access;
   assign port_if.priv       = priv;
   assign port_if.domain     = domain;
   assign allow              = port_if.allow;
 
   cas_mpu_lookup #(
-      .GRAN_W(GRAN_W)
+      .GRAN_W(GRAN_W),
+      .WINDOW(1'b1)
   ) u_lookup (
       .enable   (enable),
       .rgn_en   (rgn_en),
@@ -77,23 +80,56 @@ module cas_mpu_lookup_prop
     return covered;
   endfunction
 
+  // One enabled region that grants the access holds both granules
+  function automatic logic one_region(logic [GRAN_W-1:0] first_granule,
+                                      logic [GRAN_W-1:0] last_granule);
+    logic held;
+    held = 1'b0;
+    for (int region = 0; region < MPU_REGIONS; region++) begin
+      logic [2:0] rights;
+      logic       granted;
+      rights = priv ? rgn_sup[region] : rgn_user[region][3*domain+:3];
+      case (access)
+        MPU_READ:  granted = rights[0];
+        MPU_WRITE: granted = rights[1];
+        MPU_EXEC:  granted = rights[2];
+        default:   granted = 1'b0;
+      endcase
+      if (rgn_en[region] && granted && first_granule >= rgn_first[region] &&
+          first_granule <= rgn_last[region] && last_granule >= rgn_first[region] &&
+          last_granule <= rgn_last[region]) begin
+        held = 1'b1;
+      end
+    end
+    return held;
+  endfunction
+
   logic [ADDR_W-1:0] span;
   logic              wraps;
   logic              probe_in_range;
   logic              first_ok;
   logic              last_ok;
+  logic              probe_ok;
+  logic              window_ok;
+  logic [GRAN_W-1:0] first_granule;
+  logic [GRAN_W-1:0] last_granule;
 
   assign span           = addr_last - addr_first;
   assign wraps          = addr_last < addr_first;
   assign probe_in_range = probe >= addr_first && probe <= addr_last;
-  assign first_ok       = byte_covered(addr_first[ADDR_W-1:GRAN_LSB]);
-  assign last_ok        = byte_covered(addr_last[ADDR_W-1:GRAN_LSB]);
+  assign first_granule  = addr_first[ADDR_W-1:GRAN_LSB];
+  assign last_granule   = addr_last[ADDR_W-1:GRAN_LSB];
+  assign first_ok       = byte_covered(first_granule);
+  assign last_ok        = byte_covered(last_granule);
+  assign probe_ok       = byte_covered(probe[ADDR_W-1:GRAN_LSB]);
+  assign window_ok      = !wraps && one_region(first_granule, last_granule);
 
   // ==========================================================================
   // Environment
   // ==========================================================================
+  // A window may be of any length
   always_comb begin
-    assume (span < ADDR_W'(RANGE_BYTES));
+    assume (window || span < ADDR_W'(RANGE_BYTES));
   end
 
   // ==========================================================================
@@ -104,15 +140,24 @@ module cas_mpu_lookup_prop
   // a granule with one of them. The probe stands for any byte of the range.
 `ifdef GRANULE_LEMMA
   a_two_granules :
-  assert property (@(posedge clk) wraps || !probe_in_range ||
+  assert property (@(posedge clk) window || wraps || !probe_in_range ||
       probe[ADDR_W-1:GRAN_LSB] == addr_first[ADDR_W-1:GRAN_LSB] ||
       probe[ADDR_W-1:GRAN_LSB] == addr_last[ADDR_W-1:GRAN_LSB]);
 `else
   a_allow_contained :
-  assert property (@(posedge clk) !valid || !enable || !allow || (!wraps && first_ok && last_ok));
+  assert property (@(posedge clk)
+      !valid || !enable || window || !allow || (!wraps && first_ok && last_ok));
 
   a_deny_exact :
-  assert property (@(posedge clk) !valid || !enable || allow || wraps || !first_ok || !last_ok);
+  assert property (@(posedge clk)
+      !valid || !enable || window || allow || wraps || !first_ok || !last_ok);
+
+  a_window_exact :
+  assert property (@(posedge clk) !valid || !enable || !window || allow == window_ok);
+
+  a_window_bytes :
+  assert property (@(posedge clk)
+      !valid || !enable || !window || !allow || !probe_in_range || probe_ok);
 
   a_disabled_allows :
   assert property (@(posedge clk) (enable && valid) || allow);

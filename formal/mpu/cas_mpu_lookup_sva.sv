@@ -18,6 +18,7 @@ module cas_mpu_lookup_sva
     input logic                                         valid,
     input logic        [     ADDR_W-1:0]                addr_first,
     input logic        [     ADDR_W-1:0]                addr_last,
+    input logic                                         window,
     input mpu_access_e                                  access,
     input logic                                         priv,
     input logic        [   DOMAIN_W-1:0]                domain,
@@ -51,18 +52,48 @@ module cas_mpu_lookup_sva
     return covered;
   endfunction
 
+  // One enabled region that grants the access holds both granules
+  function automatic logic one_region(logic [GRAN_W-1:0] first_granule,
+                                      logic [GRAN_W-1:0] last_granule);
+    logic held;
+    held = 1'b0;
+    for (int region = 0; region < MPU_REGIONS; region++) begin
+      logic [2:0] rights;
+      logic       granted;
+      rights = priv ? rgn_sup[region] : rgn_user[region][3*domain+:3];
+      case (access)
+        MPU_READ:  granted = rights[0];
+        MPU_WRITE: granted = rights[1];
+        MPU_EXEC:  granted = rights[2];
+        default:   granted = 1'b0;
+      endcase
+      if (rgn_en[region] && granted && first_granule >= rgn_first[region] &&
+          first_granule <= rgn_last[region] && last_granule >= rgn_first[region] &&
+          last_granule <= rgn_last[region]) begin
+        held = 1'b1;
+      end
+    end
+    return held;
+  endfunction
+
   logic [ADDR_W-1:0] span;
   logic              wraps;
   logic              short;
   logic              all_covered;
   logic              first_ok;
   logic              last_ok;
+  logic              window_ok;
+  logic [GRAN_W-1:0] first_granule;
+  logic [GRAN_W-1:0] last_granule;
 
-  assign span     = addr_last - addr_first;
-  assign wraps    = addr_last < addr_first;
-  assign short    = span < ADDR_W'(RANGE_BYTES);
-  assign first_ok = byte_covered(addr_first[ADDR_W-1:GRAN_LSB]);
-  assign last_ok  = byte_covered(addr_last[ADDR_W-1:GRAN_LSB]);
+  assign span          = addr_last - addr_first;
+  assign wraps         = addr_last < addr_first;
+  assign short         = span < ADDR_W'(RANGE_BYTES);
+  assign first_granule = addr_first[ADDR_W-1:GRAN_LSB];
+  assign last_granule  = addr_last[ADDR_W-1:GRAN_LSB];
+  assign first_ok      = byte_covered(first_granule);
+  assign last_ok       = byte_covered(last_granule);
+  assign window_ok     = !wraps && one_region(first_granule, last_granule);
 
   // Every byte of the range, not only the two ends
   always_comb begin
@@ -81,7 +112,7 @@ module cas_mpu_lookup_sva
   // ==========================================================================
   a_allow_contained :
   assert property (@(posedge clk) disable iff (rst)
-      valid && enable && short && allow |-> !wraps && all_covered)
+      valid && enable && short && !window && allow |-> !wraps && all_covered)
   else
     $error(
         "%s allowed %h..%h with a byte outside every granting region",
@@ -92,8 +123,15 @@ module cas_mpu_lookup_sva
 
   a_deny_exact :
   assert property (@(posedge clk) disable iff (rst)
-      valid && enable && short && !allow |-> wraps || !first_ok || !last_ok)
+      valid && enable && short && !window && !allow |-> wraps || !first_ok || !last_ok)
   else $error("%s denied %h..%h although every byte is covered", PORT_NAME, addr_first, addr_last);
+
+  a_window_exact :
+  assert property (@(posedge clk) disable iff (rst) valid && enable && window |-> allow == window_ok)
+  else
+    $error(
+        "%s window %h..%h answered against the one-region rule", PORT_NAME, addr_first, addr_last
+    );
 
   a_disabled_allows :
   assert property (@(posedge clk) disable iff (rst) !(valid && enable) |-> allow)
@@ -107,7 +145,7 @@ module cas_mpu_lookup_sva
   int unsigned count_two_granules;
 
   always_ff @(posedge clk) begin
-    if (!rst && valid && enable && short) begin
+    if (!rst && valid && enable && short && !window) begin
       if (allow) count_allow <= count_allow + 1;
       else count_deny <= count_deny + 1;
       if (addr_first[ADDR_W-1:GRAN_LSB] != addr_last[ADDR_W-1:GRAN_LSB]) begin
