@@ -65,14 +65,12 @@ module cas_fetch_queue
     return picked;
   endfunction
 
-  function automatic fq_span_t pick_span(fq_span_t [QUEUE_DEPTH-1:0] slots,
-                                         logic [QUEUE_DEPTH-1:0] hot);
-    fq_span_t picked;
-    picked = '0;
-    for (int s = 0; s < QUEUE_DEPTH; s++) begin
-      picked |= slots[s] & {$bits(fq_span_t){hot[s]}};
-    end
-    return picked;
+  function automatic fq_span_t span_of(fq_entry_t entry);
+    fq_span_t span;
+    span.line  = entry.line;
+    span.first = entry.first;
+    span.last  = entry.last;
+    return span;
   endfunction
 
   assign tail          = head + QUEUE_PTR_W'(count);
@@ -122,25 +120,13 @@ module cas_fetch_queue
   // --------------------------------------------------------------------------
   // Spans of every queued and arriving line, in stream order
   // --------------------------------------------------------------------------
-  fq_span_t [QUEUE_DEPTH-1:0] spans;
-
-  always_comb begin
-    for (int s = 0; s < QUEUE_DEPTH; s++) begin
-      spans[s].line  = entries[s].line;
-      spans[s].first = entries[s].first;
-      spans[s].last  = entries[s].last;
-    end
-  end
-
   always_comb begin
     for (int k = 0; k < QUEUE_AHEAD; k++) begin
-      ahead[k] = pick_span(spans, rotate(head_hot, QUEUE_PTR_W'(k)));
+      ahead[k] = span_of(pick(entries, rotate(head_hot, QUEUE_PTR_W'(k))));
       ahead_valid[k] = k < QUEUE_DEPTH && QUEUE_CNT_W'(k) < count;
       for (int n = 0; n < 2; n++) begin
         if (k >= n && QUEUE_CNT_W'(k - n) == count && push_valid[n]) begin
-          ahead[k].line  = push_entry[n].line;
-          ahead[k].first = push_entry[n].first;
-          ahead[k].last  = push_entry[n].last;
+          ahead[k] = span_of(push_entry[n]);
           ahead_valid[k] = 1'b1;
         end
       end
