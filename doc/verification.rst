@@ -1371,17 +1371,18 @@ DFT written in the self-test (``y_m`` as the sum of ``x_n (-j)^(mn)``, or
 ``(+j)^(mn)`` for the inverse, rounded by a real floor), and runs every odd
 register and pair conflict in both builds.
 
-The generator issues VFFT4 only when its shares are set, so that the older
-random tests keep their programs for their seeds. ``fft_share`` is the
-percentage of V0 syllables that are VFFT4, with each pair often taken from
-recent destinations and now and then equal to the destination.
-``fft_edge_share`` is the percentage of bundles that start a short sequence:
-two source pairs moved to full scale by VSHLS by 15, one register of them
-sometimes moved by up to 300 with VADDS, both halves on them and a VCMULR at
-``f4`` = 15 of one output. With ``fft_share`` set, 30 percent of the illegal bundles are a
-VFFT4 with an odd register or beside another write of its pair. The self-test
-runs 20 such programs on the model alone, 10 of each build, and requires the
-planned traps and at least 100 VFFT4, some of which clamp.
+Every random test issues VFFT4 beside the other slots. ``fft_share`` is the
+percentage of V0 syllables that are VFFT4 (4 by default), with each pair often
+taken from recent destinations and now and then equal to the destination.
+``fft_edge_share`` is the percentage of bundles that start a short sequence (2
+by default): two source pairs moved to full scale by VSHLS by 15, one register
+of them sometimes moved by up to 300 with VADDS, both halves on them and a
+VCMULR at ``f4`` = 15 of one output. While ``fft_share`` is above 0, 30 percent
+of the illegal bundles are a VFFT4 with an odd register or beside another
+write of its pair. The tests ``vfft4_random`` and ``vfft4_random_irq`` raise
+both shares. The self-test runs 20 programs with raised shares on the model
+alone, 10 of each build, and requires the planned traps and at least 100
+VFFT4, some of which clamp.
 
 The directed tests are listed below. Each runs in both builds
 (``top_vfft4_NAME`` and ``top_n_vfft4_NAME``), and the scoreboard of section
@@ -1926,10 +1927,7 @@ With the earlier watch, which judged the arbiter counter, C passed
 
 The following limits of the bench are known:
 
-* The random tests other than ``vfft4_random`` and ``vfft4_random_irq`` issue
-  no VFFT4, because the generator leaves VFFT4 out while its shares are 0.
-* No test holds a VFFT4 behind a DTCM refusal, and interrupt entries meet
-  VFFT4 only in ``vfft4_irq`` and ``vfft4_random_irq``.
+* No test holds a VFFT4 behind a DTCM refusal.
 * The model and the DFT form of the self-test and the testbench are all
   written from the ISA text, so a misreading common to them is not caught.
 * The top-level VFFT4 tests do not measure the bank conflicts of a kernel

@@ -45,10 +45,9 @@ class cas_gen;
   int                 loop_share                  = 6;
   int                 viterbi_share               = 2;
 
-  // VFFT4 stays out of the stream while both are 0, so that the seeds of the
-  // older tests keep their programs
-  int                 fft_share                   = 0;
-  int                 fft_edge_share              = 0;
+  // VFFT4 in slot V0 and the full-scale VFFT4 sequence
+  int                 fft_share                   = 4;
+  int                 fft_edge_share              = 2;
 
   // MPU enabled by the prologue with regions that grant every access made
   bit                 mpu_random;

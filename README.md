@@ -278,10 +278,7 @@ The known issues are listed below, one line each with its reason.
   trip keeps only about 7 bits of each input part, and the kernels are
   straight-line code for one DTCM layout that runs with no interrupt, DMA
   transfer or debug halt.
-- VFFT4 is issued by the random bundle generator only in `top_vfft4_random*`
-  and `top_n_vfft4_random*`, whose VFFT4 shares are set by plusargs. The
-  older random tests keep their programs and issue none. No test holds a
-  VFFT4 in EX3 behind a DTCM refusal.
+- No test holds a VFFT4 in EX3 behind a DTCM refusal.
 - The Viterbi and FFT kernel tests run without the turbo kernel's check that
   the host port refuses transfers during reset.
 - The DMA testbench compiles into one C++ function of about 78,000 lines, so
