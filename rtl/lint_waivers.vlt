@@ -20,3 +20,6 @@ lint_off -rule PROCASSINIT -file "*rtl/chk/*" -match "*reset_seen_q*"
 
 // Most checkers leave the reset gate's flag open and read only its reset.
 lint_off -rule PINCONNECTEMPTY -file "*rtl/chk/*" -match "*'seen'*"
+
+// The look-ahead takes only the line and syllable span of a picked entry.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/fetch/cas_fetch_queue.sv" -match "*'entry'*"
