@@ -40,7 +40,7 @@ module cas_decode_chk
     input logic                                waiting,
     input logic                                dbg_req,
     input logic                                dbg_we,
-    input logic      [       1:0]              dbg_class,
+    input logic      [       2:0]              dbg_class,
     input logic      [       4:0]              dbg_index,
     input logic                                dbg_access,
     /* verilator lint_off UNUSEDSIGNAL */

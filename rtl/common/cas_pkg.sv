@@ -150,11 +150,12 @@ package cas_pkg;
   // --------------------------------------------------------------------------
   // Run control between the system unit and the core
   // --------------------------------------------------------------------------
-  typedef enum logic [1:0] {
-    DBG_REG_SCALAR = 2'd0,
-    DBG_REG_VECTOR = 2'd1,
-    DBG_REG_PRED   = 2'd2,
-    DBG_REG_CSR    = 2'd3
+  typedef enum logic [2:0] {
+    DBG_REG_SCALAR = 3'd0,
+    DBG_REG_VECTOR = 3'd1,
+    DBG_REG_PRED   = 3'd2,
+    DBG_REG_CSR    = 3'd3,
+    DBG_REG_QPP    = 3'd4
   } dbg_reg_class_e;
 
   typedef struct packed {

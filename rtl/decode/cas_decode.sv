@@ -45,6 +45,10 @@ module cas_decode
     output halt_cause_e                      halt_cause,
     output logic         [31:0]              halt_pc,
     input  dbg_reg_req_t                     dbg_reg,
+    output logic                             dbg_qpp_we,
+    output logic         [ 4:0]              dbg_qpp_idx,
+    output logic         [31:0]              dbg_qpp_wdata,
+    input  logic         [31:0]              dbg_qpp_rdata,
     output logic         [31:0]              dbg_rdata,
     output trace_t                           trace
 );
@@ -159,6 +163,10 @@ module cas_decode
       .dbg_s_rdata  (dbg_s_rdata),
       .dbg_v_rdata  (dbg_v_rdata),
       .dbg_p_rdata  (dbg_p_rdata),
+      .dbg_qpp_we   (dbg_qpp_we),
+      .dbg_qpp_idx  (dbg_qpp_idx),
+      .dbg_qpp_wdata(dbg_qpp_wdata),
+      .dbg_qpp_rdata(dbg_qpp_rdata),
       .dbg_rdata    (dbg_rdata),
       .trace        (trace)
   );

@@ -59,6 +59,10 @@ module cas_pipe
     input  logic         [    XLEN-1:0]                          dbg_s_rdata,
     input  logic         [    VLEN-1:0]                          dbg_v_rdata,
     input  logic         [   LANES-1:0]                          dbg_p_rdata,
+    output logic                                                 dbg_qpp_we,
+    output logic         [         4:0]                          dbg_qpp_idx,
+    output logic         [        31:0]                          dbg_qpp_wdata,
+    input  logic         [        31:0]                          dbg_qpp_rdata,
     output logic         [        31:0]                          dbg_rdata,
     output trace_t                                               trace
 );
@@ -416,6 +420,11 @@ module cas_pipe
 
   assign dbg_write = dbg_access && dbg_reg.req && dbg_reg.we;
 
+  // QPP engines, written and read in the LSU
+  assign dbg_qpp_we    = dbg_write && (dbg_reg.cls == DBG_REG_QPP);
+  assign dbg_qpp_idx   = dbg_reg.idx;
+  assign dbg_qpp_wdata = dbg_reg.wdata;
+
   // A debug write replaces one word of a vector register. The other words come from a copy of
   // the selected register taken at the edge before, with that edge's writes merged as the
   // register file merges them, so the write does not use the read port that DE shares.
@@ -554,7 +563,7 @@ module cas_pipe
       DBG_REG_SCALAR: dbg_read = dbg_s_rdata;
       DBG_REG_VECTOR: dbg_read = dbg_v_rdata[32*dbg_reg.word+:32];
       DBG_REG_PRED:   dbg_read = {{(32 - LANES) {1'b0}}, dbg_p_rdata};
-      default: begin
+      DBG_REG_CSR: begin
         case (dbg_reg.idx)
           5'd0:    dbg_read = {{(32 - STICKY_W) {1'b0}}, sticky_q};
           5'd1:    dbg_read = cycle_q;
@@ -562,6 +571,8 @@ module cas_pipe
           default: dbg_read = '0;
         endcase
       end
+      DBG_REG_QPP:    dbg_read = dbg_qpp_rdata;
+      default:        dbg_read = '0;
     endcase
   end
 

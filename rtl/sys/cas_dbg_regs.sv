@@ -140,7 +140,7 @@ module cas_dbg_regs
       reg_write_pending <= 1'b0;
     end else begin
       if (write && offset == DBG_REG_SEL) begin
-        reg_class <= dbg_reg_class_e'(rb.wdata[1:0]);
+        reg_class <= dbg_reg_class_e'(rb.wdata[2:0]);
         reg_index <= rb.wdata[8:4];
         reg_word  <= rb.wdata[13:12];
       end
@@ -168,7 +168,7 @@ module cas_dbg_regs
     case (offset)
       DBG_STATUS:   rb.rdata = {29'd0, status_cause, status_halted};
       DBG_PC:       rb.rdata = core_pc;
-      DBG_REG_SEL:  rb.rdata = {18'd0, reg_word, 3'd0, reg_index, 2'd0, reg_class};
+      DBG_REG_SEL:  rb.rdata = {18'd0, reg_word, 3'd0, reg_index, 1'd0, reg_class};
       DBG_REG_DATA: rb.rdata = dbg_rdata;
       default: begin
         if (is_bp) begin

@@ -75,6 +75,14 @@ module cas_core
   logic                           ex2_commit;
   logic                           flush;
 
+  // --------------------------------------------------------------------------
+  // Debug access to the QPP engines
+  // --------------------------------------------------------------------------
+  logic                           dbg_qpp_we;
+  logic [4:0]                     dbg_qpp_idx;
+  logic [31:0]                    dbg_qpp_wdata;
+  logic [31:0]                    dbg_qpp_rdata;
+
   cas_fetch #(
       .BUILD_M(BUILD_M)
   ) u_fetch (
@@ -143,6 +151,10 @@ module cas_core
       .halt_cause   (halt_cause),
       .halt_pc      (halt_pc),
       .dbg_reg      (dbg_reg),
+      .dbg_qpp_we   (dbg_qpp_we),
+      .dbg_qpp_idx  (dbg_qpp_idx),
+      .dbg_qpp_wdata(dbg_qpp_wdata),
+      .dbg_qpp_rdata(dbg_qpp_rdata),
       .dbg_rdata    (dbg_rdata),
       .trace        (trace)
   );
@@ -176,26 +188,30 @@ module cas_core
       .BUILD_M(BUILD_M),
       .ROW_W  (ROW_W)
   ) u_lsu (
-      .clk       (clk),
-      .rst       (core_rst),
-      .issue     (ls_issue),
-      .ex1_adv   (ex1_adv),
-      .ex2_commit(ex2_commit),
-      .flush     (flush),
-      .priv      (trap_sts.priv),
-      .domain    (trap_sts.domain),
-      .ex2       (ls_ex2),
-      .hold      (ls_hold),
-      .stall     (ls_stall),
-      .sync      (ls_sync),
-      .ld_tags   (ld_tags),
-      .wb        (ls_wb),
-      .pending   (ls_pending),
-      .mpu_ls0   (mpu_ls0),
-      .mpu_ls1   (mpu_ls1),
-      .dtcm_ls0  (dtcm_ls0),
-      .dtcm_ls1  (dtcm_ls1),
-      .core_rb   (core_rb)
+      .clk          (clk),
+      .rst          (core_rst),
+      .issue        (ls_issue),
+      .ex1_adv      (ex1_adv),
+      .ex2_commit   (ex2_commit),
+      .flush        (flush),
+      .priv         (trap_sts.priv),
+      .domain       (trap_sts.domain),
+      .ex2          (ls_ex2),
+      .hold         (ls_hold),
+      .stall        (ls_stall),
+      .sync         (ls_sync),
+      .ld_tags      (ld_tags),
+      .wb           (ls_wb),
+      .pending      (ls_pending),
+      .mpu_ls0      (mpu_ls0),
+      .mpu_ls1      (mpu_ls1),
+      .dtcm_ls0     (dtcm_ls0),
+      .dtcm_ls1     (dtcm_ls1),
+      .core_rb      (core_rb),
+      .dbg_qpp_we   (dbg_qpp_we),
+      .dbg_qpp_idx  (dbg_qpp_idx),
+      .dbg_qpp_wdata(dbg_qpp_wdata),
+      .dbg_qpp_rdata(dbg_qpp_rdata)
   );
 
 endmodule
