@@ -173,7 +173,7 @@ module tb_sys #(
   );
 
   // Debug register read data names the selected register
-  assign dbg_rdata = {8'hDB, 6'd0, dbg_reg.cls, 3'd0, dbg_reg.idx, 6'd0, dbg_reg.word};
+  assign dbg_rdata = {8'hDB, 5'd0, dbg_reg.cls, 3'd0, dbg_reg.idx, 6'd0, dbg_reg.word};
 
   // --------------------------------------------------------------------------
   // Clock, watchdog and monitors
