@@ -55,6 +55,10 @@ module tb_decode #(
   halt_cause_e                      halt_cause;
   logic         [31:0]              halt_pc;
   dbg_reg_req_t                     dbg_reg;
+  logic                             dbg_qpp_we;
+  logic         [ 4:0]              dbg_qpp_idx;
+  logic         [31:0]              dbg_qpp_wdata;
+  logic         [31:0]              dbg_qpp_rdata;
   logic         [31:0]              dbg_rdata;
   trace_t                           trace;
 
@@ -96,6 +100,10 @@ module tb_decode #(
       .halt_cause   (halt_cause),
       .halt_pc      (halt_pc),
       .dbg_reg      (dbg_reg),
+      .dbg_qpp_we   (dbg_qpp_we),
+      .dbg_qpp_idx  (dbg_qpp_idx),
+      .dbg_qpp_wdata(dbg_qpp_wdata),
+      .dbg_qpp_rdata(dbg_qpp_rdata),
       .dbg_rdata    (dbg_rdata),
       .trace        (trace)
   );
@@ -351,6 +359,8 @@ module tb_decode #(
   // older bundle committed, so the checks read them there.
   qpp_engine_t qpp_state[2];
 
+  assign dbg_qpp_rdata = qpp_debug_word(qpp_state[dbg_qpp_idx[4]], int'(dbg_qpp_idx[3:0]));
+
   always_comb begin
     for (int l = 0; l < 2; l++) begin
       ls_ex2[l].ptr   = ls2[l].ptr;
@@ -482,6 +492,11 @@ module tb_decode #(
           endcase
           if (ls2[l].op inside {LS_VLDQ, LS_VSTQ}) qpp_advance(q);
           qpp_state[ls2[l].engine] <= q;
+        end else if (dbg_qpp_we && l == 0) begin
+          qpp_engine_t q;
+          q = qpp_state[dbg_qpp_idx[4]];
+          qpp_debug_write(q, int'(dbg_qpp_idx[3:0]), dbg_qpp_wdata);
+          qpp_state[dbg_qpp_idx[4]] <= q;
         end else if (ex2_commit && ls2[l].valid && ls2[l].op[3]) begin
           if (ls2[l].addr == EPC_ADDR) begin
             epc_write <= 1'b1;
@@ -949,6 +964,57 @@ module tb_decode #(
       fail($sformatf("final STICKY = %h, model %h", data, model.sticky));
     dbg_read(DBG_REG_CSR, 2, 0, data);
     if (data !== halt_pc) fail($sformatf("debug PC = %h, halt_pc %h", data, halt_pc));
+    compare_qpp();
+  endtask
+
+  // Every word of both engines, and a read of each class that names no register
+  task automatic compare_qpp();
+    logic [31:0] data;
+    for (int q = 0; q < 2; q++) begin
+      for (int w = 0; w < 16; w++) begin
+        dbg_read(DBG_REG_QPP, 16 * q + w, 0, data);
+        if (data !== qpp_debug_word(model.qpp[q], w))
+          fail($sformatf(
+               "final Q%0d word %0d = %h, model %h", q, w, data, qpp_debug_word(model.qpp[q], w)));
+      end
+    end
+    for (int c = 5; c < 8; c++) begin
+      dbg_read(dbg_reg_class_e'(c), $urandom_range(31, 0), 0, data);
+      if (data !== '0) fail($sformatf("debug class %0d read %h", c, data));
+    end
+  endtask
+
+  // Engine words written while halted: BASE moves by 16 bytes, which keeps the window in the
+  // data memory, and the rest is written with what it holds. A word past the fields, and a
+  // class that names no register, take a write that changes nothing.
+  task automatic poke_qpp(int round);
+    int          q;
+    int          word;
+    logic [31:0] data;
+    q    = round % 2;
+    word = $urandom_range(9, 1);
+    dbg_read(DBG_REG_QPP, 16 * q, 0, data);
+    if (data !== model.qpp[q].base)
+      fail($sformatf("Q%0d BASE reads %h, model %h", q, data, model.qpp[q].base));
+    data ^= 32'h10;
+    dbg_write(DBG_REG_QPP, 16 * q, 0, data);
+    qpp_debug_write(model.qpp[q], 0, data);
+    data = qpp_debug_word(model.qpp[q], word) | 32'hE000_E000;
+    dbg_write(DBG_REG_QPP, 16 * q + word, 0, data);
+    qpp_debug_write(model.qpp[q], word, data);
+    dbg_write(DBG_REG_QPP, 16 * q + $urandom_range(15, 10), 0, $urandom());
+    dbg_write(dbg_reg_class_e'($urandom_range(7, 5)), $urandom_range(31, 0), 0, $urandom());
+    dbg_read(DBG_REG_QPP, 16 * q + word, 0, data);
+    if (data !== qpp_debug_word(model.qpp[q], word))
+      fail($sformatf(
+           "Q%0d word %0d reads %h after a debug write, model %h",
+           q,
+           word,
+           data,
+           qpp_debug_word(
+               model.qpp[q], word
+           )
+           ));
   endtask
 
   // --------------------------------------------------------------------------
@@ -1075,6 +1141,7 @@ module tb_decode #(
         data = $urandom();
         dbg_write(DBG_REG_VECTOR, 31, round % 4, data);
         model.v[31][32*(round%4)+:32] = data;
+        if (gen.p_qpp > 0) poke_qpp(round);
         if (at_end) break;
         steps = $urandom_range(3, 1);
         for (int s = 0; s < steps; s++) begin
