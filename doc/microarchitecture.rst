@@ -136,6 +136,11 @@ The select must therefore be stable for one cycle before a write, which the
 DBG page guarantees because it changes the select only by a ``DBG_REG_SEL``
 write.
 
+The QPP engines (CLASS 4) are held in ``cas_lsu``. ``cas_pipe`` passes the
+index and the write data to it, with ``dbg_qpp_we`` asserted for a debug write
+while the core is halted, and registers the word that ``cas_lsu`` returns into
+``dbg_rdata`` as for the other classes. CLASS 5 to 7 read 0 and ignore writes.
+
 2.6 Viterbi add-compare-select
 ------------------------------
 
@@ -299,6 +304,44 @@ In the whole build M (``make synth FLOW_BUILD=m``), which meets the 3.255 ns
 clock with 101 ps to spare by the estimate of the layout, no register of the
 butterfly is among the 2,000 worst endpoints, the last of which has a slack
 of -28 ps before repair, and none of their worst paths starts in it.
+
+2.9 QPP syllables and VEXTR in V0
+---------------------------------
+
+Both load-store decoders take the QPP syllables of the Q format. None of them
+writes a base register, and each uses the fields of the decode record that
+the loads and stores already have, so the scoreboard, the bypass and the load
+tags handle them with no change. The reads and writes of each syllable are
+listed below. The load-latency destinations return through the load
+write-back at EX4.
+
+============  ==============================  ===============  =======================
+Syllable      Scalar reads                    Vector read      Destination
+============  ==============================  ===============  =======================
+VLDQ          None                            ``vt``           ``vt``, load latency
+VSTQ          None                            ``vt``           None
+QSETB         ``rs1`` (port 0), ``rs2`` (1)   None             None
+QSETP, QSETH  None                            ``vs``           None
+QGETB         None                            None             ``rd``, ``rd + 1``
+QGETP, QGETH  None                            None             ``vt``, load latency
+============  ==============================  ===============  =======================
+
+VLDQ reads ``vt`` because the LSU takes the disabled lanes from it, as it does
+for VLD. A VLDQ therefore waits for a vector ALU result in ``vt`` as any
+reader does. In EX1 ``ls_issue_t`` carries ``rs1`` in ``base``, ``rs2`` in
+``desc`` and the vector in ``vdata``. Its ``mask`` is the predicate and tail
+mask for VLDQ and VSTQ and all ones for the setups and readbacks, and the LSU
+decodes the opcode and the engine bit from ``op``.
+
+Bundle rules 7 and 8 are checked in ``cas_steer`` from the opcode and engine
+bits of the two steered load-store syllables, in parallel with the slot
+decoders, and add one term to the OR that forms ILLEGAL. The commit fault
+merge ranks QPP_FAULT after MISALIGNED and before LOAD_FAULT.
+
+VEXTR in V0 (OP 0x19) goes to the vector ALU, which forms
+``sext(va[f4[2:0]])`` beside its reductions. The result is written through the
+V0 scalar port at the commit edge, as for VVACS, and the write is dropped when
+lane ``f4[2:0]`` is disabled.
 
 3 Fetch
 =======
