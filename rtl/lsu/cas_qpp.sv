@@ -261,7 +261,12 @@ module cas_qpp
   always_comb begin
     committed_d = committed_q;
     if (dbg_we) begin
-      committed_d[dbg_idx[4]] = qpp_write(committed_q[dbg_idx[4]], dbg_idx[3:0], dbg_wdata);
+      // One window adder for each engine keeps the engine select off the sum
+      for (int engine = 0; engine < QPP_ENGINES; engine++) begin
+        if (dbg_idx[4] == 1'(engine)) begin
+          committed_d[engine] = qpp_write(committed_q[engine], dbg_idx[3:0], dbg_wdata);
+        end
+      end
     end else if (ex2_commit) begin
       for (int slot = 0; slot < SLOTS; slot++) begin
         if (ex2_qpp[slot]) begin
