@@ -438,6 +438,159 @@ in the check stage, and a word that the check stage cannot take asks again.
 Every access from its lookup to its grant or bus transfer counts in the DMA's
 ``pending``.
 
+4.1 QPP address engines
+-----------------------
+
+``cas_qpp`` in the LSU holds the two QPP engines. Each engine has a working
+copy, which the QPP syllables read and update in EX1 in program order, and a
+committed copy, which changes only at commit and is the architectural state.
+Both copies hold the fields below.
+
+=====  ======  ===========================================================
+Field  Bits    Content
+=====  ======  ===========================================================
+BASE   32      Byte address of element 0
+LAST   33      Last byte of the window, BASE + 8K - 7, never wrapped
+K      13      Block size
+E      13      Step of H
+P      8 x 13  Lane indices
+H      8 x 13  Lane increments
+=====  ======  ===========================================================
+
+LAST is not architectural. QSETB computes it in EX1 from its operands, and a
+debug write of BASE or of K and E computes it again, so that no access needs
+an adder for the window end. Reset clears both copies of both engines.
+
+The stages do the following work for the QPP syllables.
+
+=====  ======================================================================
+Stage  Work
+=====  ======================================================================
+EX1    Read of the working copy of the named engine. Lane advance, lane
+       addresses, lane checks and the address of the lowest offending lane
+       of a VLDQ or VSTQ. LAST of a QSETB. Working copy update as the bundle
+       leaves EX1.
+EX2    MISALIGNED, QPP_FAULT, window range and MPU window lookup, in that
+       order. DTCM request with one bank per enabled lane. Readback values.
+       Committed copy update at commit.
+EX3    Arbitration, refusal hold and skid, as for VLD and VST
+EX4    Halfword select of each lane, merge of the disabled lanes of a VLDQ,
+       write-back of VLDQ and the readbacks
+=====  ======================================================================
+
+The lane advance adds P[j] and H[j] in 14 bits and subtracts K once when the
+sum reaches it, and does the same for H[j] and E. P takes the old H. A bundle
+holds one VLDQ or VSTQ at most, so a single set of eight lane units serves
+both engines behind a multiplexer on the engine field. The lane address
+BASE + 8 P[j] needs only a 16-bit add. Each lane adds 8 P[j] to BASE[15:0],
+and the carry selects BASE[31:16] or its increment, which all lanes share. A
+lane offends when it is enabled and P[j] is not below K, or when a lower
+enabled lane has the same P[j] mod 8. The address of the lowest offending lane
+is the TVAL of QPP_FAULT.
+
+The advanced P and H, the bank and row of each lane, the result of the lane
+checks with its TVAL, and the K and E of a QSETB in either slot are
+registered in ``cas_qpp`` for EX2. BASE and LAST of a QPP syllable are loaded
+into the LSU's EX2 range registers, which feed the MPU lookup of every other
+access too, so EX2 has no new multiplexer in front of the lookup. A QSETB
+takes its BASE and LAST from these registers at commit.
+
+In EX2 each enabled lane is placed on the bank given by bits 5:3 of its
+address, with the row above them. The lane checks leave at most one lane on a
+bank, so the lanes are ORed onto the banks. A VSTQ writes two bytes at
+BASE[2:1] of each bank word, and the arbiter makes each of these banks a
+read-modify-write. An access with no enabled lane makes no request and still
+advances its engine. The bank of each lane travels to EX4 in the load record,
+where each lane takes the halfword at BASE[2:1] of its bank's word.
+
+A readback reads the committed copy in EX2. All older bundles have committed
+by then, and the bundle rules keep every other QPP syllable of the bundle off
+its engine, so the committed copy equals the working copy that EX1 saw. The
+value travels to EX4 in the load record without a DTCM request and is written
+back with the load latency. Setups write no register.
+
+4.1.1 Flush reload
+~~~~~~~~~~~~~~~~~~
+
+A flush loads both working copies from the committed copies' next value, the
+value that the committed copies take at the same edge. When the bundle in EX2
+commits on the flush edge, its setups and advances are part of that value. A
+debug write takes the same path, since the pipeline is empty while the core is
+halted. The flush causes of ``cas_commit`` are listed below with whether the
+bundle in EX2 commits on the flush edge.
+
+==============================================================  ======
+Flush cause                                                      Commit
+==============================================================  ======
+Next address differs from the one fetch gave (branch, loop)      yes
+TRAP, RETT                                                       yes
+Core write to the LOOP, MPU or TRAP page                         yes
+WFI that enters the wait                                         yes
+Fault, interrupt                                                 no
+Tail-mask refetch                                                no
+Host write to the LOOP page                                      no
+Debug halt, breakpoint, halt after a single step                 no
+Resume, step, start after reset, wake from WFI, halt in WFI      no
+==============================================================  ======
+
+The halt after a single step is a flush of its own in a later cycle, after the
+stepped bundle has committed without a flush unless it redirects.
+
+4.1.2 Debug access and checks
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The debug path reaches the committed copies through the LSU ports below.
+
+=================  =====  =====  ===============================================
+Port               Dir    Bits   Function
+=================  =====  =====  ===============================================
+``dbg_qpp_we``     in     1      Write of the selected word, core halted
+``dbg_qpp_idx``    in     5      Engine in bit 4, word in bits 3:0
+``dbg_qpp_wdata``  in     32     Write data
+``dbg_qpp_rdata``  out    32     Selected word of the committed copy
+=================  =====  =====  ===============================================
+
+``dbg_qpp_rdata`` is combinational from the index. ``cas_lsu_chk`` asserts
+that no committed bundle holds two QPP accesses, that the banks of a QPP
+request are distinct, that the window form is asked only by a QPP access, and
+that the working copies equal the committed copies whenever no QPP syllable is
+in EX1 or EX2 and no flush is asserted.
+
+4.1.3 Timing and state
+~~~~~~~~~~~~~~~~~~~~~~
+
+Every QPP step starts from registers. The EX1 lane units read the working
+copy and the syllable bits of the EX1 register, and the EX2 checks and the
+bank placement read the lane results registered at the end of EX1. The only
+add behind the operand bypass is the 33-bit window end of a QSETB, and the
+other setups pass their operands through the update multiplexers. The LSU of
+build M alone meets the 3.255 ns clock by the layout estimate of
+``make synth FLOW_TOP=cas_lsu FLOW_BUILD=m``, with 1 ps to spare on the
+post-increment path of the address generator. The latest QPP paths there
+start at the debug ports, which the unit constraints let arrive as late as the
+operands, although in the core the index comes from a register and
+``cas_pipe`` registers the read data.
+
+The QPP state is 1,196 engine registers, 415 EX2 registers in build M (407 in
+build N), two range bits and 26 bits in each of the six load records of EX3,
+the skid register and EX4. The same synthesis counts 6,118 registers in the
+LSU of build M.
+
+4.2 MPU window lookup
+---------------------
+
+The two load-store lookup ports of ``cas_mpu`` take ``window`` from the
+requester. With ``window`` low, a lookup is allowed when its first and its
+last byte each lie in an enabled region that grants the access. This covers
+the bytes between them because an ordinary access spans at most two granules.
+A QPP window can span many granules, so with ``window`` high the lookup is
+allowed only when one enabled region holds both ends and grants the access. A
+window split over two granting regions is refused. The compares of both ends
+with every region exist for the ordinary form, so the window form adds an AND
+for each region and a multiplexer before the final OR. The fetch, DMA and host
+requesters drive ``window`` low, and their lookups ignore it. The two-granule
+assertion of ``cas_mpu_chk`` leaves window lookups out.
+
 5 Interrupt controller
 ======================
 
