@@ -145,6 +145,7 @@ package cas_lsu_pkg;
   localparam logic [QPP_WORD_W-1:0] QWORD_P = 4'd2;
   localparam logic [QPP_WORD_W-1:0] QWORD_H = 4'd6;
   localparam int QWORD_LANE_WORDS = LANES / 2;
+  localparam int QPP_HIGH_LSB = 16;
 
   function automatic logic is_qpp(input logic [5:0] opcode);
     return opcode >= LS_VLDQ && opcode <= LS_QGETH;
@@ -187,7 +188,7 @@ package cas_lsu_pkg;
 
   function automatic logic [31:0] pair_word(input logic [QPP_W-1:0] high,
                                             input logic [QPP_W-1:0] low);
-    return {3'b000, high, 3'b000, low};
+    return {(QPP_HIGH_LSB - QPP_W)'(0), high, (QPP_HIGH_LSB - QPP_W)'(0), low};
   endfunction
 
   // verilator lint_off UNUSEDSIGNAL
@@ -222,7 +223,7 @@ package cas_lsu_pkg;
       next.base = data;
     end else if (word == QWORD_KE) begin
       next.k = data[QPP_W-1:0];
-      next.e = data[16+:QPP_W];
+      next.e = data[QPP_HIGH_LSB+:QPP_W];
     end
     if (word == QWORD_BASE || word == QWORD_KE) begin
       next.last = window_end(next.base, next.k);
@@ -230,11 +231,11 @@ package cas_lsu_pkg;
     for (int pair = 0; pair < QWORD_LANE_WORDS; pair++) begin
       if (word == QWORD_P + QPP_WORD_W'(pair)) begin
         next.p[2*pair]   = data[QPP_W-1:0];
-        next.p[2*pair+1] = data[16+:QPP_W];
+        next.p[2*pair+1] = data[QPP_HIGH_LSB+:QPP_W];
       end
       if (word == QWORD_H + QPP_WORD_W'(pair)) begin
         next.h[2*pair]   = data[QPP_W-1:0];
-        next.h[2*pair+1] = data[16+:QPP_W];
+        next.h[2*pair+1] = data[QPP_HIGH_LSB+:QPP_W];
       end
     end
     return next;

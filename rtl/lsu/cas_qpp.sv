@@ -175,7 +175,7 @@ module cas_qpp
               working_d[ex1_engine[slot]].base = issue[slot].base;
               working_d[ex1_engine[slot]].last = window_last[slot];
               working_d[ex1_engine[slot]].k    = issue[slot].desc[QPP_W-1:0];
-              working_d[ex1_engine[slot]].e    = issue[slot].desc[16+:QPP_W];
+              working_d[ex1_engine[slot]].e    = issue[slot].desc[QPP_HIGH_LSB+:QPP_W];
             end
             QOP_SETP: working_d[ex1_engine[slot]].p = vector_lanes(issue[slot].vdata);
             QOP_SETH: working_d[ex1_engine[slot]].h = vector_lanes(issue[slot].vdata);
@@ -217,7 +217,7 @@ module cas_qpp
         ex2_op[slot]     <= ex1_op[slot];
         ex2_engine[slot] <= ex1_engine[slot];
         ex2_k[slot]      <= issue[slot].desc[QPP_W-1:0];
-        ex2_e[slot]      <= issue[slot].desc[16+:QPP_W];
+        ex2_e[slot]      <= issue[slot].desc[QPP_HIGH_LSB+:QPP_W];
       end
       ex2_next_p   <= next_p;
       ex2_next_h   <= next_h;
