@@ -48,9 +48,8 @@ CACHE_SETTINGS = {
 }
 
 # Verilator groups its C++ files into as many units as there are build jobs
-# unless told otherwise. The count is fixed, so that a mutant copy built on
-# fewer slots than the test run groups its files the same way and hits the
-# cache.
+# unless told otherwise. The count is fixed, so that every build of a bench,
+# a mutant copy's too, groups its files the same way and hits the cache.
 OUTPUT_GROUPS = 16
 
 PASS_LINE = re.compile(r"^TEST PASSED\b")
@@ -171,10 +170,10 @@ def expected_seconds(known, name):
 # Build and run
 # -----------------------------------------------------------------------------
 def compiler_cache(folder):
-    """Environment of a build through ccache, or None when it is not installed."""
+    """Settings of a build through ccache, or None when it is not installed."""
     if shutil.which("ccache") is None:
         return None
-    return dict(os.environ, CCACHE_DIR=str(folder), **CACHE_SETTINGS)
+    return dict(CCACHE_DIR=str(folder), **CACHE_SETTINGS)
 
 
 def run_limited(command, cwd, log_path, timeout, env=None):
@@ -191,7 +190,7 @@ def run_limited(command, cwd, log_path, timeout, env=None):
             return None, True
 
 
-def build_bench(root, bench, out_dir, build_jobs, flags, timeout, cache=None):
+def build_bench(root, bench, out_dir, flags, timeout, makeflags, cache=None):
     bench_file = root / "dv" / bench / "bench.f"
     out_dir.mkdir(parents=True, exist_ok=True)
     log_path = out_dir / "build.log"
@@ -203,14 +202,19 @@ def build_bench(root, bench, out_dir, build_jobs, flags, timeout, cache=None):
     except ListError as error:
         log_path.write_text(f"{error}\n")
         return {"ok": False, "reason": str(error), "log": str(log_path)}
+    # Benches that share a top are given their own prefix, because ccache loses
+    # one of two entries that are written at once under one key. A lost entry
+    # of a precompiled header would miss every unit of that bench in the
+    # mutant copies, since the header compiles to different bytes each time.
     command = ["verilator", *flags, "--top-module", top, "-f", str(bench_file.relative_to(root)),
-               "-Mdir", str(out_dir / "obj"), "-o", "sim", "--build-jobs", str(build_jobs),
-               "--output-groups", str(OUTPUT_GROUPS)]
+               "--prefix", "V" + bench.replace("/", "_"), "-Mdir", str(out_dir / "obj"),
+               "-o", "sim", "--output-groups", str(OUTPUT_GROUPS)]
     if cache is not None:
         command += ["-MAKEFLAGS", "OBJCACHE=ccache"]
     (out_dir / "command.txt").write_text(" ".join(command) + "\n")
     start = time.monotonic()
-    code, timed_out = run_limited(command, root, log_path, timeout, cache)
+    env = dict(os.environ, MAKEFLAGS=makeflags, **(cache or {}))
+    code, timed_out = run_limited(command, root, log_path, timeout, env)
     seconds = time.monotonic() - start
     binary = out_dir / "obj" / "sim"
     if timed_out:
@@ -260,15 +264,31 @@ def run_test(root, test, binary, log_dir, timeout, coverage_dir):
 # Scheduling
 # -----------------------------------------------------------------------------
 class Pool:
-    """Starts the ready job of highest priority whenever a slot is free."""
+    """Starts the ready job of highest priority whenever a slot is free.
 
-    def __init__(self, slots):
+    The slots are the tokens of a GNU make jobserver on a named pipe, and every
+    bench build runs make as its client, so the compile jobs of a build take
+    the slots that no other job holds. A pool that joins the jobserver of the
+    pool whose job started it takes no tokens and counts its own slots.
+    """
+
+    def __init__(self, slots, folder, jobserver=None):
         self.free = slots
         self.ready = []
         self.running = 0
         self.order = 0
         self.errors = []
         self.cond = threading.Condition()
+        self.tokens = None
+        if jobserver is None:
+            jobserver = folder / "jobserver"
+            folder.mkdir(parents=True, exist_ok=True)
+            jobserver.unlink(missing_ok=True)
+            os.mkfifo(jobserver)
+            self.tokens = os.open(jobserver, os.O_RDWR)
+            os.write(self.tokens, b"+" * slots)
+        self.jobserver = jobserver
+        self.makeflags = f"-j{slots} --jobserver-auth=fifo:{jobserver}"
 
     def add(self, priority, work, wanted=1, tie=0):
         with self.cond:
@@ -276,16 +296,32 @@ class Pool:
             self.order += 1
             self.cond.notify()
 
-    def run(self):
+    def _take(self, slots, wait=True):
+        if self.tokens is not None:
+            for _ in range(slots):
+                os.read(self.tokens, 1)
+            return slots
         with self.cond:
-            while self.ready or self.running:
-                while self.ready and self.free > 0:
-                    *_, work, wanted = heapq.heappop(self.ready)
-                    slots = min(wanted, self.free)
-                    self.free -= slots
-                    self.running += 1
-                    threading.Thread(target=self._work, args=(work, slots), daemon=True).start()
+            while wait and self.free == 0:
                 self.cond.wait()
+            slots = min(slots, self.free)
+            self.free -= slots
+            return slots
+
+    def run(self):
+        while True:
+            with self.cond:
+                while not self.ready and self.running:
+                    self.cond.wait()
+                if not self.ready:
+                    break
+            # Ranked once a slot is free, so that jobs added meanwhile compete
+            self._take(1)
+            with self.cond:
+                *_, work, wanted = heapq.heappop(self.ready)
+                self.running += 1
+            slots = 1 + self._take(wanted - 1, wait=False)
+            threading.Thread(target=self._work, args=(work, slots), daemon=True).start()
         if self.errors:
             raise self.errors[0]
 
@@ -296,8 +332,11 @@ class Pool:
             with self.cond:
                 self.errors.append(error)
         finally:
+            if self.tokens is not None:
+                os.write(self.tokens, b"+" * slots)
             with self.cond:
-                self.free += slots
+                if self.tokens is None:
+                    self.free += slots
                 self.running -= 1
                 self.cond.notify()
 
@@ -323,9 +362,8 @@ def run_check(root, name, command, log_dir, timeout):
 def run_suite(root, tests, checks, out_dir, flags, jobs, times, args, cache):
     """Builds each bench once and runs its tests as soon as it is built.
 
-    Jobs start longest first by the recorded times: a build ranks by its own
-    time plus that of its longest test, and a build may take up to half of the
-    slots, because the top-level benches are large and on the critical path.
+    Jobs start longest first by the recorded times, and a build ranks by its
+    own time plus that of its longest test.
     """
     for stale in ("logs", "dat"):
         shutil.rmtree(out_dir / stale, ignore_errors=True)
@@ -341,11 +379,10 @@ def run_suite(root, tests, checks, out_dir, flags, jobs, times, args, cache):
     for test in tests:
         by_bench.setdefault(test["bench"], []).append(test)
     test_seconds = {t["name"]: expected_seconds(times["test"], t["name"]) for t in tests}
-    build_slots = max(1, jobs // 2) if len(by_bench) > 1 else max(1, jobs)
     print(f"building {len(by_bench)} bench(es), running {len(tests)} test(s) on {jobs} slot(s)",
           flush=True)
 
-    pool = Pool(max(1, jobs))
+    pool = Pool(max(1, jobs), out_dir, args.jobserver)
     builds = {}
     results = {}
     check_results = {}
@@ -366,9 +403,9 @@ def run_suite(root, tests, checks, out_dir, flags, jobs, times, args, cache):
         return work
 
     def build_job(bench):
-        def work(slots):
+        def work(_slots):
             build = build_bench(root, bench, out_dir / "bench" / bench.replace("/", "_"),
-                                slots, flags, args.build_timeout, cache)
+                                flags, args.build_timeout, pool.makeflags, cache)
             builds[bench] = build
             state = "built" if build["ok"] else "BUILD FAILED"
             print(f"  {state:12} {bench:16} {build.get('seconds', 0.0):7.1f} s", flush=True)
@@ -383,7 +420,7 @@ def run_suite(root, tests, checks, out_dir, flags, jobs, times, args, cache):
     # Without recorded times, the benches with the most tests are built first
     for bench, members in by_bench.items():
         longest = max(test_seconds[t["name"]] for t in members)
-        pool.add(expected_seconds(times["build"], bench) + longest, build_job(bench), build_slots,
+        pool.add(expected_seconds(times["build"], bench) + longest, build_job(bench),
                  tie=len(members))
     pool.run()
     return builds, check_results, results
@@ -479,6 +516,9 @@ def main():
     parser.add_argument("--cache", type=Path, default=None,
                         help="ccache folder, shared by every build that names it "
                              "(default: BUILD/ccache)")
+    parser.add_argument("--jobserver", type=Path, default=None,
+                        help="named pipe of the make jobserver to join, whose caller "
+                             "holds the slots of this run (default: start one)")
     parser.add_argument("--times", type=Path, default=TIMES,
                         help="recorded run times that order the jobs")
     parser.add_argument("--plain", action="store_true",

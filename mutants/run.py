@@ -50,11 +50,12 @@ def make_tree(folder):
             (folder / entry.name).symlink_to(entry)
 
 
-def run_test(tree, test, jobs, timeout, cache):
+def run_test(tree, test, jobserver, timeout, cache):
     result_file = tree / "result.json"
     command = [sys.executable, str(RUNNER), "--root", str(tree), "--build", str(tree / "build"),
-               "--only", test, "--jobs", str(jobs), "--timeout", str(timeout),
-               "--cache", str(cache), "--known", os.devnull, "--json", str(result_file)]
+               "--only", test, "--jobs", "1", "--jobserver", str(jobserver),
+               "--timeout", str(timeout), "--cache", str(cache), "--known", os.devnull,
+               "--json", str(result_file)]
     log = subprocess.run(command, capture_output=True, text=True, stdin=subprocess.DEVNULL)
     (tree / "runner.log").write_text(log.stdout + log.stderr)
     # The simulator build of each copy is large: keep only the logs and the verdict
@@ -64,10 +65,10 @@ def run_test(tree, test, jobs, timeout, cache):
     return json.loads(result_file.read_text())[test]
 
 
-def baseline(test, build, jobs, timeout, cache):
+def baseline(test, build, jobserver, timeout, cache):
     tree = build / "baseline" / test
     make_tree(tree)
-    return run_test(tree, test, jobs, timeout, cache)
+    return run_test(tree, test, jobserver, timeout, cache)
 
 
 def reused_baselines(test_build, tests):
@@ -93,7 +94,7 @@ def expected_seconds(tests, times):
                    sizes.get(benches.get(test), 0)) for test in tests}
 
 
-def mutate(row, build, jobs, timeout, cache):
+def mutate(row, build, jobserver, timeout, cache):
     tree = build / row["id"]
     make_tree(tree)
     target = tree / row["file"]
@@ -109,7 +110,7 @@ def mutate(row, build, jobs, timeout, cache):
         index = places[0]
     lines[index] = row["new"]
     target.write_text("\n".join(lines))
-    return run_test(tree, row["test"], jobs, timeout, cache)
+    return run_test(tree, row["test"], jobserver, timeout, cache)
 
 
 VERDICTS = {
@@ -166,28 +167,22 @@ def main():
         return 1
 
     # Every job is queued longest first, and a row waits for no baseline. A
-    # job may take up to half of the slots, so that the first, largest builds
-    # are compiled in parts. After a test run on this tree the cache holds
-    # every bench, and a row takes one slot, because it compiles only the
-    # files that its fault changes.
-    pool = run_tests.Pool(max(1, args.jobs))
-    warm = len(bases) == len(tests) and run_tests.compiler_cache(cache) is not None
-    wanted = 1 if warm else max(1, args.jobs // 2)
-    print(f"each row builds on up to {wanted} slot(s), compiler cache: "
-          f"{'filled by the test run' if warm else 'cold or missing'}")
+    # job holds one slot, and its build takes the free slots of the pool's
+    # jobserver for the units that the cache does not hold.
+    pool = run_tests.Pool(max(1, args.jobs), build)
     outcomes = {}
 
     def job(key, function, *arguments):
-        def work(slots):
-            outcomes[key] = function(*arguments, build, slots, args.timeout, cache)
+        def work(_slots):
+            outcomes[key] = function(*arguments, build, pool.jobserver, args.timeout, cache)
         return work
 
     for test in tests:
         if test not in bases:
-            pool.add(seconds[test][0], job(("baseline", test), baseline, test), wanted,
+            pool.add(seconds[test][0], job(("baseline", test), baseline, test),
                      tie=seconds[test][1])
     for row in rows:
-        pool.add(seconds[row["test"]][0], job(("row", row["id"]), mutate, row), wanted,
+        pool.add(seconds[row["test"]][0], job(("row", row["id"]), mutate, row),
                  tie=seconds[row["test"]][1])
     pool.run()
     bases.update({name: result for (kind, name), result in outcomes.items()
