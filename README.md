@@ -153,13 +153,22 @@ branches against a 90 percent target, with all 424 cover bins hit. The bound
 checkers of `rtl/chk` run in every top-level test.
 
 On 8 cores `.ci/run` took 22 min 20 s in that run (`make test` 765 s, `make
-mutants-ci` 450 s, `make formal` 92 s), against 41 min 50 s before the
-compiler cache, the fixed grouping of the generated C++, the recorded test
-times and the merged kernel benches (an idle machine, at the landing before
-VFFT4). The run shared the machine with two of the layout runs and one
-equivalence proof below, and the figure of an idle machine was not measured.
-An earlier run, before the kernel benches were merged and with 45 live mutant
-rows, took 28 min 38 s at a load average of about 19.
+mutants-ci` 450 s, `make formal` 92 s) on a loaded machine, against 41 min
+50 s on an idle machine before the compiler cache, the fixed grouping of the
+generated C++, the recorded test times and the merged kernel benches. A clean
+clone with an empty `HOME` then took 35 min 58 s with nothing else running
+(`make test` 1,005 s, `make mutants-ci` 945 s, `make formal` 161 s). The larger part of the difference
+lies in the mutant builds. GCC compiles a precompiled header to different
+bytes each time, and ccache hashes those bytes into the key of every C++ unit
+that includes the header, so a mutant copy reuses the objects of `make test`
+only when its precompiled header came from the cache as well. `dv/tb` and
+`dv/tb/n` compiled the same header text at the same moment under one cache
+entry, of which ccache kept one, and every mutant row of the other bench was
+then compiled in full on one slot. Which of the two was kept depends on
+timing. Each bench now has its own Verilator prefix, and every build joins a
+make jobserver that holds the run's slots, so a bench or a mutant copy
+compiles its units on every slot that no other job holds. A full run after
+this change has not yet been timed.
 
 `make synth` maps build M to 237,564 cells (109,538 um2 with the SRAM macros)
 and build N to 232,126 cells (108,794 um2) at the slow corner. Timed with
