@@ -163,8 +163,8 @@ bytes each time, and ccache hashes those bytes into the key of every C++ unit
 that includes the header, so a mutant copy reuses the objects of `make test`
 only when its precompiled header came from the cache as well. `dv/tb` and
 `dv/tb/n` compiled the same header text at the same moment under one cache
-entry, of which ccache kept one, and every mutant row of the other bench was
-then compiled in full on one slot. Which of the two was kept depends on
+entry, of which ccache kept one, and every mutant row of the other bench then
+compiled most of its units again on one slot. Which of the two was kept depends on
 timing. Each bench now has its own Verilator prefix, and every build joins a
 make jobserver that holds the run's slots, so a bench or a mutant copy
 compiles its units on every slot that no other job holds. A full run after
