@@ -18,7 +18,8 @@ typedef enum int {
   FMT_PGET,
   FMT_C,
   FMT_M,
-  FMT_V
+  FMT_V,
+  FMT_Q
 } fmt_e;
 
 typedef struct {
@@ -124,6 +125,16 @@ class cas_isa_table;
     add("SD", 3'd1, 6'h0B, FMT_M);
     add("VST", 3'd1, 6'h0C, FMT_M);
 
+    // QPP engines
+    add("VLDQ", 3'd1, 6'h10, FMT_Q);
+    add("VSTQ", 3'd1, 6'h11, FMT_Q);
+    add("QSETB", 3'd1, 6'h12, FMT_Q);
+    add("QSETP", 3'd1, 6'h13, FMT_Q);
+    add("QSETH", 3'd1, 6'h14, FMT_Q);
+    add("QGETB", 3'd1, 6'h15, FMT_Q);
+    add("QGETP", 3'd1, 6'h16, FMT_Q);
+    add("QGETH", 3'd1, 6'h17, FMT_Q);
+
     // Vector ALU in both vector slots
     valu = '{
         "VADD",
@@ -171,6 +182,7 @@ class cas_isa_table;
     add("VEXT", 3'd2, 6'h30, FMT_V, 1);
     add("VVACS", 3'd2, 6'h31, FMT_V);
     add("VFFT4", 3'd2, 6'h32, FMT_V);
+    add("VEXTR", 3'd2, 6'h19, FMT_V);
 
     // V1 permutes, soft bits and ACS
     add("VILV", 3'd3, 6'h20, FMT_V);
@@ -363,6 +375,46 @@ class cas_enc;
   static function logic [31:0] vfft4(int vd, int va, int vb, int half, int inverse, int shift,
                                      int pred = 0);
     return v(0, "VFFT4", vd, va, vb, {1'(half), 1'(inverse), 2'(shift)}, pred);
+  endfunction
+
+  // QPP format: register 21:17, rs1 16:12, rs2 11:7, engine 6, zero 5:3
+  static function logic [31:0] q(string name, int reg_field, int rs1, int rs2, int engine,
+                                 int pred = 0);
+    insn_t entry = cas_isa_table::find(name, 1);
+    void'(check(entry, FMT_Q));
+    return head(entry, {5'(reg_field), 5'(rs1), 5'(rs2), 1'(engine), 3'd0, 3'(pred)});
+  endfunction
+
+  static function logic [31:0] vldq(int vt, int engine, int pred = 0);
+    return q("VLDQ", vt, 0, 0, engine, pred);
+  endfunction
+
+  static function logic [31:0] vstq(int vt, int engine, int pred = 0);
+    return q("VSTQ", vt, 0, 0, engine, pred);
+  endfunction
+
+  static function logic [31:0] qsetb(int engine, int rs1, int rs2);
+    return q("QSETB", 0, rs1, rs2, engine);
+  endfunction
+
+  static function logic [31:0] qsetp(int engine, int vs);
+    return q("QSETP", vs, 0, 0, engine);
+  endfunction
+
+  static function logic [31:0] qseth(int engine, int vs);
+    return q("QSETH", vs, 0, 0, engine);
+  endfunction
+
+  static function logic [31:0] qgetb(int rd, int engine);
+    return q("QGETB", rd, 0, 0, engine);
+  endfunction
+
+  static function logic [31:0] qgetp(int vt, int engine);
+    return q("QGETP", vt, 0, 0, engine);
+  endfunction
+
+  static function logic [31:0] qgeth(int vt, int engine);
+    return q("QGETH", vt, 0, 0, engine);
   endfunction
 
   static function logic [31:0] vmovi(int slot, int vd, int imm10, int pred = 0);

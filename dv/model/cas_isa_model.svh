@@ -63,6 +63,17 @@ class cas_commit;
   logic            [ 7:0] fft_clamp;
   logic            [ 7:0] fft_clamp_disabled;
 
+  // QPP facts. The check number is 1 for MISALIGNED, 2 and 3 for QPP_FAULT
+  // by range and by residue, 4 for the DTCM window and 5 for the MPU window.
+  bit                     qpp;
+  bit                     qpp_access;
+  int                     qpp_check;
+  bit                     qpp_no_lane;
+  bit                     qpp_e_nonzero;
+  bit                     qpp_h_varies;
+  bit                     qpp_replaced;
+  bit                     vextr_v0;
+
   function string describe();
     string text;
     text = $sformatf("pc %08h next %08h commit %0d trap %0d cause %0d", pc, next_pc, commit, trap,
@@ -100,6 +111,8 @@ typedef struct {
   logic [2:0]  pred;
   int          amode;
   logic [6:0]  mode_bits;
+  bit          qpp;
+  int          engine;
 } dec_t;
 
 // ----------------------------------------------------------------------------
@@ -169,6 +182,14 @@ class cas_isa_model;
   logic  [ 31:0] hirq_enable;
   bit            doorbell;
 
+  // QPP engines
+  logic  [ 31:0] qpp_base    [    2];
+  logic  [ 12:0] qpp_k       [    2];
+  logic  [ 12:0] qpp_e       [    2];
+  logic  [ 12:0] qpp_p       [    2] [8];
+  logic  [ 12:0] qpp_h       [    2] [8];
+  bit            qpp_replaced;
+
   // Memories
   logic  [  7:0] dtcm        [   ];
   bit            dtcm_known  [   ];
@@ -236,7 +257,21 @@ class cas_isa_model;
     stopped   = 0;
     waiting   = 0;
     pc        = start_pc;
+    qpp_reset();
     irq_reset();
+  endfunction
+
+  function void qpp_reset();
+    for (int engine = 0; engine < cas_pkg::QPP_ENGINES; engine++) begin
+      qpp_base[engine] = '0;
+      qpp_k[engine]    = '0;
+      qpp_e[engine]    = '0;
+      for (int lane_index = 0; lane_index < 8; lane_index++) begin
+        qpp_p[engine][lane_index] = '0;
+        qpp_h[engine][lane_index] = '0;
+      end
+    end
+    qpp_replaced = 0;
   endfunction
 
   function void irq_reset();
@@ -349,6 +384,20 @@ class cas_isa_model;
     return 0;
   endfunction
 
+  // One enabled region must hold the whole window and grant the access
+  function bit mpu_window_ok(logic [31:0] first, logic [31:0] last, int kind, bit sup,
+                             logic [2:0] dom);
+    if (!mpu_ctrl[0]) return 1;
+    for (int region = 0; region < 16; region++) begin
+      logic [2:0] perm;
+      if (!rgn_base[region][0]) continue;
+      if (first[31:6] < rgn_base[region][31:6] || last[31:6] > rgn_limit[region][31:6]) continue;
+      perm = sup ? rgn_sup[region][2:0] : 3'(rgn_user[region] >> (3 * dom));
+      if (perm[kind]) return 1;
+    end
+    return 0;
+  endfunction
+
   function bit in_itcm(logic [31:0] addr);
     return addr >= cas_pkg::ITCM_BASE && addr < cas_pkg::ITCM_BASE + cas_pkg::ITCM_SIZE;
   endfunction
@@ -376,11 +425,16 @@ class cas_isa_model;
     d.amode     = int'(word[11:10]);
     d.mode_bits = word[9:3];
     d.slot      = -1;
+    d.qpp       = 0;
+    d.engine    = int'(word[cas_pkg::QPP_ENGINE_BIT]);
     if (!d.defined) return d;
     if (d.entry.turbo && !build_m) d.legal = 0;
     case (d.entry.cls)
       3'd0: decode_scalar(d);
-      3'd1: decode_ls(d);
+      3'd1: begin
+        if (d.entry.fmt == FMT_Q) decode_qpp(d);
+        else decode_ls(d);
+      end
       default: decode_vector(d);
     endcase
     return d;
@@ -477,6 +531,29 @@ class cas_isa_model;
     end
   endfunction
 
+  // QPP syllables write no base register. Bits 5:3 are zero in every form.
+  function void decode_qpp(ref dec_t d);
+    logic [31:0] w = d.word;
+    string name = d.entry.name;
+    d.qpp = 1;
+    if (w[5:3] != 0) d.legal = 0;
+    if (name != "VLDQ" && name != "VSTQ" && d.pred != 0) d.legal = 0;
+    if (name == "QSETB") begin
+      if (w[21:17] != 0) d.legal = 0;
+      return;
+    end
+    if (w[16:7] != 0) d.legal = 0;
+    case (name)
+      "VLDQ", "QGETP", "QGETH": d.vwrites[d.vd] = 1;
+      "QGETB": begin
+        if (d.rd[0]) d.legal = 0;
+        d.swrites[d.rd] = 1;
+        d.swrites[(d.rd+1)%32] = 1;
+      end
+      default: ;
+    endcase
+  endfunction
+
   function void decode_vector(ref dec_t d);
     logic [31:0] w = d.word;
     string name = d.entry.name;
@@ -498,6 +575,11 @@ class cas_isa_model;
       return;
     end
     if (v0) begin
+      if (name == "VEXTR") begin
+        if (d.f4[3] != 0) d.legal = 0;
+        d.swrites[d.vd] = 1;
+        return;
+      end
       if (name == "VFFT4") begin
         if (d.vd[0] || d.va[0] || d.vb[0]) d.legal = 0;
         d.vwrites[d.vd] = 1;
@@ -775,6 +857,18 @@ class cas_isa_model;
     return 0;
   endfunction
 
+  // Whether the bundle at addr holds a QPP syllable
+  function bit holds_qpp(logic [31:0] addr);
+    for (int index = 0; index < 5; index++) begin
+      logic [31:0] word;
+      if (!in_itcm(addr + 32'(4 * index))) break;
+      word = itcm[(addr+32'(4*index)-cas_pkg::ITCM_BASE)>>2];
+      if (word[30:28] == 3'd1 && word[27:25] == 3'b010) return 1;
+      if (word[31]) break;
+    end
+    return 0;
+  endfunction
+
   // Entry in place of the bundle at pc, or of the next bundle after a WFI
   function cas_commit interrupt(int source);
     cas_commit rec = new();
@@ -788,6 +882,7 @@ class cas_isa_model;
     rec.tail_mask  = tail_mask(pc);
     rec.in_loop    = (rec.tail_mask != 8'hFF);
     rec.loop_end   = ends_loop(pc);
+    qpp_replaced   = holds_qpp(pc);
     bundles++;
     epc       = pc;
     cause_reg = {1'b1, 26'd0, 5'(source)};
@@ -851,6 +946,8 @@ class cas_isa_model;
     rec.cause  = cas_pkg::CAUSE_NONE;
     rec.commit = 0;
     if (stopped) return null;
+    rec.qpp_replaced = qpp_replaced;
+    qpp_replaced     = 0;
     bundles++;
     waiting = 0;
 
@@ -887,6 +984,9 @@ class cas_isa_model;
       logic [31:0] vw_seen = '0;
       logic [7:0] pw_seen = '0;
       bit s_seen = 0, v0_seen = 0, v1_seen = 0;
+      int qpp_accesses = 0;
+      bit other_memory = 0;
+      bit engine_seen[2] = '{0, 0};
       for (int index = 0; index < count; index++) begin
         syl[index] = decode(words[index]);
         rec.names.push_back(syl[index].defined ? syl[index].entry.name : "?");
@@ -921,6 +1021,21 @@ class cas_isa_model;
         sw_seen |= syl[index].swrites;
         vw_seen |= syl[index].vwrites;
         pw_seen |= syl[index].pwrites;
+
+        // One gather or scatter alone in the load-store slots, one syllable an engine
+        if (syl[index].defined && syl[index].entry.cls == 3'd1) begin
+          if (syl[index].qpp) begin
+            rec.qpp = 1;
+            if (syl[index].entry.name inside {"VLDQ", "VSTQ"}) begin
+              qpp_accesses++;
+              rec.qpp_access = 1;
+            end
+            if (engine_seen[syl[index].engine]) illegal = 1;
+            engine_seen[syl[index].engine] = 1;
+          end else begin
+            other_memory = 1;
+          end
+        end
         if (syl[index].legal && syl[index].defined) begin
           if (syl[index].entry.name inside {"LOOPI", "LOOPR"}) begin
             logic [31:0] end_addr = pc + 32'(4 * int'(words[index][9:0]));
@@ -928,6 +1043,7 @@ class cas_isa_model;
           end
         end
       end
+      if (qpp_accesses > 1 || (qpp_accesses == 1 && other_memory)) illegal = 1;
     end
     if (illegal) begin
       take_trap(rec, cas_pkg::CAUSE_ILLEGAL, pc, pc);
@@ -957,6 +1073,9 @@ class cas_isa_model;
     logic [31:0]     last;
     logic [7:0]      mask;
     cas_pkg::cause_e fault;
+    bit              qpp;
+    int              qpp_check;
+    logic [31:0]     lane_addr [8];
   } ls_t;
 
   function cas_commit execute(cas_commit rec, dec_t syl[5], int count, logic [7:0] tmask,
@@ -1034,10 +1153,11 @@ class cas_isa_model;
     best_tval = pc;
     if (priv_fault) best = cas_pkg::CAUSE_PRIVILEGED;
     begin
-      cas_pkg::cause_e order[7] = '{
+      cas_pkg::cause_e order[8] = '{
           cas_pkg::CAUSE_PRIVILEGED,
           cas_pkg::CAUSE_NEST_FAULT,
           cas_pkg::CAUSE_MISALIGNED,
+          cas_pkg::CAUSE_QPP_FAULT,
           cas_pkg::CAUSE_LOAD_FAULT,
           cas_pkg::CAUSE_STORE_FAULT,
           cas_pkg::CAUSE_MMIO_FAULT,
@@ -1057,6 +1177,7 @@ class cas_isa_model;
             begin
               best      = order[rank];
               best_tval = (order[rank] == cas_pkg::CAUSE_PRIVILEGED) ? pc : ls[slot].addr;
+              if (ls[slot].qpp) rec.qpp_check = ls[slot].qpp_check;
             end
           end
           if (best == cas_pkg::CAUSE_NONE && order[rank] == cas_pkg::CAUSE_NEST_FAULT &&
@@ -1088,7 +1209,7 @@ class cas_isa_model;
       // because no committed access can hit the misaligned offsets.
       if (best == cas_pkg::CAUSE_MISALIGNED) begin
         for (int slot = 0; slot < 2; slot++) begin
-          if (ls[slot].active && ls[slot].fault == cas_pkg::CAUSE_MISALIGNED) begin
+          if (ls[slot].active && ls[slot].fault == cas_pkg::CAUSE_MISALIGNED && !ls[slot].qpp) begin
             rec.access[slot].valid   = 1;
             rec.access[slot].store   = ls[slot].store;
             rec.access[slot].addr    = ls[slot].addr;
@@ -1115,7 +1236,9 @@ class cas_isa_model;
       endcase
     end
     for (int slot = 0; slot < 2; slot++) begin
-      if (ls[slot].active) begin
+      if (ls[slot].active && ls[slot].qpp) begin
+        exec_qpp(ls[slot], rec, sw_list, vw_list);
+      end else if (ls[slot].active) begin
         exec_load(ls[slot], rec, sw_list, vw_list);
         rec.access[slot].valid   = ls[slot].accesses;
         rec.access[slot].store   = ls[slot].store;
@@ -1140,10 +1263,12 @@ class cas_isa_model;
     rec.fft_mask           = vvacs_facts.fft_mask;
     rec.fft_clamp          = vvacs_facts.fft_clamp;
     rec.fft_clamp_disabled = vvacs_facts.fft_clamp_disabled;
+    rec.vextr_v0           = vvacs_facts.vextr_v0;
 
     // Stores, LS0 first so that LS1 bytes win
     for (int slot = 0; slot < 2; slot++) begin
-      if (ls[slot].active && ls[slot].store && ls[slot].accesses && !ls[slot].control) begin
+      if (ls[slot].active && ls[slot].store && ls[slot].accesses && !ls[slot].control &&
+          !ls[slot].qpp) begin
         exec_store(ls[slot]);
       end
     end
@@ -1238,6 +1363,11 @@ class cas_isa_model;
     logic [31:0] increment;
     logic [5:0] opcode = d.entry.op;
     int ri = int'(d.mode_bits[6:2]);
+    a.qpp = 0;
+    if (d.qpp) begin
+      qpp_check(a, tmask);
+      return;
+    end
     a.store  = opcode[3];
     a.vector = (name == "VLD" || name == "VST");
     case (opcode[2:0])
@@ -1335,6 +1465,184 @@ class cas_isa_model;
       return;
     end
     a.fault = a.store ? cas_pkg::CAUSE_STORE_FAULT : cas_pkg::CAUSE_LOAD_FAULT;
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // QPP engines
+  // --------------------------------------------------------------------------
+  // Setups and readbacks make no access and cannot fault. A gather or
+  // scatter with no enabled lane makes no request and skips every check.
+  function void qpp_check(ref ls_t a, input logic [7:0] tmask);
+    dec_t d = a.d;
+    int engine = d.engine;
+    logic [31:0] base = qpp_base[engine];
+    logic [32:0] last;
+    bit residue_used[8];
+    a.qpp       = 1;
+    a.qpp_check = 0;
+    a.control   = 0;
+    a.vector    = 1;
+    a.size      = 2;
+    a.accesses  = 0;
+    a.fault     = cas_pkg::CAUSE_NONE;
+    a.store     = (d.entry.name == "VSTQ");
+    a.addr      = base;
+    a.mask      = 8'hFF;
+    a.new_base  = '0;
+    for (int lane_index = 0; lane_index < 8; lane_index++) begin
+      a.lane_addr[lane_index] = base + {16'd0, qpp_p[engine][lane_index], 3'd0};
+      residue_used[lane_index] = 0;
+    end
+    if (!(d.entry.name inside {"VLDQ", "VSTQ"})) return;
+    a.mask = pred_value(int'(d.pred)) & tmask;
+    if (a.mask == 0) return;
+    a.accesses = 1;
+
+    // 1 alignment
+    if (base[0]) begin
+      a.fault     = cas_pkg::CAUSE_MISALIGNED;
+      a.qpp_check = 1;
+      return;
+    end
+
+    // 2 lane state, lowest offending enabled lane
+    for (int lane_index = 0; lane_index < 8; lane_index++) begin
+      logic [12:0] index = qpp_p[engine][lane_index];
+      if (!a.mask[lane_index]) continue;
+      if (index >= qpp_k[engine] || residue_used[index[2:0]]) begin
+        a.fault     = cas_pkg::CAUSE_QPP_FAULT;
+        a.qpp_check = (index >= qpp_k[engine]) ? 2 : 3;
+        a.addr      = a.lane_addr[lane_index];
+        return;
+      end
+      residue_used[index[2:0]] = 1;
+    end
+
+    // 3 window inside the DTCM, without wrap
+    last = {1'b0, base} + {17'd0, qpp_k[engine], 3'd0} - 33'd7;
+    if (last >= {1'b0, dtcm_size}) begin
+      a.fault     = a.store ? cas_pkg::CAUSE_STORE_FAULT : cas_pkg::CAUSE_LOAD_FAULT;
+      a.qpp_check = 4;
+      return;
+    end
+
+    // 4 one MPU region for the whole window
+    if (!mpu_window_ok(base, last[31:0], a.store ? 1 : 0, priv, domain)) begin
+      a.fault     = a.store ? cas_pkg::CAUSE_STORE_FAULT : cas_pkg::CAUSE_LOAD_FAULT;
+      a.qpp_check = 5;
+    end
+  endfunction
+
+  // P advances first, with the old H
+  function void qpp_advance(int engine);
+    logic [12:0] k = qpp_k[engine];
+    for (int lane_index = 0; lane_index < 8; lane_index++) begin
+      logic [13:0] index_sum = {1'b0, qpp_p[engine][lane_index]} + {1'b0, qpp_h[engine][lane_index]};
+      logic [13:0] step_sum = {1'b0, qpp_h[engine][lane_index]} + {1'b0, qpp_e[engine]};
+      qpp_p[engine][lane_index] = 13'((index_sum >= {1'b0, k}) ? index_sum - {1'b0, k} : index_sum);
+      qpp_h[engine][lane_index] = 13'((step_sum >= {1'b0, k}) ? step_sum - {1'b0, k} : step_sum);
+    end
+  endfunction
+
+  // Runs at commit. The bundle rules leave at most one syllable an engine and
+  // one access a bundle, so the engine and the memory change here directly.
+  function void exec_qpp(ls_t a, cas_commit rec, ref reg_write_t sw_list[$],
+                         ref reg_write_t vw_list[$]);
+    dec_t d = a.d;
+    int engine = d.engine;
+    reg_write_t write;
+    write.any_value = 0;
+    write.addr      = d.rd;
+    case (d.entry.name)
+      "VLDQ", "VSTQ": begin
+        logic [127:0] value = v[d.vd];
+        bit varies = 0;
+        for (int lane_index = 1; lane_index < 8; lane_index++) begin
+          if (qpp_h[engine][lane_index] != qpp_h[engine][0]) varies = 1;
+        end
+        rec.qpp_e_nonzero = (qpp_e[engine] != 0);
+        rec.qpp_h_varies  = varies;
+        rec.qpp_no_lane   = !a.accesses;
+        for (int lane_index = 0; lane_index < 8; lane_index++) begin
+          logic [31:0] addr = a.lane_addr[lane_index];
+          if (!a.accesses || !a.mask[lane_index]) continue;
+          if (a.store) begin
+            write8(addr, v[d.vd][16*lane_index+:8]);
+            write8(addr + 32'd1, v[d.vd][16*lane_index+8+:8]);
+          end else begin
+            value[16*lane_index+:16] = read16(addr);
+          end
+        end
+        if (!a.store) begin
+          write.data = value;
+          vw_list.push_back(write);
+        end
+        qpp_advance(engine);
+      end
+      "QSETB": begin
+        logic [31:0] descriptor = r[d.rs2];
+        qpp_base[engine] = r[d.rs1];
+        qpp_k[engine]    = descriptor[12:0];
+        qpp_e[engine]    = descriptor[28:16];
+      end
+      "QSETP", "QSETH": begin
+        for (int lane_index = 0; lane_index < 8; lane_index++) begin
+          logic [12:0] field = v[d.vd][16*lane_index+:13];
+          if (d.entry.name == "QSETP") qpp_p[engine][lane_index] = field;
+          else qpp_h[engine][lane_index] = field;
+        end
+      end
+      "QGETB": begin
+        write.data = {96'd0, qpp_base[engine]};
+        sw_list.push_back(write);
+        write.addr = (d.rd + 1) % 32;
+        write.data = {96'd0, 3'd0, qpp_e[engine], 3'd0, qpp_k[engine]};
+        sw_list.push_back(write);
+      end
+      default: begin
+        logic [127:0] value = '0;
+        for (int lane_index = 0; lane_index < 8; lane_index++) begin
+          value[16*lane_index+:16] = {3'd0, (d.entry.name == "QGETP") ?
+                                      qpp_p[engine][lane_index] : qpp_h[engine][lane_index]};
+        end
+        write.data = value;
+        vw_list.push_back(write);
+      end
+    endcase
+  endfunction
+
+  // Debug view of the engines: INDEX[4] selects the engine, INDEX[3:0] the word
+  function logic [31:0] qpp_debug_read(int index);
+    int engine = (index >> 4) & 1;
+    int word = index & 15;
+    case (word)
+      0: return qpp_base[engine];
+      1: return {3'd0, qpp_e[engine], 3'd0, qpp_k[engine]};
+      2, 3, 4, 5: return {3'd0, qpp_p[engine][2*(word-2)+1], 3'd0, qpp_p[engine][2*(word-2)]};
+      6, 7, 8, 9: return {3'd0, qpp_h[engine][2*(word-6)+1], 3'd0, qpp_h[engine][2*(word-6)]};
+      default: return '0;
+    endcase
+  endfunction
+
+  function void qpp_debug_write(int index, logic [31:0] data);
+    int engine = (index >> 4) & 1;
+    int word = index & 15;
+    case (word)
+      0: qpp_base[engine] = data;
+      1: begin
+        qpp_k[engine] = data[12:0];
+        qpp_e[engine] = data[28:16];
+      end
+      2, 3, 4, 5: begin
+        qpp_p[engine][2*(word-2)]   = data[12:0];
+        qpp_p[engine][2*(word-2)+1] = data[28:16];
+      end
+      6, 7, 8, 9: begin
+        qpp_h[engine][2*(word-6)]   = data[12:0];
+        qpp_h[engine][2*(word-6)+1] = data[28:16];
+      end
+      default: ;
+    endcase
   endfunction
 
   function void exec_load(ls_t a, cas_commit rec, ref reg_write_t sw_list[$],
@@ -1765,6 +2073,17 @@ class cas_isa_model;
     reg_write_t entry;
     entry.any_value = 0;
     entry.addr = d.vd;
+
+    // Lane to scalar in V0, as in V1
+    if (name == "VEXTR" && d.entry.cls == 3'd2) begin
+      int sel = int'(d.f4[2:0]);
+      vvacs_facts.vextr_v0 = 1;
+      if (mask[sel]) begin
+        entry.data = {96'd0, 32'(lane(va, sel))};
+        sw_list.push_back(entry);
+      end
+      return;
+    end
 
     // Lane-wise ALU
     if (d.entry.op <= 6'h15 && !(name inside {"VCMPEQ", "VCMPLT", "VCMPLE"})) begin

@@ -1007,6 +1007,385 @@ module tb_model_selftest;
   endtask
 
   // --------------------------------------------------------------------------
+  // QPP engines
+  // --------------------------------------------------------------------------
+  // pi(i) = (55 i + 84 i^2) mod 1008 for i = 0 to 55, eight a row, and the
+  // lane increments 8 f1 + 16 f2 i + 64 f2 mod 1008 at i = 0 to 7 and 8 to 15,
+  // computed in Python from the closed forms
+  localparam int QPP_K = 1008;
+  localparam int QPP_E = 672;
+  localparam int QPP_PI[7][8] = '{
+      '{0, 139, 446, 921, 556, 359, 330, 469},
+      '{776, 243, 886, 689, 660, 799, 98, 573},
+      '{208, 11, 990, 121, 428, 903, 538, 341},
+      '{312, 451, 758, 225, 868, 671, 642, 781},
+      '{80, 555, 190, 1001, 972, 103, 410, 885},
+      '{520, 323, 294, 433, 740, 207, 850, 653},
+      '{624, 763, 62, 537, 172, 983, 954, 85}
+  };
+  localparam int QPP_H0[8] = '{776, 104, 440, 776, 104, 440, 776, 104};
+  localparam int QPP_H1[8] = '{440, 776, 104, 440, 776, 104, 440, 776};
+  localparam logic [31:0] QPP_BASE = 32'h0000_8000;
+
+  function automatic logic [127:0] row(int values[8]);
+    logic [127:0] value = '0;
+    foreach (values[index]) value[16*index+:16] = 16'(values[index]);
+    return value;
+  endfunction
+
+  // Element e of the block holds e, so a gather returns its own indices
+  function automatic void index_block(logic [31:0] base, int size);
+    for (int element = 0; element < size; element++) begin
+      logic [15:0] value = 16'(element);
+      model.write8(base + 32'(8 * element), value[7:0]);
+      model.write8(base + 32'(8 * element) + 32'd1, value[15:8]);
+    end
+  endfunction
+
+  // Lane update at E = 672 through setup, six gathers and the readbacks
+  task automatic check_qpp_sequence(bit build_m);
+    cas_prog prog = new();
+    logic [127:0] indices;
+    logic [127:0] steps;
+    string tag = build_m ? "M" : "N";
+
+    // P and H with junk in bits 15:13, which QSETP and QSETH ignore
+    indices = row(QPP_PI[0]);
+    steps   = row(QPP_H0);
+    for (int lane_index = 0; lane_index < 8; lane_index++) begin
+      indices[16*lane_index+13+:3] = 3'(lane_index + 1);
+      steps[16*lane_index+13+:3]   = 3'(7 - lane_index);
+    end
+    prog.li(1, 32'h0000_0100);
+    prog.one(cas_enc::m_imm("VLD", 1, 1, 1));
+    prog.one(cas_enc::m_imm("VLD", 2, 1, 0));
+    prog.li(2, QPP_BASE);
+    prog.li(3, {3'b101, 13'(QPP_E), 3'b110, 13'(QPP_K)});
+    prog.add(cas_enc::qsetb(0, 2, 3));
+    prog.add(cas_enc::qsetp(1, 1));
+    prog.stop();
+    prog.add(cas_enc::qsetp(0, 1));
+    prog.add(cas_enc::qgetb(20, 1));
+    prog.stop();
+    prog.one(cas_enc::qseth(0, 2));
+    prog.one(cas_enc::vldq(10, 0));
+    prog.one(cas_enc::qgeth(20, 0));
+    for (int access = 1; access < 6; access++) prog.one(cas_enc::vldq(10 + access, 0));
+    prog.one(cas_enc::qgetp(21, 0));
+    prog.one(cas_enc::qgetb(22, 0));
+    prog.label("end");
+    prog.one(cas_enc::j("J", 0));
+    prog.finish();
+    model = new(build_m);
+    model.load_program(prog);
+    model.set_dtcm_word(32'h100, indices[31:0]);
+    model.set_dtcm_word(32'h104, indices[63:32]);
+    model.set_dtcm_word(32'h108, indices[95:64]);
+    model.set_dtcm_word(32'h10C, indices[127:96]);
+    model.set_dtcm_word(32'h110, steps[31:0]);
+    model.set_dtcm_word(32'h114, steps[63:32]);
+    model.set_dtcm_word(32'h118, steps[95:64]);
+    model.set_dtcm_word(32'h11C, steps[127:96]);
+    index_block(QPP_BASE, QPP_K);
+    while (model.pc != prog.addr_of("end") && !model.stopped && model.bundles < 100)
+    void'(model.step());
+    for (int access = 0; access < 6; access++) begin
+      expect_value($sformatf("%s: gather %0d at E = 672", tag, access), model.v[10+access],
+                   row(QPP_PI[access]));
+    end
+    expect_value({tag, ": QGETH after one gather"}, model.v[20], row(QPP_H1));
+    expect_value({tag, ": QGETP after six gathers"}, model.v[21], row(QPP_PI[6]));
+    expect_value({tag, ": QGETB BASE"}, model.r[22], QPP_BASE);
+    expect_value({tag, ": QGETB E and K"}, model.r[23], {3'd0, 13'(QPP_E), 3'd0, 13'(QPP_K)});
+    expect_value({tag, ": QGETB of the other engine"}, {model.r[21], model.r[20]}, 64'd0);
+    expect_value({tag, ": no warning"}, model.warnings.size(), 0);
+  endtask
+
+  // Engine 0 with P = pi(0..7) of K = 1008, set in the model directly
+  function automatic void qpp_state(logic [31:0] base, int engine = 0);
+    model.qpp_base[engine] = base;
+    model.qpp_k[engine]    = 13'(QPP_K);
+    model.qpp_e[engine]    = 13'(QPP_E);
+    for (int lane_index = 0; lane_index < 8; lane_index++) begin
+      model.qpp_p[engine][lane_index] = 13'(QPP_PI[0][lane_index]);
+      model.qpp_h[engine][lane_index] = 13'(QPP_H0[lane_index]);
+    end
+  endfunction
+
+  function automatic logic [103:0] lane_state(int engine);
+    logic [103:0] value;
+    for (int lane_index = 0; lane_index < 8; lane_index++)
+    value[13*lane_index+:13] = model.qpp_p[engine][lane_index];
+    return value;
+  endfunction
+
+  // One access against an expected cause and TVAL. A fault leaves P alone,
+  // an access without one advances it to the second row.
+  task automatic qpp_case(string what, logic [31:0] word, int cause, logic [31:0] tval);
+    logic [103:0] saved = lane_state(0);
+    cas_commit rec = model.step();
+    if (cause == 0) begin
+      expect_value({what, ": commits"}, {rec.commit, rec.trap}, 2'b10);
+      expect_value({what, ": lane 0 advances"}, model.qpp_p[0][0], 13'(QPP_PI[1][0]));
+    end else begin
+      expect_value({what, ": cause"}, {rec.trap, 5'(rec.cause)}, {1'b1, 5'(cause)});
+      expect_value({what, ": TVAL"}, rec.tval, tval);
+      expect_value({what, ": engine kept"}, lane_state(0), saved);
+    end
+  endtask
+
+  // Region 0 from the window base to the given limit offset, region 1 after
+  // it to its own limit offset when that is not 0
+  task automatic qpp_mpu_case(string what, logic [31:0] word, logic [31:0] first_limit,
+                              logic [31:0] first_sup, logic [31:0] second_limit, int cause);
+    load_one(word);
+    qpp_state(QPP_BASE);
+    index_block(QPP_BASE, QPP_K);
+    model.mpu_ctrl     = 32'd1;
+    model.rgn_base[0]  = QPP_BASE | 32'd1;
+    model.rgn_limit[0] = QPP_BASE + first_limit;
+    model.rgn_sup[0]   = first_sup;
+    model.rgn_base[1]  = (QPP_BASE + first_limit + 32'h40) | ((second_limit != 0) ? 32'd1 : 32'd0);
+    model.rgn_limit[1] = QPP_BASE + second_limit;
+    model.rgn_sup[1]   = 32'h3;
+    model.rgn_base[2]  = cas_pkg::ITCM_BASE | 32'd1;
+    model.rgn_limit[2] = cas_pkg::ITCM_BASE + cas_pkg::ITCM_SIZE - 32'd64;
+    model.rgn_sup[2]   = 32'h4;
+    qpp_case(what, word, cause, QPP_BASE);
+  endtask
+
+  task automatic check_qpp_checks();
+    logic [31:0] window_base;
+
+    // Before any setup every field is 0, so an access faults on lane 0
+    load_one(cas_enc::vldq(4, 0));
+    expect_value("reset state", {model.qpp_base[0], model.qpp_k[1], model.qpp_h[1][7]}, '0);
+    qpp_case("access before setup", cas_enc::vldq(4, 0), 11, 32'h0);
+
+    // 1 odd BASE, whatever else is wrong
+    load_one(cas_enc::vldq(4, 0));
+    qpp_state(QPP_BASE + 32'd1);
+    model.qpp_p[0][3] = 13'd5000;
+    qpp_case("odd BASE", cas_enc::vldq(4, 0), 4, QPP_BASE + 32'd1);
+
+    // 2 range: lane 3 at K, lowest offending lane wins over lane 6
+    load_one(cas_enc::vldq(4, 0));
+    qpp_state(QPP_BASE);
+    model.qpp_p[0][3] = 13'(QPP_K);
+    model.qpp_p[0][6] = 13'd8191;
+    qpp_case("P at K", cas_enc::vldq(4, 0), 11, QPP_BASE + 32'(8 * QPP_K));
+
+    // Disabled offenders are not checked, and the engine still advances
+    load_one(cas_enc::vldq(4, 0, 1));
+    qpp_state(QPP_BASE);
+    index_block(QPP_BASE, QPP_K);
+    model.p[1]        = 8'hB7;
+    model.qpp_p[0][3] = 13'(QPP_K);
+    model.qpp_p[0][6] = 13'd8191;
+    model.v[4]        = '1;
+    void'(model.step());
+    expect_value("offenders masked, gather", model.v[4], lanes(0, 139, 446, -1, 556, 359, -1, 469));
+    expect_value("offenders masked, lane 0 advanced", model.qpp_p[0][0], 13'(QPP_PI[1][0]));
+    expect_value("offenders masked, lane 3 advanced", model.qpp_p[0][3], 13'd776);
+
+    // 2 residue: lane 5 repeats the residue of lane 2, lane 6 is out of range
+    load_one(cas_enc::vldq(4, 0));
+    qpp_state(QPP_BASE);
+    model.qpp_p[0][5] = 13'(QPP_PI[0][2] + 8);
+    model.qpp_p[0][6] = 13'(QPP_K + 1);
+    qpp_case("repeated residue", cas_enc::vldq(4, 0), 11,
+             QPP_BASE + 32'(8 * (QPP_PI[0][2] + 8)));
+
+    // Lane 2 disabled leaves lane 5 alone, and lane 6 offends
+    load_one(cas_enc::vldq(4, 0, 2));
+    qpp_state(QPP_BASE);
+    model.p[2]        = 8'hFB;
+    model.qpp_p[0][5] = 13'(QPP_PI[0][2] + 8);
+    model.qpp_p[0][6] = 13'(QPP_K + 1);
+    qpp_case("residue partner disabled", cas_enc::vldq(4, 0, 2), 11,
+             QPP_BASE + 32'(8 * (QPP_K + 1)));
+
+    // A K that is not a multiple of 8 repeats a residue: 0 and 8 in K = 12
+    load_one(cas_enc::vldq(4, 0));
+    qpp_state(QPP_BASE);
+    model.qpp_k[0] = 13'd12;
+    for (int lane_index = 0; lane_index < 8; lane_index++) model.qpp_p[0][lane_index] = 13'(lane_index);
+    model.qpp_p[0][7] = 13'd8;
+    qpp_case("K of 12", cas_enc::vldq(4, 0), 11, QPP_BASE + 32'd64);
+
+    // 3 window past the DTCM end, for both builds and both directions
+    for (int build_m = 0; build_m < 2; build_m++) begin
+      logic [31:0] size = build_m ? cas_pkg::DTCM_SIZE_M : cas_pkg::DTCM_SIZE_N;
+      window_base = size - 32'(8 * QPP_K) + 32'd8;
+      load_one(cas_enc::vldq(4, 0), build_m);
+      qpp_state(window_base);
+      qpp_case($sformatf("window 1 past the end, build %0d", build_m), cas_enc::vldq(4, 0), 5,
+               window_base);
+      load_one(cas_enc::vstq(4, 0), build_m);
+      qpp_state(window_base);
+      qpp_case($sformatf("scatter window 1 past the end, build %0d", build_m), cas_enc::vstq(4, 0),
+               6, window_base);
+      load_one(cas_enc::vldq(4, 0), build_m);
+      qpp_state(window_base - 32'd2);
+      index_block(window_base - 32'd2, QPP_K);
+      qpp_case($sformatf("window ending on the last byte, build %0d", build_m), cas_enc::vldq(4, 0),
+               0, 0);
+    end
+
+    // The window is computed without wrap
+    load_one(cas_enc::vldq(4, 0));
+    qpp_state(32'hFFFF_E000);
+    qpp_case("window past 2^32", cas_enc::vldq(4, 0), 5, 32'hFFFF_E000);
+
+    // 4 MPU: two adjacent granting regions do not make one window
+    qpp_mpu_case("window over two regions", cas_enc::vldq(4, 0), 32'h0FC0, 32'h3, 32'h3FC0, 5);
+    qpp_mpu_case("window in one read-only region", cas_enc::vldq(4, 0), 32'h1F40, 32'h1, 32'h0, 0);
+    qpp_mpu_case("scatter in one read-only region", cas_enc::vstq(4, 0), 32'h1F40, 32'h1, 32'h0, 6);
+    qpp_mpu_case("window one granule past the region", cas_enc::vldq(4, 0), 32'h1F00, 32'h3, 32'h0,
+                 5);
+    qpp_mpu_case("second region not enabled", cas_enc::vstq(4, 0), 32'h0FC0, 32'h3, 32'h0, 6);
+
+    // No enabled lane: no check, no access, but the engine advances
+    load_one(cas_enc::vldq(4, 0, 3));
+    qpp_state(QPP_BASE + 32'd1);
+    model.qpp_k[0]  = '0;
+    model.p[3]      = 8'h00;
+    model.v[4]      = 128'h1234;
+    qpp_case("no enabled lane", cas_enc::vldq(4, 0, 3), 0, 0);
+    expect_value("no enabled lane, register kept", model.v[4], 128'h1234);
+    expect_value("no enabled lane, P + H with K = 0", model.qpp_p[0][1], 13'(QPP_PI[0][1] +
+                                                                            QPP_H0[1]));
+
+    // The tail mask disables lanes like the predicate
+    load_one(cas_enc::vldq(4, 0));
+    qpp_state(QPP_BASE);
+    model.qpp_p[0][7] = 13'd8000;
+    model.loop_active[0] = 1;
+    model.loop_elem[0]   = 1;
+    model.loop_count[0]  = 32'd7;
+    model.loop_start[0]  = cas_pkg::ITCM_BASE;
+    model.loop_end[0]    = cas_pkg::ITCM_BASE + 32'd4;
+    qpp_case("tail mask of 7", cas_enc::vldq(4, 0), 0, 0);
+  endtask
+
+  // Bundle rules 7 and 8, QGETB pairs, fields that must be zero, VEXTR in V0
+  task automatic check_qpp_bundles();
+    logic [31:0] illegal_bundles[$][$];
+    logic [31:0] legal_bundles[$][$];
+    illegal_bundles = '{
+        '{cas_enc::vldq(1, 0), cas_enc::vldq(2, 1)},
+        '{cas_enc::vldq(1, 0), cas_enc::vstq(2, 1)},
+        '{cas_enc::vstq(1, 0), cas_enc::m_imm("LW", 10, 1, 0)},
+        '{cas_enc::m_imm("VST", 3, 1, 0), cas_enc::vldq(1, 1)},
+        '{cas_enc::qsetp(0, 1), cas_enc::qgeth(2, 0)},
+        '{cas_enc::vldq(1, 1), cas_enc::qgetb(10, 1)},
+        '{cas_enc::qgetb(11, 0)},
+        '{cas_enc::qgetb(10, 0), cas_enc::i("ADDI", 11, 0, 1)},
+        '{cas_enc::vldq(5, 0), cas_enc::v1("VMOV", 5, 1, 0)},
+        '{cas_enc::qgetp(5, 0), cas_enc::qgeth(5, 1)},
+        '{cas_enc::q("QSETB", 0, 1, 2, 0, 1)},
+        '{cas_enc::q("QGETP", 3, 0, 0, 1, 4)},
+        '{cas_enc::q("VLDQ", 3, 1, 0, 0)},
+        '{cas_enc::q("VSTQ", 3, 0, 2, 1)},
+        '{cas_enc::q("QSETB", 3, 1, 2, 0)},
+        '{cas_enc::q("QSETP", 3, 1, 0, 0)},
+        '{cas_enc::q("QGETB", 4, 0, 1, 0)},
+        '{cas_enc::vldq(1, 0) | 32'h0000_0008},
+        '{cas_enc::qsetb(1, 1, 2) | 32'h0000_0020},
+        '{{1'b0, 3'd1, 6'h18, 22'd0}},
+        '{cas_enc::v0("VEXTR", 10, 1, 0, 8)}
+    };
+    legal_bundles = '{
+        '{cas_enc::vldq(1, 0), cas_enc::qgetp(2, 1)},
+        '{cas_enc::qsetb(1, 1, 2), cas_enc::vstq(3, 0)},
+        '{cas_enc::qgetb(10, 0), cas_enc::qgetb(12, 1)},
+        '{cas_enc::vldq(1, 1, 0), cas_enc::v0("VEXTR", 10, 1, 0, 7), cas_enc::v1("VEXTR", 11, 1, 0, 0)}
+    };
+    foreach (illegal_bundles[case_index]) begin
+      for (int build_m = 0; build_m < 2; build_m++) begin
+        cas_prog prog = new();
+        cas_commit rec;
+        foreach (illegal_bundles[case_index][index]) prog.add(illegal_bundles[case_index][index]);
+        prog.stop();
+        prog.label("end");
+        prog.one(cas_enc::j("J", 0));
+        prog.finish();
+        model = new(build_m);
+        model.load_program(prog);
+        rec = model.step();
+        expect_value($sformatf("illegal QPP bundle %0d, build %0d", case_index, build_m),
+                     {rec.trap, 5'(rec.cause)}, {1'b1, 5'd1});
+      end
+    end
+
+    // Legal forms may still fault on the engine state
+    foreach (legal_bundles[case_index]) begin
+      cas_prog prog = new();
+      cas_commit rec;
+      foreach (legal_bundles[case_index][index]) prog.add(legal_bundles[case_index][index]);
+      prog.stop();
+      prog.label("end");
+      prog.one(cas_enc::j("J", 0));
+      prog.finish();
+      model = new(0);
+      model.load_program(prog);
+      rec = model.step();
+      expect_value($sformatf("legal QPP bundle %0d", case_index),
+                   rec.cause == cas_pkg::CAUSE_ILLEGAL, 1'b0);
+    end
+
+    // VEXTR in V0 sign-extends its lane and skips a disabled one, in both builds
+    for (int build_m = 0; build_m < 2; build_m++) begin
+      cas_prog prog = new();
+      prog.add(cas_enc::v0("VEXTR", 10, 3, 0, 6));
+      prog.add(cas_enc::v1("VEXTR", 11, 3, 0, 1));
+      prog.stop();
+      prog.one(cas_enc::v0("VEXTR", 12, 3, 0, 2, 4));
+      prog.label("end");
+      prog.one(cas_enc::j("J", 0));
+      prog.finish();
+      model = new(build_m);
+      model.load_program(prog);
+      model.v[3]  = lanes(1, -2, 3, 4, 5, 6, -32768, 8);
+      model.p[4]  = 8'hFB;
+      model.r[12] = 32'h1111_2222;
+      while (model.pc != prog.addr_of("end") && !model.stopped && model.bundles < 10)
+      void'(model.step());
+      expect_value($sformatf("VEXTR in V0, lane 6, build %0d", build_m), model.r[10],
+                   32'hFFFF_8000);
+      expect_value($sformatf("VEXTR in V1 beside it, build %0d", build_m), model.r[11],
+                   32'hFFFF_FFFE);
+      expect_value($sformatf("VEXTR in V0, disabled lane, build %0d", build_m), model.r[12],
+                   32'h1111_2222);
+    end
+  endtask
+
+  // Debug words of the engines
+  task automatic check_qpp_debug();
+    model = new(1);
+    qpp_state(32'h1234_5678, 1);
+    expect_value("debug BASE of Q1", model.qpp_debug_read(16), 32'h1234_5678);
+    expect_value("debug E and K of Q1", model.qpp_debug_read(17), {3'd0, 13'd672, 3'd0, 13'd1008});
+    expect_value("debug P[3:2] of Q1", model.qpp_debug_read(19),
+                 {3'd0, 13'(QPP_PI[0][3]), 3'd0, 13'(QPP_PI[0][2])});
+    expect_value("debug H[7:6] of Q1", model.qpp_debug_read(25),
+                 {3'd0, 13'(QPP_H0[7]), 3'd0, 13'(QPP_H0[6])});
+    expect_value("debug word 10 of Q1", model.qpp_debug_read(26), 32'd0);
+    expect_value("debug BASE of Q0", model.qpp_debug_read(0), 32'd0);
+    model.qpp_debug_write(4, 32'hFFFF_FFFF);
+    expect_value("debug write P[5:4] of Q0", {model.qpp_p[0][5], model.qpp_p[0][4]},
+                 {13'h1FFF, 13'h1FFF});
+    model.qpp_debug_write(15, 32'hFFFF_FFFF);
+    model.qpp_debug_write(1, 32'hFFFF_FFFF);
+    expect_value("debug write E and K of Q0, reserved bits", model.qpp_debug_read(1),
+                 32'h1FFF_1FFF);
+    expect_value("debug write leaves Q1", model.qpp_debug_read(17), {3'd0, 13'd672, 3'd0, 13'd1008});
+    model.core_reset();
+    expect_value("core reset clears the engines", {model.qpp_debug_read(17), model.qpp_debug_read(4)},
+                 64'd0);
+  endtask
+
+  // --------------------------------------------------------------------------
   // Random programs through the model alone
   // --------------------------------------------------------------------------
   task automatic check_random();
@@ -1120,6 +1499,11 @@ module tb_model_selftest;
     check_irq();
     check_random();
     check_random_fft();
+    check_qpp_sequence(1);
+    check_qpp_sequence(0);
+    check_qpp_checks();
+    check_qpp_bundles();
+    check_qpp_debug();
     $display("model self-test: %0d checks, %0d errors", checks, errors);
     if (errors == 0) $display("TEST PASSED");
     else $fatal(1, "TEST FAILED: %0d of %0d checks", errors, checks);
