@@ -50,6 +50,10 @@ class cas_gen;
   int                 fft_share                   = 0;
   int                 fft_edge_share              = 0;
 
+  // QPP blocks and VEXTR in V0 stay out of the stream while these are 0
+  int                 qpp_share                   = 0;
+  int                 vextr_v0_share              = 0;
+
   // MPU enabled by the prologue with regions that grant every access made
   bit                 mpu_random;
 
@@ -381,6 +385,11 @@ class cas_gen;
     string name;
 
     if (slot == 0 && fft_share > 0 && chance(fft_share)) return fft_syllable(vwrites);
+    if (slot == 0 && vextr_v0_share > 0 && chance(vextr_v0_share)) begin
+      int rd = s_dest(swrites);
+      if (rd < 0) return cas_enc::nop();
+      return cas_enc::v0("VEXTR", rd, v_source(), 0, range(0, 7), pred_field());
+    end
     choice = range(0, 99);
     pred   = pred_field();
     if (choice < 22) begin
@@ -842,6 +851,431 @@ class cas_gen;
   endfunction
 
   // --------------------------------------------------------------------------
+  // QPP engines
+  // --------------------------------------------------------------------------
+  // The generator follows both engines exactly and knows the outcome of every
+  // access it places, so a faulting access is announced through r27 like any
+  // planned fault. Accesses stay out of branch shadows and out of loops other
+  // than their own, whose trips are known. A random predicate is used only
+  // where no mask could change the outcome.
+  //
+  // Start values come from a table in the data area at QPP_TABLE, which no
+  // generated store reaches. Windows lie in areas that the program leaves
+  // alone: above the data area and below the interrupt stack, around the DMA
+  // buffers of the interrupt tests, and in the upper half of the build M DTCM.
+  localparam logic [31:0] QPP_TABLE = 32'h0000_1000;
+  localparam int QPP_TABLE_SLOTS = 256;
+
+  typedef struct {
+    logic [31:0] base;
+    int          k;
+    int          e;
+    int          p[8];
+    int          h[8];
+  } qpp_state_t;
+
+  typedef struct {
+    int k;
+    int f1;
+    int f2;
+  } qpp_code_t;
+
+  qpp_state_t         qpp_engine    [2];
+  int                 qpp_table_used;
+  bit                 mpu_enabled;
+  logic        [31:0] mpu_first     [16];
+  logic        [31:0] mpu_last      [16];
+  bit                 mpu_on_region [16];
+  logic        [ 2:0] mpu_sup       [16];
+
+  // Outcome counts of the placed accesses
+  int                 qpp_accesses;
+  int                 qpp_faults    [int];
+
+  function void qpp_start();
+    foreach (qpp_engine[engine]) begin
+      qpp_engine[engine].base = '0;
+      qpp_engine[engine].k    = 0;
+      qpp_engine[engine].e    = 0;
+      foreach (qpp_engine[engine].p[lane_index]) begin
+        qpp_engine[engine].p[lane_index] = 0;
+        qpp_engine[engine].h[lane_index] = 0;
+      end
+    end
+    qpp_table_used = 0;
+  endfunction
+
+  // Block sizes and coefficients of the turbo decoder's interleaver table
+  function qpp_code_t qpp_code();
+    qpp_code_t codes[$] = '{'{40, 3, 10}, '{1008, 55, 84}, '{1024, 31, 64}, '{6144, 263, 480}};
+    int last = build_m ? 3 : 2;
+    return codes[range(0, last)];
+  endfunction
+
+  static function int qpp_pi(qpp_code_t code, longint index);
+    longint k = code.k;
+    longint value = (longint'(code.f1) * index + longint'(code.f2) * index * index) % k;
+    return int'((value < 0) ? value + k : value);
+  endfunction
+
+  static function int qpp_mod(longint value, int k);
+    longint result = value % longint'(k);
+    return int'((result < 0) ? result + k : result);
+  endfunction
+
+  // Free area for a window of 8K bytes, or 0 when none is large enough
+  function logic [31:0] qpp_window(int k);
+    logic [31:0] starts[$] = '{32'h8000, 32'hC000};
+    logic [31:0] sizes[$] = '{32'h2000, 32'h2000};
+    int span = 8 * k - 6;
+    int picks[$];
+    if (build_m) begin
+      starts.push_back(32'h1_0000);
+      sizes.push_back(32'h1_0000);
+    end
+    foreach (starts[index]) if (int'(sizes[index]) >= span) picks.push_back(index);
+    if (picks.size() == 0) return '0;
+    begin
+      int index = picks[range(0, picks.size() - 1)];
+      int slack = (int'(sizes[index]) - span) / 2;
+      return starts[index] + 32'(2 * range(0, (slack > 64) ? 64 : slack));
+    end
+  endfunction
+
+  // Ascending, descending or stride-8 start values of one code
+  function qpp_state_t qpp_valid_state();
+    qpp_code_t code = qpp_code();
+    qpp_state_t state;
+    int kind = range(0, 99);
+    int x = range(0, code.k - 1);
+    state.k    = code.k;
+    state.base = qpp_window(code.k);
+    for (int lane_index = 0; lane_index < 8; lane_index++) begin
+      longint index = x + lane_index;
+      if (kind < 45) begin
+        state.p[lane_index] = qpp_pi(code, index);
+        state.h[lane_index] = qpp_mod(8 * code.f1 + 16 * longint'(code.f2) * index + 64 * code.f2,
+                                      code.k);
+        state.e = qpp_mod(128 * code.f2, code.k);
+      end else if (kind < 70) begin
+        state.p[lane_index] = qpp_pi(code, index);
+        state.h[lane_index] = qpp_mod(64 * code.f2 - 8 * code.f1 - 16 * longint'(code.f2) * index,
+                                      code.k);
+        state.e = qpp_mod(128 * code.f2, code.k);
+      end else begin
+        state.p[lane_index] = qpp_mod(index, code.k);
+        state.h[lane_index] = 8;
+        state.e = 0;
+      end
+    end
+    return state;
+  endfunction
+
+  // A state that fails one check: odd BASE, P not below K, a repeated
+  // residue, a window past the DTCM end, or a window across an MPU boundary
+  function qpp_state_t qpp_invalid_state();
+    qpp_state_t state = qpp_valid_state();
+    logic [31:0] top = build_m ? cas_pkg::DTCM_SIZE_M : cas_pkg::DTCM_SIZE_N;
+    int lane_index = range(0, 7);
+    int kind = range(0, mpu_enabled ? 4 : 3);
+    case (kind)
+      0: state.base |= 32'd1;
+      1: state.p[lane_index] = range(state.k, 8191);
+      2: begin
+        int other = (lane_index + range(1, 7)) % 8;
+        int moved = state.p[other] + 8 * range(-2, 2);
+        state.p[lane_index] = (moved >= 0 && moved < state.k) ? moved : state.p[other];
+      end
+      3: begin
+        case (range(0, 2))
+          0: state.base = top - 32'(8 * state.k) + 32'(2 * range(4, 200));
+          1: state.base = 32'hFFFF_0000 + 32'(2 * range(0, 1000));
+          default: state.base = cas_pkg::ITCM_BASE + 32'(2 * range(0, 1000));
+        endcase
+      end
+      default: begin
+        // Across the end of the middle region, clear of the start value table
+        longint boundary = longint'(mpu_last[2]) + 1;
+        longint base = boundary - 8 * longint'(range(1, state.k - 1));
+        if (base < longint'(QPP_TABLE) + 32 * QPP_TABLE_SLOTS) state.base |= 32'd1;
+        else state.base = 32'(base) & ~32'd1;
+      end
+    endcase
+    return state;
+  endfunction
+
+  function bit qpp_mpu_ok(logic [31:0] first, logic [31:0] last, bit store);
+    if (!mpu_enabled) return 1;
+    for (int region = 0; region < 16; region++) begin
+      if (!mpu_on_region[region]) continue;
+      if (first < mpu_first[region] || last > mpu_last[region]) continue;
+      if (mpu_sup[region][store ? 1 : 0]) return 1;
+    end
+    return 0;
+  endfunction
+
+  // Cause of an access with the given lane mask, 0 when it passes
+  function int qpp_outcome(int engine, logic [7:0] mask, bit store);
+    qpp_state_t state = qpp_engine[engine];
+    logic [7:0] residues = '0;
+    longint last = longint'(state.base) + 8 * longint'(state.k) - 7;
+    logic [31:0] top = build_m ? cas_pkg::DTCM_SIZE_M : cas_pkg::DTCM_SIZE_N;
+    if (mask == 0) return 0;
+    if (state.base[0]) return 4;
+    for (int lane_index = 0; lane_index < 8; lane_index++) begin
+      if (!mask[lane_index]) continue;
+      if (state.p[lane_index] >= state.k || residues[state.p[lane_index]%8]) return 11;
+      residues[state.p[lane_index]%8] = 1'b1;
+    end
+    if (last >= longint'(top)) return store ? 6 : 5;
+    if (!qpp_mpu_ok(state.base, 32'(last), store)) return store ? 6 : 5;
+    return 0;
+  endfunction
+
+  function void qpp_advance(int engine, int times);
+    for (int count = 0; count < times; count++) begin
+      for (int lane_index = 0; lane_index < 8; lane_index++) begin
+        int k = qpp_engine[engine].k;
+        int index = qpp_engine[engine].p[lane_index] + qpp_engine[engine].h[lane_index];
+        int step = qpp_engine[engine].h[lane_index] + qpp_engine[engine].e;
+        qpp_engine[engine].p[lane_index] = ((index >= k) ? index - k : index) % 8192;
+        qpp_engine[engine].h[lane_index] = ((step >= k) ? step - k : step) % 8192;
+      end
+    end
+  endfunction
+
+  // One bundle of QPP syllables and random V0, V1 and scalar syllables. The
+  // registers in reserved stay untouched by the random syllables.
+  function void qpp_bundle(logic [31:0] qpp_words[$], logic [31:0] sreserved,
+                           logic [31:0] vreserved, bit use_forced = 0,
+                           logic [31:0] forced_scalar = '0, string ref_label = "",
+                           int skip = -1);
+    logic [31:0] swrites = sreserved;
+    logic [31:0] vwrites = vreserved;
+    logic [7:0] pwrites = '0;
+    logic [31:0] syllables[$];
+    int forced_index = -1;
+    swrites[R_DESC]      = 1;
+    swrites[R_STEP]      = 1;
+    swrites[R_BREV_STEP] = 1;
+    for (int index = 27; index < 32; index++) swrites[index] = 1;
+    foreach (qpp_words[index]) begin
+      logic [31:0] word = qpp_words[index];
+      if (word[27:22] inside {6'h10, 6'h16, 6'h17}) vwrites[word[21:17]] = 1;
+      if (word[27:22] == 6'h15) begin
+        swrites[word[21:17]]   = 1;
+        swrites[word[21:17]+1] = 1;
+      end
+      syllables.push_back(word);
+    end
+    if (use_forced) begin
+      forced_index = syllables.size();
+      syllables.push_back(forced_scalar);
+    end else if (chance(30)) begin
+      syllables.push_back(scalar_syllable(swrites, pwrites));
+    end
+    if (chance(50)) syllables.push_back(vector_syllable(0, swrites, vwrites, pwrites));
+    if (chance(50)) syllables.push_back(vector_syllable(1, swrites, vwrites, pwrites));
+    for (int index = syllables.size() - 1; index > 0; index--) begin
+      int other = range(0, index);
+      logic [31:0] swap = syllables[index];
+      syllables[index] = syllables[other];
+      syllables[other] = swap;
+      if (forced_index == index) forced_index = other;
+      else if (forced_index == other) forced_index = index;
+    end
+    if (skip >= 0) prog.one(cas_enc::u("MOVI", R_SKIP, 4 * syllables.size() + skip));
+    foreach (syllables[index]) begin
+      if (index == forced_index && ref_label != "") prog.add_ref(syllables[index], ref_label, FIX_B);
+      else prog.add(syllables[index]);
+    end
+    prog.stop();
+  endfunction
+
+  // Table entry, vector loads and the three setups in a random order
+  function void qpp_setup(int engine, qpp_state_t state);
+    logic [31:0] table_addr = QPP_TABLE + 32'(32 * qpp_table_used);
+    int index_reg = range(0, 31);
+    int step_reg = (index_reg + range(1, 31)) % 32;
+    logic [31:0] descriptor = {3'(range(0, 7)), 13'(state.e), 3'(range(0, 7)), 13'(state.k)};
+    int order[$] = '{0, 1, 2};
+    logic [31:0] vreserved = '0;
+    logic [31:0] sreserved = '0;
+    bit sync = chance(10);
+    qpp_table_used++;
+    for (int lane_index = 0; lane_index < 8; lane_index++) begin
+      logic [15:0] index_lane = {3'(range(0, 7)), 13'(state.p[lane_index])};
+      logic [15:0] step_lane = {3'(range(0, 7)), 13'(state.h[lane_index])};
+      int word = int'(table_addr >> 2) + lane_index / 2;
+      dtcm_words[word][16*(lane_index%2)+:16]   = index_lane;
+      dtcm_words[word+4][16*(lane_index%2)+:16] = step_lane;
+    end
+    prog.li(R_ADDR, table_addr);
+    prog.one(cas_enc::m_imm("VLD", index_reg, R_ADDR, 1));
+    prog.one(cas_enc::m_imm("VLD", step_reg, R_ADDR, 0));
+    prog.li(R_SCRATCH, state.base);
+    prog.li(R_COUNT, descriptor);
+    vreserved[index_reg] = 1;
+    vreserved[step_reg]  = 1;
+
+    // A rewrite of TRAP_TVEC with its own value beside one setup makes that
+    // bundle a synchronizing write
+    if (sync) begin
+      prog.li(R_ADDR, cas_pkg::CTRL_BASE + 32'h5010);
+      prog.li(31, prog.addr_of("handler"));
+    end
+    for (int index = 2; index > 0; index--) begin
+      int other = range(0, index);
+      int swap = order[index];
+      order[index] = order[other];
+      order[other] = swap;
+    end
+    foreach (order[position]) begin
+      logic [31:0] words[$];
+      case (order[position])
+        0: words.push_back(cas_enc::qsetb(engine, R_SCRATCH, R_COUNT));
+        1: words.push_back(cas_enc::qsetp(engine, index_reg));
+        default: words.push_back(cas_enc::qseth(engine, step_reg));
+      endcase
+      if (sync && position == 0) words.push_back(cas_enc::m_imm("SW", 31, R_ADDR, 0));
+      else if (chance(25)) words.push_back(qpp_readback(1 - engine));
+      qpp_bundle(words, sreserved, vreserved);
+    end
+    qpp_engine[engine] = state;
+  endfunction
+
+  // Vector destinations avoid the register an access of the bundle writes
+  function logic [31:0] qpp_readback(int engine, int avoid = -1);
+    int vt = range(0, 31);
+    if (vt == avoid) vt = (vt + 1) % 32;
+    case (range(0, 2))
+      0: return cas_enc::qgetb(2 * range(5, 12), engine);
+      1: return cas_enc::qgetp(vt, engine);
+      default: return cas_enc::qgeth(vt, engine);
+    endcase
+  endfunction
+
+  // One gather or scatter. A known mask is set through p7 when the outcome
+  // depends on it.
+  function void qpp_access(int engine);
+    bit store = chance(40);
+    int cause = qpp_outcome(engine, 8'hFF, store);
+    int pred = 0;
+    logic [7:0] mask = 8'hFF;
+    int data_reg = store ? v_source() : range(0, 31);
+    logic [31:0] words[$];
+    int flush = range(0, 99);
+    if (cause == 0 ? chance(10) : chance(40)) begin
+      mask = (cause == 0 || chance(15)) ? (chance(50) ? 8'h00 : 8'(range(0, 255))) :
+          8'(range(1, 255));
+      prog.one(cas_enc::u("MOVI", R_SCRATCH, int'(mask)));
+      prog.one(cas_enc::pmov(7, R_SCRATCH));
+      pred = 7;
+    end else if (cause == 0) begin
+      pred = pred_field();
+    end
+    if (pred == 7) cause = qpp_outcome(engine, mask, store);
+    qpp_accesses++;
+    qpp_faults[cause] = qpp_faults.exists(cause) ? qpp_faults[cause] + 1 : 1;
+    words.push_back(store ? cas_enc::vstq(data_reg, engine, pred) :
+                    cas_enc::vldq(data_reg, engine, pred));
+    if (chance(30)) words.push_back(qpp_readback(1 - engine, data_reg));
+    if (cause != 0) begin
+      planned_traps++;
+      qpp_bundle(words, '0, '0, 0, '0, "", 0);
+      return;
+    end
+    if (flush < 20) begin
+      // Branch over one bundle, taken or not, mispredicted or not
+      string label = new_label("qpp_branch");
+      string conditions[$] = '{"BEQ", "BNE", "BLTU", "BEQ.T", "BNE.T", "BGEU.T"};
+      qpp_bundle(words, '0, '0, 1,
+                 cas_enc::b(conditions[range(0, conditions.size() - 1)], s_source(), s_source(), 0),
+                 label);
+      random_bundle();
+      prog.label(label);
+    end else if (flush < 30) begin
+      planned_traps++;
+      prog.one(cas_enc::u("MOVI", R_SKIP, 0));
+      qpp_bundle(words, '0, '0, 1, cas_enc::trap(range(0, 4095)));
+    end else begin
+      qpp_bundle(words, '0, '0);
+    end
+    qpp_advance(engine, 1);
+  endfunction
+
+  // Element loop of known trips around an access that passes
+  function void qpp_loop(int engine);
+    int counts[$] = '{0, 1, 3, 5, 8, 13, 16};
+    int count = counts[range(0, counts.size() - 1)];
+    int trips = (count + 7) / 8;
+    bit store = chance(40);
+    int data_reg = store ? v_source() : range(0, 31);
+    string end_label = new_label("qpp_loop_end");
+    int saved_multiplier = multiplier;
+    logic [31:0] words[$];
+    if (qpp_outcome(engine, 8'hFF, store) != 0) begin
+      qpp_access(engine);
+      return;
+    end
+    words.push_back(store ? cas_enc::vstq(data_reg, engine, pred_field()) :
+                    cas_enc::vldq(data_reg, engine, pred_field()));
+    if (chance(50)) begin
+      // Register count, so the first body bundle may be aligned with a stale mask
+      prog.li(R_COUNT, 32'(count));
+      prog.add_ref(cas_enc::loopr(0, 1, R_COUNT, 0), end_label, FIX_END);
+      prog.stop();
+    end else begin
+      prog.add_ref(cas_enc::loopi(0, 1, count, 0), end_label, FIX_END);
+      prog.stop();
+    end
+    multiplier = multiplier * ((trips < 1) ? 1 : trips);
+    qpp_bundle(words, '0, '0);
+    for (int index = range(0, 2); index > 0; index--) random_bundle();
+    prog.label(end_label);
+    multiplier = saved_multiplier;
+    qpp_advance(engine, trips);
+  endfunction
+
+  // Illegal forms, none of which changes an engine
+  function void qpp_illegal();
+    logic [31:0] words[$];
+    int engine = range(0, 1);
+    planned_traps++;
+    case (range(0, 6))
+      0: words = '{cas_enc::vldq(range(0, 31), engine), cas_enc::vstq(range(0, 31), 1 - engine)};
+      1: words = '{cas_enc::vldq(range(0, 31), engine), cas_enc::m_imm("LW", 10, 1, 0)};
+      2: words = '{cas_enc::m_imm("VST", range(0, 31), R_VPTR, 0), cas_enc::vstq(1, engine)};
+      3: words = '{cas_enc::qsetp(engine, range(0, 31)), qpp_readback(engine)};
+      4: words = '{cas_enc::qgetb(2 * range(5, 12) + 1, engine)};
+      5: begin
+        case (range(0, 2))
+          0: words = '{cas_enc::vldq(range(0, 31), engine) | (32'd1 << range(3, 5))};
+          1: words = '{cas_enc::q("VSTQ", range(0, 31), range(1, 31), 0, engine)};
+          default: words = '{cas_enc::q("QSETP", range(0, 31), 0, 0, engine, range(1, 7))};
+        endcase
+      end
+      default: words = '{cas_enc::v0("VEXTR", range(10, 26), range(0, 31), 0, range(8, 15))};
+    endcase
+    prog.one(cas_enc::u("MOVI", R_SKIP, 4 * words.size()));
+    foreach (words[index]) prog.add(words[index]);
+    prog.stop();
+  endfunction
+
+  // One step of QPP work in the random stream
+  function void qpp_block();
+    int engine = range(0, 1);
+    int choice = range(0, 99);
+    if (qpp_table_used >= QPP_TABLE_SLOTS && choice < 35) choice = 35;
+    if (choice < 25) qpp_setup(engine, qpp_valid_state());
+    else if (choice < 35) qpp_setup(engine, qpp_invalid_state());
+    else if (choice < 70) qpp_access(engine);
+    else if (choice < 78) qpp_loop(engine);
+    else if (choice < 92) qpp_bundle('{qpp_readback(engine)}, '0, '0);
+    else qpp_illegal();
+  endfunction
+
+  // --------------------------------------------------------------------------
   // Whole program
   // --------------------------------------------------------------------------
   function void prologue();
@@ -896,6 +1330,10 @@ class cas_gen;
   // One MPU region written by the core
   function void mpu_region(int region, logic [31:0] base, logic [31:0] limit, bit enable,
                            logic [2:0] sup, logic [23:0] user);
+    mpu_first[region] = {base[31:6], 6'd0};
+    mpu_last[region]  = {limit[31:6], 6'h3F};
+    mpu_on_region[region] = enable;
+    mpu_sup[region]   = sup;
     prog.li(R_ADDR, cas_pkg::CTRL_BASE + 32'h4100 + 32'(16 * region));
     prog.li(R_SCRATCH, {base[31:6], 5'd0, enable});
     prog.one(cas_enc::m_imm("SW", R_SCRATCH, R_ADDR, 1));
@@ -925,6 +1363,7 @@ class cas_gen;
     prog.li(R_ADDR, cas_pkg::CTRL_BASE + 32'h4000);
     prog.one(cas_enc::u("MOVI", R_SCRATCH, 1));
     prog.one(cas_enc::m_imm("SW", R_SCRATCH, R_ADDR, 0));
+    mpu_enabled = 1;
   endfunction
 
   // --------------------------------------------------------------------------
@@ -1107,8 +1546,14 @@ class cas_gen;
     s_history.delete();
     v_history.delete();
     prologue_irq();
+    qpp_start();
     for (int count = 0; count < bundles; count++) begin
       int choice = range(0, 99);
+      if (qpp_share > 0 && chance(qpp_share)) begin
+        flush_labels();
+        qpp_block();
+        continue;
+      end
       if (choice < 3) begin
         flush_labels();
         irq_reenable_bundle();
@@ -1184,8 +1629,14 @@ class cas_gen;
     s_history.delete();
     v_history.delete();
     prologue();
+    qpp_start();
     for (int count = 0; count < bundles; count++) begin
       int choice = range(0, 99);
+      if (qpp_share > 0 && chance(qpp_share)) begin
+        flush_labels();
+        qpp_block();
+        continue;
+      end
       if (choice < illegal_share) begin
         flush_labels();
         illegal_bundle();

@@ -1485,6 +1485,69 @@ module tb_model_selftest;
     end
   endtask
 
+  // Random programs with QPP blocks and VEXTR in V0, with and without the MPU
+  task automatic check_random_qpp();
+    int planned = 0;
+    int traps = 0;
+    int accesses = 0;
+    int no_lane = 0;
+    int e_nonzero = 0;
+    int h_varies = 0;
+    int vextr = 0;
+    int checks_seen[int];
+    for (int seed = 1; seed <= RANDOM_PROGRAMS / 2; seed++) begin
+      bit build_m = seed % 2;
+      cas_gen    gen = new(2000 + seed, build_m);
+      cas_prog   prog;
+      cas_commit rec;
+      gen.qpp_share      = 30;
+      gen.vextr_v0_share = 10;
+      gen.mpu_random     = (seed % 4) >= 2;
+      prog               = gen.program_random(80);
+      model              = new(build_m);
+      model.load_program(prog);
+      for (logic [31:0] addr = 0; addr < model.dtcm_size; addr += 4) model.set_dtcm_word(addr, addr);
+      gen.init_dtcm(model);
+      while (model.pc != prog.addr_of("end") && !model.stopped && model.bundles < 8000) begin
+        rec = model.step();
+        if (rec.trap) traps++;
+        if (rec.commit && rec.qpp_access) accesses++;
+        if (rec.commit && rec.qpp_no_lane) no_lane++;
+        if (rec.commit && rec.qpp_access && rec.qpp_e_nonzero) e_nonzero++;
+        if (rec.commit && rec.qpp_access && rec.qpp_h_varies) h_varies++;
+        if (rec.commit && rec.vextr_v0) vextr++;
+        if (rec.trap && rec.qpp_check != 0)
+          checks_seen[rec.qpp_check] = checks_seen.exists(rec.qpp_check) ?
+              checks_seen[rec.qpp_check] + 1 : 1;
+      end
+      planned += gen.planned_traps;
+      checks++;
+      if (model.pc != prog.addr_of("end") || model.warnings.size() != 0) begin
+        errors++;
+        $display("[ERROR] random QPP program %0d: pc %08h after %0d bundles, %0d warnings", seed,
+                 model.pc, model.bundles, model.warnings.size());
+        if (model.warnings.size() != 0) $display("  %s", model.warnings[0]);
+      end
+    end
+    $display("random QPP programs: %0d accesses committed, %0d with no lane, %0d at E not 0, %0d with lane-varying H, %0d VEXTR in V0, %0d traps of %0d planned",
+             accesses, no_lane, e_nonzero, h_varies, vextr, traps, planned);
+    expect_value("random QPP programs, traps as planned", traps, planned);
+    for (int check = 1; check <= 5; check++) begin
+      checks++;
+      if (!checks_seen.exists(check)) begin
+        errors++;
+        $display("[ERROR] random QPP programs: no fault of check %0d", check);
+      end else begin
+        $display("  check %0d: %0d faults", check, checks_seen[check]);
+      end
+    end
+    checks++;
+    if (accesses < 100 || no_lane == 0 || e_nonzero == 0 || h_varies == 0 || vextr == 0) begin
+      errors++;
+      $display("[ERROR] random QPP programs: a kind of access or VEXTR in V0 is missing");
+    end
+  endtask
+
   initial begin
     check_trellis();
     check_scalar();
@@ -1504,6 +1567,7 @@ module tb_model_selftest;
     check_qpp_checks();
     check_qpp_bundles();
     check_qpp_debug();
+    check_random_qpp();
     $display("model self-test: %0d checks, %0d errors", checks, errors);
     if (errors == 0) $display("TEST PASSED");
     else $fatal(1, "TEST FAILED: %0d of %0d checks", errors, checks);
