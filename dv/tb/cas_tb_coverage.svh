@@ -91,6 +91,29 @@ class cas_coverage;
   int fft_form;
   bit vector_by_fft[32];
 
+  // QPP facts
+  localparam int QPP_MISALIGNED = 1;
+  localparam int QPP_RANGE = 2;
+  localparam int QPP_RESIDUE = 3;
+  localparam int QPP_DTCM = 4;
+  localparam int QPP_MPU = 5;
+  localparam int FLUSH_MISPREDICT = 0;
+  localparam int FLUSH_TRAP = 1;
+  localparam int FLUSH_RETT = 2;
+  localparam int FLUSH_SYNC = 3;
+  localparam int FLUSH_STEP = 4;
+  localparam int FLUSH_TAIL = 5;
+  localparam int FLUSH_INTERRUPT = 6;
+  localparam int FLUSH_FAULT = 7;
+
+  bit qpp_e_nonzero;
+  bit qpp_h_varies;
+  bit qpp_no_lane;
+  int qpp_check;
+  int qpp_flush;
+  bit vextr_v0;
+  bit after_element_loopr;
+
   // The simulator does not take ignored values out of an array bin, so the
   // array bins below list the reachable values and the ignore bins only name
   // the rest. The first load-store syllable of a bundle always goes to LS0,
@@ -260,6 +283,44 @@ class cas_coverage;
     }
   endgroup
 
+  // QPP accesses that commit, and the check that refused one that faulted
+  covergroup qpp_cg;
+    cp_e_nonzero: coverpoint qpp_e_nonzero {bins zero = {0}; bins nonzero = {1};}
+    cp_h_varies: coverpoint qpp_h_varies {bins equal = {0}; bins varies = {1};}
+    cp_no_lane: coverpoint qpp_no_lane {bins lanes = {0}; bins no_lane = {1};}
+  endgroup
+
+  covergroup qpp_fault_cg;
+    cp_check: coverpoint qpp_check {
+      bins misaligned = {QPP_MISALIGNED};
+      bins range = {QPP_RANGE};
+      bins residue = {QPP_RESIDUE};
+      bins dtcm_window = {QPP_DTCM};
+      bins mpu_window = {QPP_MPU};
+    }
+  endgroup
+
+  // A flush caused by a bundle that holds a QPP syllable. The tail bin takes
+  // the first body bundle after an element-mode LOOPR whose first trip is
+  // masked, which is the bundle that the commit check refetches when fetch
+  // aligned it before the count arrived. Steps are sampled by the tests.
+  covergroup qpp_flush_cg;
+    cp_flush: coverpoint qpp_flush {
+      bins mispredict = {FLUSH_MISPREDICT};
+      bins trap = {FLUSH_TRAP};
+      bins rett = {FLUSH_RETT};
+      bins synchronizing = {FLUSH_SYNC};
+      bins step = {FLUSH_STEP};
+      bins tail_refetch = {FLUSH_TAIL};
+      bins interrupt = {FLUSH_INTERRUPT};
+      bins fault = {FLUSH_FAULT};
+    }
+  endgroup
+
+  covergroup vextr_v0_cg;
+    cp_vextr_v0: coverpoint vextr_v0 {bins committed = {1};}
+  endgroup
+
   covergroup nest_fault_cg;
     cp_nest_fault: coverpoint cause {bins nest_fault = {10};}
   endgroup
@@ -281,6 +342,10 @@ class cas_coverage;
     fft_hidden_cg    = new();
     fft_source_cg    = new();
     fft_illegal_cg   = new();
+    qpp_cg           = new();
+    qpp_fault_cg     = new();
+    qpp_flush_cg     = new();
+    vextr_v0_cg      = new();
     foreach (scalar_written[index]) begin
       scalar_written[index] = -1000;
       vector_written[index] = -1000;
@@ -376,6 +441,78 @@ class cas_coverage;
     fft_read(FFT_DEST, int'(word[21:17]));
   endfunction
 
+  function void sample_qpp_flush(int cause);
+    qpp_flush = cause;
+    qpp_flush_cg.sample();
+  endfunction
+
+  static function bit is_qpp(logic [31:0] word);
+    return word[30:28] == 3'd1 && word[27:25] == 3'b010;
+  endfunction
+
+  // Mispredicted branch: a taken branch without the hint, a hinted one not
+  // taken, or an indirect jump
+  function bit mispredicted(cas_commit rec);
+    logic [31:0] fallthrough = rec.pc + 32'(4 * rec.syllables);
+    foreach (rec.names[index]) begin
+      string name = rec.names[index];
+      if (name inside {"JR", "CALLR"}) return 1;
+      if (name inside {"BEQ", "BNE", "BLT", "BGE", "BLTU", "BGEU"} && rec.next_pc != fallthrough)
+        return 1;
+      if (name inside {"BEQ.T", "BNE.T", "BLT.T", "BGE.T", "BLTU.T", "BGEU.T"} &&
+          rec.next_pc == fallthrough)
+        return 1;
+    end
+    return 0;
+  endfunction
+
+  function bit synchronizing(cas_commit rec);
+    foreach (rec.access[slot]) begin
+      logic [15:0] offset = rec.access[slot].addr[15:0];
+      if (!rec.access[slot].valid || !rec.access[slot].control || !rec.access[slot].store)
+        continue;
+      if (offset[15:12] inside {cas_pkg::PAGE_LOOP, cas_pkg::PAGE_MPU}) return 1;
+      if (offset[15:12] == cas_pkg::PAGE_TRAP &&
+          offset[11:0] inside {cas_pkg::TRAP_STATUS, cas_pkg::TRAP_TVEC, cas_pkg::TRAP_DOMAIN})
+        return 1;
+    end
+    return 0;
+  endfunction
+
+  function void sample_qpp(cas_commit rec);
+    bit loopr = 0;
+    foreach (rec.names[index]) if (rec.names[index] == "LOOPR") loopr = 1;
+    if (rec.commit && rec.qpp_access) begin
+      qpp_e_nonzero = rec.qpp_e_nonzero;
+      qpp_h_varies  = rec.qpp_h_varies;
+      qpp_no_lane   = rec.qpp_no_lane;
+      qpp_cg.sample();
+    end
+    if (rec.trap && rec.qpp_check != 0) begin
+      qpp_check = rec.qpp_check;
+      qpp_fault_cg.sample();
+    end
+    if (rec.commit && rec.vextr_v0) begin
+      vextr_v0 = 1;
+      vextr_v0_cg.sample();
+    end
+    if (rec.qpp_replaced) sample_qpp_flush(FLUSH_INTERRUPT);
+    if (rec.qpp) begin
+      if (rec.trap && !rec.commit) sample_qpp_flush(FLUSH_FAULT);
+      if (rec.commit && mispredicted(rec)) sample_qpp_flush(FLUSH_MISPREDICT);
+      if (rec.commit && rec.names.size() > 0) begin
+        foreach (rec.names[index]) begin
+          if (rec.names[index] == "TRAP") sample_qpp_flush(FLUSH_TRAP);
+          if (rec.names[index] == "RETT") sample_qpp_flush(FLUSH_RETT);
+        end
+      end
+      if (rec.commit && synchronizing(rec)) sample_qpp_flush(FLUSH_SYNC);
+      if (rec.commit && after_element_loopr && rec.tail_mask != 8'hFF)
+        sample_qpp_flush(FLUSH_TAIL);
+    end
+    after_element_loopr = rec.commit && loopr && rec.setup && rec.setup_elem;
+  endfunction
+
   function void sample (cas_commit rec);
     samples++;
     bundle_index++;
@@ -413,7 +550,15 @@ class cas_coverage;
           source(int'(word[16:12]), 0);
           if (word[27:22] < 6'h18) source(int'(word[11:7]), 0);
         end
-        3'd1: source(int'(word[16:12]), 0);
+        3'd1: begin
+          if (!is_qpp(word)) source(int'(word[16:12]), 0);
+          else if (word[27:22] == 6'h12) begin
+            source(int'(word[16:12]), 0);
+            source(int'(word[11:7]), 0);
+          end else if (word[27:22] inside {6'h11, 6'h13, 6'h14}) begin
+            source(int'(word[21:17]), 1);
+          end
+        end
         3'd2, 3'd3: begin
           if (is_vvacs(word)) begin
             source(int'(word[16:12]), 1);
@@ -438,6 +583,8 @@ class cas_coverage;
         default: ;
       endcase
     end
+    sample_qpp(rec);
+
     // VVACS results and illegal forms
     if (rec.commit && rec.vvacs) begin
       foreach (rec.words[index]) begin
