@@ -559,6 +559,38 @@ top_n_vfft4_random_irq      tb/n          290   ``+test=vfft4_random_irq +seed=2
 top_n_vfft4_random_2        tb/n          291   ``+test=vfft4_random +seed=291``
 top_n_vfft4_random_irq_2    tb/n          292   ``+test=vfft4_random_irq +seed=292``
 top_n_vfft4_irq             tb/n          293   ``+test=vfft4_irq +seed=293``
+top_qpp_flush_branch        tb            501   ``+test=qpp_flush_branch +seed=501``
+top_qpp_flush_rett          tb            502   ``+test=qpp_flush_rett +seed=502``
+top_qpp_flush_trap          tb            503   ``+test=qpp_flush_trap +seed=503``
+top_qpp_step                tb            504   ``+test=qpp_step +seed=504``
+top_qpp_debug_write         tb            505   ``+test=qpp_debug_write +seed=505``
+top_qpp_check_odd_base      tb            506   ``+test=qpp_check_odd_base +seed=506``
+top_qpp_check_range         tb            507   ``+test=qpp_check_range +seed=507``
+top_qpp_check_residue       tb            508   ``+test=qpp_check_residue +seed=508``
+top_qpp_check_dtcm_end      tb            509   ``+test=qpp_check_dtcm_end +seed=509``
+top_qpp_check_mpu_split     tb            510   ``+test=qpp_check_mpu_split +seed=510``
+top_qpp_check_mpu_denied    tb            511   ``+test=qpp_check_mpu_denied +seed=511``
+top_qpp_mpu_reprogram       tb            512   ``+test=qpp_mpu_reprogram +seed=512``
+top_qpp_random_1            tb            521   ``+test=qpp_random +seed=521``
+top_qpp_random_2            tb            522   ``+test=qpp_random_irq +seed=522``
+top_qpp_random_3            tb            523   ``+test=qpp_random_mpu +seed=523``
+top_qpp_random_4            tb            524   ``+test=qpp_random +seed=524 +qpp_share=35 +vextr_share=10``
+top_vextr_v0                tb            525   ``+test=vextr_v0 +seed=525``
+top_n_qpp_flush_branch      tb/n          601   ``+test=qpp_flush_branch +seed=601``
+top_n_qpp_flush_rett        tb/n          602   ``+test=qpp_flush_rett +seed=602``
+top_n_qpp_flush_trap        tb/n          603   ``+test=qpp_flush_trap +seed=603``
+top_n_qpp_step              tb/n          604   ``+test=qpp_step +seed=604``
+top_n_qpp_debug_write       tb/n          605   ``+test=qpp_debug_write +seed=605``
+top_n_qpp_check_odd_base    tb/n          606   ``+test=qpp_check_odd_base +seed=606``
+top_n_qpp_check_range       tb/n          607   ``+test=qpp_check_range +seed=607``
+top_n_qpp_check_residue     tb/n          608   ``+test=qpp_check_residue +seed=608``
+top_n_qpp_check_dtcm_end    tb/n          609   ``+test=qpp_check_dtcm_end +seed=609``
+top_n_qpp_check_mpu_split   tb/n          610   ``+test=qpp_check_mpu_split +seed=610``
+top_n_qpp_check_mpu_denied  tb/n          611   ``+test=qpp_check_mpu_denied +seed=611``
+top_n_qpp_mpu_reprogram     tb/n          612   ``+test=qpp_mpu_reprogram +seed=612``
+top_n_qpp_random_1          tb/n          621   ``+test=qpp_random +seed=621``
+top_n_qpp_random_2          tb/n          622   ``+test=qpp_random_irq +seed=622``
+top_n_vextr_v0              tb/n          625   ``+test=vextr_v0 +seed=625``
 ==========================  ============  ====  =============================================================
 
 The bench ``tb/n`` is the same bench compiled with ``CAS_TB_BUILD_N`` against
@@ -1664,6 +1696,167 @@ The following limits of the FFT tests are known:
 * The kernels are straight-line code for one fixed DTCM layout, and no
   variant with the tables or the samples elsewhere is run.
 
+3.11 QPP engines
+----------------
+
+The model holds both engines in each build, and the block and the core reset
+clear every field. A VLDQ or VSTQ with no enabled lane makes no access, takes
+no check and advances its engine. Any other access is checked in the order of
+the Instruction Set, section 5.5.3, with the TVAL given there, and a faulting
+access changes neither engine. A committed access advances every lane, ``P``
+first with the old ``H``, with the 14-bit sums of section 5.5.1. Setups and
+readbacks read or write all eight lanes, write no base register and never
+fault. ILLEGAL is raised for rules 7 and 8 of section 2.2, for a QGETB pair
+that meets another write under rule 4, for an odd QGETB destination, for a
+``pred`` field on a setup or readback and for any other operand field that
+section 5.5.2 does not name. VEXTR is decoded in V0 at OP 0x19 with the
+fields and result of the V1 form. The model also reads and writes the debug
+words of the engines (Interface Specification, DBG page), and a test that
+writes an engine through the debug port updates the model first.
+
+The self-test runs the ascending sequence of K = 1,008, f1 = 55 and f2 = 84
+(E = 672) in both builds. Three setups with junk in the ignored bits are
+followed by six gathers from a block whose element *e* holds *e*, and by the
+readbacks. The expected lanes are ``pi(i) = (55 i + 84 i^2) mod 1,008`` for
+*i* = 0 to 55 and ``H`` after one gather from the closed form of section
+5.5.4, both computed in Python and typed into the self-test, never taken from
+the model. An update of ``H`` before ``P`` fails the second gather. The
+self-test then checks each check with its TVAL: an engine used before any
+setup, odd BASE over a lane out of range, ``P`` at K and at 8,191 with the
+lowest enabled offender winning, offenders disabled by the predicate and by a
+tail of 7 lanes, a repeated residue and its partner disabled, K = 12, windows
+1 byte past the DTCM end (both builds, both directions) and ending on its
+last byte, a window past 2^32, two adjacent granting regions, one read-only
+region, a region one granule short and a disabled second region, and an access
+with no enabled lane that advances an engine in a state that would fault. It
+runs 21 illegal bundles in both builds, four legal mixes, VEXTR in V0 beside
+VEXTR in V1 and on a disabled lane, and the debug words.
+
+The generator issues QPP work only when ``qpp_share`` is set, and VEXTR in V0
+only when ``vextr_v0_share`` is set, so that the older random tests keep their
+programs for their seeds. ``qpp_share`` is the percentage of body steps that
+are a QPP block: a setup from valid start values (25 percent), a setup that
+fails one check (10), an access (35), an element loop around an access (8), a
+readback (14) or an illegal form (8). The generator follows both engines
+exactly, so it knows the outcome of every access it places, announces each
+fault to the trap handler like the other planned faults, and keeps accesses
+out of branch shadows and out of loops whose trips it does not know. The
+valid start values are ascending, descending or stride-8 sequences of the
+block sizes and coefficients of the turbo decoder's interleaver table (K =
+40, 1,008, 1,024 and 6,144, the last in build M only), at a random start
+index. The setup reads them from a table at ``0x1000`` to ``0x2FFF``, which
+no generated store reaches, with junk in every ignored bit. The failing setups
+have an odd BASE, one lane at K or above, a repeated residue, a window past
+the DTCM end, at ``0xFFFF_0000`` or in the ITCM, or, with the MPU enabled, a
+window across the end of the prologue's middle region. An access uses a
+random predicate only when no mask could change its outcome, and otherwise
+``p0`` or a mask written to ``p7`` just before, sometimes 0. About a fifth of
+the accesses that pass share their bundle with a branch over the next bundle
+(taken or not, hinted or not), and a tenth with TRAP. One setup in ten shares
+its bundle with a rewrite of ``TRAP_TVEC``, which is a synchronizing write.
+Half of the loops take their count from a register, so their first body
+bundle is the one the tail-mask check refetches when its mask was stale. The
+windows lie where the program keeps no other data, as listed below.
+
+===================  ======  ==========================
+Area                 Builds  Use
+===================  ======  ==========================
+``0x8000-0x9FFF``    M, N    Windows up to K = 1,024
+``0xC000-0xDFFF``    M, N    Windows up to K = 1,024
+``0x10000-0x1FFFF``  M       Windows up to K = 6,144
+===================  ======  ==========================
+
+The self-test runs 20 such programs on the model alone, both builds, half of
+them with the MPU prologue, and requires the planned traps and no others, no
+load of an unwritten byte, 100 committed accesses, accesses at E not 0, with
+lane-varying ``H`` and with no enabled lane, VEXTR in V0, and a fault of each
+of the five checks.
+
+The directed tests are listed below. Each runs in both builds
+(``top_qpp_NAME`` and ``top_n_qpp_NAME``), and the scoreboard of section 1.2
+checks every register write and trap against the model. Every fault or TRAP
+enters a handler that loads TRAP_TVAL and TRAP_CAUSE, so the scoreboard
+compares each TVAL, and stores both in a log that the final DTCM compare
+reads. Each test ends with the state compare and a read of all 32 debug words
+of the engines, and a test that takes faults requires exactly the planned
+number. A faulting access is followed by a readback, so an engine that
+advanced on a fault shows as a wrong register value.
+
+======================  =====================================================================
+Test                    Checks
+======================  =====================================================================
+qpp_flush_branch        Q0 at K = 1,008 from ``x = 0`` and Q1 at K = 40, f1 = 3, f2 = 10 from
+                        ``x = 0``. 15 bundles of a branch beside VLDQ or VSTQ and a
+                        readback of the other engine: BNE taken without the hint, BEQ.T
+                        not taken, JR, and the predicted BEQ and BNE.T. Each is followed by
+                        QGETP and VLDQ of the same engine
+qpp_flush_rett          A TRAP handler saves Q0 with the readbacks, runs its own block
+                        through Q0 (a gather and a scatter) and restores it, with QSETB,
+                        QSETP or QSETH in the RETT bundle in turn over six TRAPs. The main
+                        program gathers, reads P back and gathers again after each return
+qpp_flush_trap          Eight bundles of TRAP beside VLDQ or VSTQ (one with a QGETB of the
+                        other engine), each followed by QGETP and VLDQ
+qpp_step                A breakpoint before a run of QPP bundles (gather, scatter, a taken
+                        branch, a setup beside TRAP), then 12 single steps with the 32
+                        debug words compared after each
+qpp_debug_write         Six halt requests in a loop of gathers and a scatter, the engines
+                        compared at each, and at the fourth every word of Q1 written
+                        through the debug port with junk in unused bits and words, and a
+                        CLASS 5 access that must read 0. The loop then goes on from the
+                        written state
+qpp_check_odd_base      Odd BASE on VLDQ and VSTQ, and over a lane at 5,000. An access with
+                        no enabled lane on that engine, which advances it
+qpp_check_range         Accesses before any setup (TVAL 0), lanes 0, 3 and 6 at K, 8,191 and
+                        K + 77 with a higher offender beside lane 3, each then passed with
+                        the offenders disabled by the predicate, and a lane above K
+                        disabled by a tail of 7 lanes
+qpp_check_residue       Lane 5 equal to lane 2, the pair disabled, lanes 4 and 7 sharing
+                        residues with lanes 0 and 1 (VSTQ), and K = 12 from index 6, which
+                        repeats a residue in lane 6
+qpp_check_dtcm_end      Windows 1 byte past the DTCM end (VLDQ and VSTQ), one ending on the
+                        last byte (gather, scatter, gather), BASE in the ITCM, BASE at
+                        ``0xFFFF_F000``, and K = 1,008 one element past the end
+qpp_check_mpu_split     MPU on with regions split inside both windows: refused for VLDQ and
+                        VSTQ. A third region over both windows lets them pass. With it
+                        disabled they are refused again, and with the MPU off they pass
+qpp_check_mpu_denied    A window partly outside every enabled region, a read-only region
+                        (VLDQ passes, VSTQ is refused), and a region granting only user
+                        domains while the core is in supervisor mode
+qpp_mpu_reprogram       Four rounds on one engine: a gather, the region shrunk by the core
+                        (refused gather), the region restored read-only or read-write
+                        (refused or passing scatter), and the next gather, which must read
+                        the next elements
+======================  =====================================================================
+
+The random tests are ``qpp_random`` (``random`` with ``qpp_share`` 20 and
+``vextr_v0_share`` 5, seeds 521 and 524, the second with shares 35 and 10),
+``qpp_random_irq`` (``random_irq`` with the same shares, seed 522),
+``qpp_random_mpu`` (``random_mpu`` with the same shares, seed 523), and
+``vextr_v0`` (``random`` with ``vextr_v0_share`` 40, seed 525). Build N runs
+``qpp_random`` (621), ``qpp_random_irq`` (622) and ``vextr_v0`` (625). The
+plusargs ``+qpp_share=N`` and ``+vextr_share=N`` override the shares. Each
+compares the debug words of the engines after the state compare.
+
+The covergroups below are sampled from the model's commit records like those
+of section 4. The step bin is sampled by ``qpp_step`` for each stepped bundle
+that holds a QPP syllable.
+
+================  ===================================================================
+Covergroup        Bins
+================  ===================================================================
+qpp_cg            For each committed VLDQ or VSTQ: E 0 or not, ``H`` equal in every lane
+                  or not, an enabled lane or none
+qpp_fault_cg      The check that refused an access: odd BASE, lane at K or above,
+                  repeated residue, window outside the DTCM, MPU window
+qpp_flush_cg      A bundle holding a QPP syllable that flushes: mispredicted branch
+                  (a taken branch without the hint, a hinted one not taken, JR or
+                  CALLR), TRAP, RETT, synchronizing write (LOOP or MPU page,
+                  TRAP_STATUS, TRAP_TVEC, TRAP_DOMAIN), single step, the first body
+                  bundle after an element-mode LOOPR whose first trip is masked, an
+                  interrupt entry in its place, and a fault
+vextr_v0_cg       A committed VEXTR in V0
+================  ===================================================================
+
 4 Cover points
 ==============
 
@@ -1735,6 +1928,12 @@ Review 17, host ITCM write and the loop buffer          lbuf_tags (M and N), a b
                                                         core waits between two runs
 Review V2, VVACS banks not aligned to 4                 vvacs_steps, vvacs_random (M and N)
 Review V3, VVACS sources at distances 1 to 3            vvacs_hazards, vvacs_irq, vvacs_ls (M and N)
+Review Q1, QPP engine reloaded on a flush               qpp_flush_branch, qpp_flush_rett,
+                                                        qpp_flush_trap, qpp_step, qpp_debug_write
+                                                        (M and N), qpp_random_irq
+Review Q2, VEXTR in V0                                  vextr_v0, qpp_random (M and N)
+Review Q3, E not 0 and lane-varying H                   qpp_flush_branch (K = 1,008), qpp_random
+                                                        (cover points of section 3.11)
 ======================================================  ===========================================
 
 6 Readings of the specification
@@ -1782,6 +1981,13 @@ goes to the specification's owner before it is called a design fault.
 #. A VFFT4 that reads a pair written by the VFFT4 two bundles before must not
    stall, as the latency table of ISA section 10.1 gives, although that
    section is informative. ``vfft4_hazards`` fails on such a stall.
+#. A VEXTR in V0 whose lane is disabled writes nothing, as the ISA states for
+   VEXTR in V1, and still counts as a write of ``rd`` under rule 4.
+#. A QPP setup or readback beside a faulting syllable of the other
+   load-store slot changes nothing, as any syllable of a faulting bundle.
+#. An MPU region holds the window when the granule of BASE is not below the
+   region's base and the granule of ``BASE + 8K - 7`` is not above its limit,
+   the same granule rule as for the bytes of any other access.
 
 7 Status
 ========

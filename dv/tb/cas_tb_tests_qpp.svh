@@ -224,15 +224,18 @@ class cas_qpp_tests extends cas_fft_tests;
   // --------------------------------------------------------------------------
   // Flush cases
   // --------------------------------------------------------------------------
-  // Mispredicted branches beside a gather: not-hinted taken, hinted not
-  // taken, and an indirect jump. Each is followed by a readback and a gather.
+  // Mispredicted branches beside an access: not-hinted taken, hinted not
+  // taken, and an indirect jump, with predicted ones between them. Q1 runs
+  // K = 40 from x = 0, where a reload from the old committed copy gathers
+  // elements 0, 13 and 6 again. Each branch bundle is followed by a readback
+  // and a gather.
   task automatic qpp_flush_branch();
     cas_prog prog = qpp_frame();
     string forms[$] = '{"BNE", "BEQ.T", "JR", "BEQ", "BNE.T"};
     prog.li(10, 32'd1);
     prog.li(11, 32'd2);
     setup(prog, 0, ascending(QPP_WINDOW, 0));
-    setup(prog, 1, stride(QPP_OTHER, 40, 1024));
+    setup(prog, 1, ascending(QPP_OTHER, 0, 40, 3, 10));
     for (int round = 0; round < 3; round++) begin
       foreach (forms[index]) begin
         string label = $sformatf("target_%0d_%0d", round, index);
@@ -264,7 +267,7 @@ class cas_qpp_tests extends cas_fft_tests;
     readback(prog, 0);
     readback(prog, 1);
     load_block(QPP_WINDOW, QPP_K, 16'h1000);
-    load_block(QPP_OTHER, 1024, 16'h2000);
+    load_block(QPP_OTHER, 40, 16'h2000);
     run_qpp(prog, "qpp_flush_branch");
   endtask
 
