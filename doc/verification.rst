@@ -2134,6 +2134,19 @@ With the earlier watch, which judged the arbiter counter, C passed
 The following limits of the bench are known:
 
 * No test holds a VFFT4 behind a DTCM refusal.
+* QPP work enters only the random tests of section 3.11, because the
+  generator leaves it out while ``qpp_share`` is 0. In those tests no branch
+  skips a QPP syllable and no access sits in a loop whose trips the generator
+  does not know, because the generator must know the state of each engine.
+* No QPP access runs in user mode or in a domain other than 0, no test holds
+  one behind a DTCM refusal or under DMA or host load, and no random test
+  halts the core through the debug port.
+* The tail-mask refetch bin of ``qpp_flush_cg`` is sampled on the bundle that
+  the refetch rule names, not on an observed refetch, because the bench does
+  not see the mask that fetch gave the bundle.
+* The model, the generator's copy of the engines and the start values typed
+  into the self-test are all written from the ISA text, so a misreading
+  common to them is not caught.
 * The model and the DFT form of the self-test and the testbench are all
   written from the ISA text, so a misreading common to them is not caught.
 * The top-level VFFT4 tests do not measure the bank conflicts of a kernel
