@@ -1085,7 +1085,8 @@ class cas_gen;
     end
     if (skip >= 0) prog.one(cas_enc::u("MOVI", R_SKIP, 4 * syllables.size() + skip));
     foreach (syllables[index]) begin
-      if (index == forced_index && ref_label != "") prog.add_ref(syllables[index], ref_label, FIX_B);
+      if (index == forced_index && ref_label != "")
+        prog.add_ref(syllables[index], ref_label, FIX_B);
       else prog.add(syllables[index]);
     end
     prog.stop();
@@ -1137,16 +1138,17 @@ class cas_gen;
         default: words.push_back(cas_enc::qseth(engine, step_reg));
       endcase
       if (sync && position == 0) words.push_back(cas_enc::m_imm("SW", 31, R_ADDR, 0));
-      else if (chance(25)) words.push_back(qpp_readback(1 - engine));
+      else if (chance(25)) words.push_back(qpp_readback(1 - engine, vreserved));
       qpp_bundle(words, sreserved, vreserved);
     end
     qpp_engine[engine] = state;
   endfunction
 
-  // Vector destinations avoid the register an access of the bundle writes
-  function logic [31:0] qpp_readback(int engine, int avoid = -1);
+  // Vector destinations avoid the registers in reserved, which hold start
+  // values not yet taken or the destination of an access in the bundle
+  function logic [31:0] qpp_readback(int engine, logic [31:0] reserved = '0);
     int vt = range(0, 31);
-    if (vt == avoid) vt = (vt + 1) % 32;
+    while (reserved[vt]) vt = (vt + 1) % 32;
     case (range(0, 2))
       0: return cas_enc::qgetb(2 * range(5, 12), engine);
       1: return cas_enc::qgetp(vt, engine);
@@ -1178,7 +1180,7 @@ class cas_gen;
     qpp_faults[cause] = qpp_faults.exists(cause) ? qpp_faults[cause] + 1 : 1;
     words.push_back(store ? cas_enc::vstq(data_reg, engine, pred) :
                     cas_enc::vldq(data_reg, engine, pred));
-    if (chance(30)) words.push_back(qpp_readback(1 - engine, data_reg));
+    if (chance(30)) words.push_back(qpp_readback(1 - engine, 32'd1 << data_reg));
     if (cause != 0) begin
       planned_traps++;
       qpp_bundle(words, '0, '0, 0, '0, "", 0);

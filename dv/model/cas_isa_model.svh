@@ -1537,7 +1537,8 @@ class cas_isa_model;
   function void qpp_advance(int engine);
     logic [12:0] k = qpp_k[engine];
     for (int lane_index = 0; lane_index < 8; lane_index++) begin
-      logic [13:0] index_sum = {1'b0, qpp_p[engine][lane_index]} + {1'b0, qpp_h[engine][lane_index]};
+      logic [13:0] index_sum = {1'b0, qpp_p[engine][lane_index]} +
+          {1'b0, qpp_h[engine][lane_index]};
       logic [13:0] step_sum = {1'b0, qpp_h[engine][lane_index]} + {1'b0, qpp_e[engine]};
       qpp_p[engine][lane_index] = 13'((index_sum >= {1'b0, k}) ? index_sum - {1'b0, k} : index_sum);
       qpp_h[engine][lane_index] = 13'((step_sum >= {1'b0, k}) ? step_sum - {1'b0, k} : step_sum);

@@ -1209,7 +1209,8 @@ module tb_model_selftest;
     load_one(cas_enc::vldq(4, 0));
     qpp_state(QPP_BASE);
     model.qpp_k[0] = 13'd12;
-    for (int lane_index = 0; lane_index < 8; lane_index++) model.qpp_p[0][lane_index] = 13'(lane_index);
+    for (int lane_index = 0; lane_index < 8; lane_index++)
+    model.qpp_p[0][lane_index] = 13'(lane_index);
     model.qpp_p[0][7] = 13'd8;
     qpp_case("K of 12", cas_enc::vldq(4, 0), 11, QPP_BASE + 32'd64);
 
@@ -1299,7 +1300,11 @@ module tb_model_selftest;
         '{cas_enc::vldq(1, 0), cas_enc::qgetp(2, 1)},
         '{cas_enc::qsetb(1, 1, 2), cas_enc::vstq(3, 0)},
         '{cas_enc::qgetb(10, 0), cas_enc::qgetb(12, 1)},
-        '{cas_enc::vldq(1, 1, 0), cas_enc::v0("VEXTR", 10, 1, 0, 7), cas_enc::v1("VEXTR", 11, 1, 0, 0)}
+        '{
+            cas_enc::vldq(1, 1, 0),
+            cas_enc::v0("VEXTR", 10, 1, 0, 7),
+            cas_enc::v1("VEXTR", 11, 1, 0, 0)
+        }
     };
     foreach (illegal_bundles[case_index]) begin
       for (int build_m = 0; build_m < 2; build_m++) begin
@@ -1379,10 +1384,11 @@ module tb_model_selftest;
     model.qpp_debug_write(1, 32'hFFFF_FFFF);
     expect_value("debug write E and K of Q0, reserved bits", model.qpp_debug_read(1),
                  32'h1FFF_1FFF);
-    expect_value("debug write leaves Q1", model.qpp_debug_read(17), {3'd0, 13'd672, 3'd0, 13'd1008});
+    expect_value("debug write leaves Q1", model.qpp_debug_read(17),
+                 {3'd0, 13'd672, 3'd0, 13'd1008});
     model.core_reset();
-    expect_value("core reset clears the engines", {model.qpp_debug_read(17), model.qpp_debug_read(4)},
-                 64'd0);
+    expect_value("core reset clears the engines",
+                 {model.qpp_debug_read(17), model.qpp_debug_read(4)}, 64'd0);
   endtask
 
   // --------------------------------------------------------------------------
@@ -1506,7 +1512,8 @@ module tb_model_selftest;
       prog               = gen.program_random(80);
       model              = new(build_m);
       model.load_program(prog);
-      for (logic [31:0] addr = 0; addr < model.dtcm_size; addr += 4) model.set_dtcm_word(addr, addr);
+      for (logic [31:0] addr = 0; addr < model.dtcm_size; addr += 4)
+      model.set_dtcm_word(addr, addr);
       gen.init_dtcm(model);
       while (model.pc != prog.addr_of("end") && !model.stopped && model.bundles < 8000) begin
         rec = model.step();
@@ -1529,8 +1536,9 @@ module tb_model_selftest;
         if (model.warnings.size() != 0) $display("  %s", model.warnings[0]);
       end
     end
-    $display("random QPP programs: %0d accesses committed, %0d with no lane, %0d at E not 0, %0d with lane-varying H, %0d VEXTR in V0, %0d traps of %0d planned",
-             accesses, no_lane, e_nonzero, h_varies, vextr, traps, planned);
+    $display({"random QPP programs: %0d accesses committed, %0d with no lane, %0d at E not 0, ",
+              "%0d with lane-varying H, %0d VEXTR in V0, %0d traps of %0d planned"}, accesses,
+             no_lane, e_nonzero, h_varies, vextr, traps, planned);
     expect_value("random QPP programs, traps as planned", traps, planned);
     for (int check = 1; check <= 5; check++) begin
       checks++;
