@@ -633,16 +633,23 @@ class cas_qpp_tests extends cas_fft_tests;
     prog.one(cas_enc::m_imm("SW", 19, R_ADDR, 0));
   endfunction
 
-  // Region 0 the ITCM, regions 1 and 2 the DTCM below and above the split
+  // Region 0 the ITCM, regions 1 and 2 the DTCM below and above the split.
+  // User domains may read and write the DTCM, which the host needs for the
+  // final compare, and mpu_off turns the MPU off before it.
   function void mpu_setup(cas_prog prog, logic [31:0] split, bit enable_upper);
     logic [31:0] top = env.model.dtcm_size;
     region(prog, 0, cas_pkg::ITCM_BASE, cas_pkg::ITCM_BASE + cas_pkg::ITCM_SIZE - 32'd64, 1,
            3'b101, 24'o0);
-    region(prog, 1, 32'h0, split - 32'd64, 1, 3'b011, 24'o0);
-    region(prog, 2, split, top - 32'd64, enable_upper, 3'b011, 24'o0);
+    region(prog, 1, 32'h0, split - 32'd64, 1, 3'b011, 24'o33333333);
+    region(prog, 2, split, top - 32'd64, enable_upper, 3'b011, 24'o33333333);
     prog.li(R_ADDR, env.MPU);
     prog.one(cas_enc::u("MOVI", R_SCRATCH, 1));
     prog.one(cas_enc::m_imm("SW", R_SCRATCH, R_ADDR, 0));
+  endfunction
+
+  function void mpu_off(cas_prog prog);
+    prog.li(R_ADDR, env.MPU);
+    prog.one(cas_enc::m_imm("SW", 0, R_ADDR, 0));
   endfunction
 
   // A window over two granting regions is refused, one region holding it is
@@ -667,8 +674,7 @@ class cas_qpp_tests extends cas_fft_tests;
     // Region 3 off, then the MPU off
     region(prog, 3, QPP_WINDOW - 32'h40, QPP_WINDOW + 32'h2000, 0, 3'b011, 24'o0);
     faulting(prog, '{cas_enc::vldq(7, 1)});
-    prog.li(R_ADDR, env.MPU);
-    prog.one(cas_enc::m_imm("SW", 0, R_ADDR, 0));
+    mpu_off(prog);
     prog.one(cas_enc::vldq(8, 1));
     prog.one(cas_enc::vstq(8, 0));
     prog.one(cas_enc::qgetp(9, 1));
@@ -700,6 +706,7 @@ class cas_qpp_tests extends cas_fft_tests;
     region(prog, 4, QPP_WINDOW, QPP_WINDOW + 32'h1FC0, 1, 3'b000, 24'o77777777);
     faulting(prog, '{cas_enc::vldq(5, 0), cas_enc::qgeth(6, 1)});
     prog.one(cas_enc::qgeth(7, 0));
+    mpu_off(prog);
     load_block(QPP_WINDOW, QPP_K, 16'h0A00);
     run_qpp(prog, "qpp_check_mpu_denied");
     expect_faults("qpp_check_mpu_denied", '{5, 6});
@@ -716,15 +723,17 @@ class cas_qpp_tests extends cas_fft_tests;
     mpu_setup(prog, QPP_WINDOW, 1);
     for (int round = 0; round < 4; round++) begin
       prog.one(cas_enc::vldq(1 + round, 0));
-      region(prog, 2, QPP_WINDOW, QPP_WINDOW + 32'h1000 + 32'(64 * round), 1, 3'b011, 24'o0);
+      region(prog, 2, QPP_WINDOW, QPP_WINDOW + 32'h1000 + 32'(64 * round), 1, 3'b011,
+             24'o33333333);
       faulting(prog, '{cas_enc::vldq(10, 0)});
       prog.one(cas_enc::qgetp(11, 0));
-      region(prog, 2, QPP_WINDOW, top - 32'd64, 1, round[0] ? 3'b011 : 3'b001, 24'o0);
+      region(prog, 2, QPP_WINDOW, top - 32'd64, 1, round[0] ? 3'b011 : 3'b001, 24'o33333333);
       if (round[0]) prog.one(cas_enc::vstq(1 + round, 0));
       else faulting(prog, '{cas_enc::vstq(1 + round, 0)});
       prog.one(cas_enc::vldq(5 + round, 0));
     end
     readback(prog, 0);
+    mpu_off(prog);
     load_block(QPP_WINDOW, QPP_K, 16'h0B00);
     run_qpp(prog, "qpp_mpu_reprogram");
     expect_faults("qpp_mpu_reprogram", '{5, 6});
