@@ -1858,6 +1858,40 @@ qpp_flush_cg      A bundle holding a QPP syllable that flushes: mispredicted bra
 vextr_v0_cg       A committed VEXTR in V0
 ================  ===================================================================
 
+To show that the self-test compares what it claims, four deliberate test bugs
+were put into copies of the model, one a copy, and ``model_selftest`` was run
+on each. The product model is not changed. The outcomes are listed below.
+
+===============================================  ============================================
+Deliberate test bug in a copy of the model       Self-test checks that failed
+===============================================  ============================================
+``H`` advanced before ``P``, ``P`` with the new  18, from the second gather of the K = 1,008
+``H``                                            sequence on
+E dropped from the update of ``H``               8, from the third gather and QGETH
+A faulting access advances its engine            16, the engine compare of every fault case
+Residues not checked                             7, the repeated residue cases and K = 12
+===============================================  ============================================
+
+Two deliberate test bugs were also put into copies of the model and run with
+the top-level tests against the unchanged QPP design of build M
+(``dv/run_tests.py --root`` on the copy). With ``H`` advanced before ``P``,
+``qpp_flush_branch``, ``qpp_flush_rett``, ``qpp_flush_trap`` and
+``qpp_random`` (seed 521) failed on a readback or gather value. With a
+faulting access advancing its engine, all seven check tests failed, six on the
+readback after the first fault and ``qpp_check_range`` on a scatter that the
+design refused.
+
+All 32 tests of this section, ``model_selftest``, ``top_illegal`` and
+``top_n_illegal`` pass against the QPP design of both builds
+(``dv/run_tests.py --only``). In the first run ``qpp_check_mpu_denied`` and
+``qpp_mpu_reprogram`` failed in both builds because the MPU was left on with
+regions that deny the host, so the final DTCM compare read errors. The tests
+now grant the user domains and turn the MPU off at the end, and all five MPU
+tests pass. The coverage files of the last run of the 32 tests hit all 20 bins of
+``qpp_cg``, ``qpp_fault_cg``, ``qpp_flush_cg`` and ``vextr_v0_cg``, counted by
+a merge of those files. ``make coverage`` was not run, and no mutant rows were
+drawn for the QPP engines.
+
 4 Cover points
 ==============
 
