@@ -62,6 +62,7 @@ $(LINT_TARGETS): lint-%:
 # same tree, or runs the tests first when it did not. make test-times records
 # the run times of the last run, which order the jobs.
 TEST_CHECKS = --check turbo_model "$(PYTHON) dv/turbo/model/check_model.py" \
+  --check turbo_decode_model "$(PYTHON) dv/turbo/model/check_decode.py" \
   --check viterbi_model "$(PYTHON) dv/viterbi/model/check_model.py" \
   --check fft_model "$(PYTHON) dv/fft/model/check_model.py"
 

@@ -12,8 +12,11 @@ import numpy as np
 # quadratic, so the deinterleaver of each K is listed as its own QPP and
 # checked against the inverse table.
 COEFFICIENTS = {
-    # K      (f1,  f2)   inverse (g1, g2)
-    1024: ((31, 64),  (991, 64)),
+    # K      (f1,  f2)     inverse (g1, g2)
+    40:   ((3, 10),     (27, 10)),
+    1008: ((55, 84),    (55, 420)),
+    1024: ((31, 64),    (991, 64)),
+    6144: ((263, 480),  (2231, 2784)),
 }
 
 
@@ -93,3 +96,49 @@ def gather_addresses(size, f1, f2, base):
         address = circular_step(base, descriptor, address, increment)
         increment = addm(increment, operand)
     return np.array(addresses, dtype=np.int64)
+
+
+# -----------------------------------------------------------------------------
+# Address generator engines
+# -----------------------------------------------------------------------------
+LANES = 8
+ENGINE_BITS = 13
+
+
+def residues_distinct(size, f1, f2):
+    """True when every eight consecutive indices of the QPP, taken cyclically,
+    fall on eight different residues mod 8."""
+    table = permutation(size, f1, f2)
+    start = np.arange(size)[:, None]
+    window = table[(start + np.arange(LANES)[None, :]) % size] % LANES
+    return bool(np.all(np.sort(window, axis=1) == np.arange(LANES)[None, :]))
+
+
+def engine_step(size, step, lanes, increments):
+    """One advance of an engine after an access, P first with the old H."""
+    lanes = np.asarray(lanes, dtype=np.int64)
+    increments = np.asarray(increments, dtype=np.int64)
+    total = lanes + increments
+    lanes = np.where(total >= size, total - size, total) % (1 << ENGINE_BITS)
+    total = increments + step
+    increments = np.where(total >= size, total - size, total) % (1 << ENGINE_BITS)
+    return lanes, increments
+
+
+def qpp_start(size, f1, f2, first, descending=False):
+    """Lane indices, lane increments and step of an engine whose next access
+    covers steps first to first + 7 and then moves eight steps up or down."""
+    index = first + np.arange(LANES, dtype=np.int64)
+    lanes = (f1 * index + f2 * index * index) % size
+    if descending:
+        increments = (-8 * f1 - 16 * f2 * index + 64 * f2) % size
+    else:
+        increments = (8 * f1 + 16 * f2 * index + 64 * f2) % size
+    return lanes, increments, (128 * f2) % size
+
+
+def stride_start(size, first, descending=False):
+    """The same for the natural order, eight elements a access."""
+    lanes = (first + np.arange(LANES, dtype=np.int64)) % size
+    increments = np.full(LANES, size - 8 if descending else 8, dtype=np.int64)
+    return lanes, increments, 0
