@@ -1401,3 +1401,294 @@ The inverse kernel passes an error of its input on with a gain of at most
 128 / 256, so the inverse of the forward output differs from the input divided
 by 512 by at most 7.07 / 2 + 7.07 = 10.61 LSB. The kernel tests require
 at most 7.1 LSB for every output and 10.7 LSB for the round trip.
+
+10.5 Turbo decode kernel
+------------------------
+
+The decode kernel runs a whole turbo decode of a block of *K* bits in eight
+half-iterations. Even half-iterations run constituent decoder 1 in natural
+order, and odd ones run decoder 2 in interleaved order. Both use one pass
+body of 17 bundles, which advances the forward recursion of one window and
+the backward recursion and extrinsic of the window before by eight steps
+each. The a-priori values are gathered with VLDQ in the forward recursion and
+the extrinsic values are scattered with VSTQ in the backward recursion, on
+engine Q0 and engine Q1. Decoder 1 uses plain stride-8 engine sequences and
+decoder 2 uses the QPP interleaver ``pi(i) = (f1 i + f2 i^2) mod K``. The
+decode runs in build M only, because build N takes VACSF, VACSB and VEXT as
+illegal and its DTCM cannot hold the layout.
+
+Each half-iteration computes the recursions of section 6.5 over the block
+with the following arithmetic, which the NumPy model of the kernel follows
+exactly.
+
+* The branch-metric operand of step *i* is ``ADDPK`` of the step's
+  ``{Lp, Ls}`` word and its a-priori value, ``{Lp, sat16(Ls + La)}``.
+* The forward recursion starts at step 0 from the metrics of state 0 (0 for
+  state 0 and -16,384 for the others) and runs over the whole block with
+  VACSF.
+* The block is cut into windows of *W* steps. *W* is 32 where 32 divides *K*,
+  otherwise the largest of 24, 16 and 8 that divides *K*. The backward
+  recursion of window *w* runs from step ``(w + 1) W - 1`` down to
+  ``w W`` with VACSB, and VEXT gives the extrinsic value of each step from
+  the forward metrics entering the step and the backward metrics after it.
+* The backward recursion of the last window starts from the tail metrics:
+  three VACSB over the decoder's tail steps, with ``{Lp, Ls}`` operands, from
+  the metrics of state 0. Every other window starts from the backward
+  metrics that the previous half-iteration of the same decoder reached at the
+  window's last step plus one, and from all-zero metrics in the first.
+* After half-iteration 7, bit *k* is 1 when
+  ``sat16(Ls[k] + e1[k]) + e2[k] > 0``, the sum taken exactly, where ``e1``
+  and ``e2`` are the last extrinsic values of decoder 1 and decoder 2 at
+  element *k*.
+
+With eight half-iterations the kernel decodes a noiseless block at the full
+scale of 8-bit channel values (+-127) correctly at every block size of the
+project's interleaver table.
+
+10.5.1 Memory layout
+~~~~~~~~~~~~~~~~~~~~
+
+Element *e* of the block owns the 8-byte slot at ``SLOTS + 8e``, in the bank
+``(e + SLOTS[5:3]) mod 8``. Both half-iterations gather and scatter halfwords
+of the slots. The slot is listed below.
+
+======  =========================================================================
+Offset  Contents
+======  =========================================================================
+0       Extrinsic value of decoder 2 (a-priori value of decoder 1), 0 before the
+        decode
+2       Extrinsic value of decoder 1 (a-priori value of decoder 2), 0 before the
+        decode
+4       Systematic channel value ``Ls[e]``
+6       Zero
+======  =========================================================================
+
+Decoder 1 gathers offset 0 with ``BASE = SLOTS`` and scatters offset 2 with
+``BASE = SLOTS + 2``. Decoder 2 gathers offset 2 and scatters offset 0. Each
+decoder reads its systematic and parity values as one ``{Lp, Ls}`` word a
+step (``Ls`` in bits 15:0) from its own input array in its own step order:
+``{Lp1[i], Ls[i]}`` for decoder 1 and ``{Lp2[i], Ls[pi(i)]}`` for decoder 2.
+An array holds ``K + W + 8`` words, the last ``W + 8`` of them zero, because
+the last phase reads one window and one pass beyond the block.
+
+The DTCM layout is listed below with the sizes at *K* = 6,144 (*W* = 32,
+*n* = 192 windows). The layout ends at ``0x1F100``, so the decode of the
+largest block fits the 128 KiB DTCM of build M with 3,840 bytes to spare.
+
+============  ==========  ==================================================================
+Address       Bytes       Contents
+============  ==========  ==================================================================
+``0x00100``   64          CYCLE before and after half-iteration *h*, at ``0x100 + 8h`` and
+                          ``0x104 + 8h``
+``0x00180``   16          Metrics of state 0, the forward start
+``0x00190``   24          ``{Lp, Ls}`` of the three tail steps of encoder 1, then encoder 2
+``0x00200``   768         Decoded bits, bit *k* in bit ``k mod 8`` of byte ``k / 8``
+``0x00500``   1,536       Record ring, two windows of pass records (section 10.5.2)
+``0x00B00``   6,272       Boundary metrics of decoder 1, ``n + 4`` entries of 32 bytes
+``0x02380``   6,272       Boundary metrics of decoder 2
+``0x03C00``   6,240       Engine rows of decoder 1, ``n + 3`` rows of 32 bytes
+``0x05460``   6,240       Engine rows of decoder 2
+``0x06F00``   24,736      Input array of decoder 1
+``0x0D000``   24,736      Input array of decoder 2
+``0x13100``   49,152      Element slots
+============  ==========  ==================================================================
+
+Entry ``w + 3`` of a boundary array holds the start metrics of window *w*
+(16 bytes, the other 16 unused). Entry ``n + 2`` holds the tail metrics,
+which the kernel computes before the first half-iteration. Entries 0 to 2
+take the metrics of the phases that have no window to start, and entry
+``n + 3`` is read and never used.
+
+10.5.2 Phases and records
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A half-iteration runs ``n + 1`` phases of *P* = *W* / 8 passes. Phase *t*
+runs the forward recursion of window *t* and the backward recursion of window
+``t - 1``, so the backward recursion reads forward metrics one window old.
+Phase 0 has no backward window and phase *n* no forward window, and both run
+the full pass body anyway. The backward recursion of phase 0 works on stale
+records and its scatter writes into the slots of the last window, which phase
+*n* overwrites before any read. The forward recursion of phase *n* reads the
+zero tail of the input array and gathers at valid interleaver indices, and its
+results are not used.
+
+The forward recursion stores, for each pass, a 192-byte record of the eight
+forward metrics that enter its steps and the four ``{Lp, Lsa}`` pairs of
+its steps. The backward recursion of the next phase reads the record back in
+reverse step order. The records of forward pass *p* of window *w* start at
+``RING + 192 (P (w mod 2) + p)``, in a ring of two windows. The offsets in a
+record are listed below, with forward steps *i* = 0 to 7 of the pass.
+
+============================================  ==================================
+Data                                          Offsets by step or pair
+============================================  ==================================
+Forward metrics entering step *i* (16 bytes)  64, 0, 160, 32, 144, 80, 112, 96
+``{Lp, Lsa}`` of steps ``2j`` and ``2j + 1``  24, 16, 128, 176
+(8 bytes)
+============================================  ==================================
+
+The offsets place the two accesses of every bundle of the pass body in
+different banks, and a record is three bank rows long, so every pass meets
+the same banks. The alpha stores, the alpha loads and the pair loads use the
+CIRC mode over the whole ring, whose length is ``2 P * 192`` bytes. The
+forward and the backward pointers then run through the ring without any
+jump, because the backward recursion reads its windows top down in the same
+ring order in which the forward recursion wrote them. SD has no CIRC form,
+so the first pass of each window sets the pair store pointer from the alpha
+store pointer with an ADDI.
+
+10.5.3 Engines
+~~~~~~~~~~~~~~
+
+Engine Q0 walks the forward steps up from step 0 over the whole
+half-iteration and is set once. Engine Q1 walks each backward window down by
+eight steps a pass and is set again at the start of every phase, from a
+table of engine rows. A row is 32 bytes: the eight H values at offset 0 and
+the eight P values at offset 16, one halfword a lane. Row 0 starts Q0. Row
+``1 + t`` starts Q1 for phase *t*, whose backward window is ``t - 1``, or the
+last window for *t* = 0. Row ``n + 2`` is read by the last phase and not
+used.
+
+For an engine whose next access covers steps *x* to ``x + 7``, the start
+values are given below. E is ``128 f2 mod K`` for decoder 2 and 0 for
+decoder 1, and K is the block size. Decoder 1 writes the backward window *w*
+from ``x = w W + W - 8``.
+
+=====================  ===================================  =============================================
+Walk                   P[j]                                 H[j]
+=====================  ===================================  =============================================
+Decoder 1, forward     ``x + j``                            8
+Decoder 1, backward    ``x + j``                            ``K - 8``
+Decoder 2, forward     ``pi(x + j)``                        ``(8 f1 + 16 f2 (x + j) + 64 f2) mod K``
+Decoder 2, backward    ``pi(x + j)``                        ``(-8 f1 - 16 f2 (x + j) + 64 f2) mod K``
+=====================  ===================================  =============================================
+
+For example, at *K* = 1,008 (``f1`` = 55, ``f2`` = 84, E = 672) row 0 holds
+P = (0, 139, 446, 921, 556, 359, 330, 469) and
+H = (776, 104, 440, 776, 104, 440, 776, 104). After the first VLDQ the engine
+holds P = (776, 243, 886, 689, 660, 799, 98, 573), which is ``pi(8)`` to
+``pi(15)``, and H = (440, 776, 104, 440, 776, 104, 440, 776). With *W* = 24
+the row of phase 1 starts the backward walk of window 0 at *x* = 16, with
+P = (208, 11, 990, 121, 428, 903, 538, 341) and
+H = (568, 232, 904, 568, 232, 904, 568, 232).
+
+10.5.4 Pass schedule
+~~~~~~~~~~~~~~~~~~~~
+
+In a pass, forward step ``fi`` is step ``8p + i`` of the forward window and
+backward step ``bi`` is step ``W - 1 - 8p - i`` of the backward window, for
+the pass *p* of the phase. VACSF of ``fi`` issues in bundle ``2i`` and VACSB
+of ``bi`` in bundle ``2i + 1``, so each recursion takes exactly its two-cycle
+latency a step. VEXT of ``bi`` writes lane ``7 - i`` of ``v24``, so the lane
+of every value is its step mod 8, as the scatter needs. The body is listed
+below. An entry marked * belongs to the next pass, and one marked + to the
+pass before. ``VST a fi`` stores the forward metrics entering ``fi`` and
+``VLD a bi`` loads those entering ``bi``. ``LD in`` loads two input words,
+``SD`` stores two ``{Lp, Lsa}`` pairs and ``LD rec`` loads two of them back.
+
+======  ==============  =======================  ==============  ==============  ============
+Bundle  S               Load-store               Load-store      V0              V1
+======  ==============  =======================  ==============  ==============  ============
+0       --              VSTQ ``v24`` +           --              VEXTR ``f2``    VACSF ``f0``
+1       ADDPK ``f1``    --                       --              VEXT ``b0``     VACSB ``b0``
+2       --              VLD a ``b3``             VST a ``f0``    VEXTR ``f3``    VACSF ``f1``
+3       ADDPK ``f2``    LD in ``f4``, ``f5``     VST a ``f1``    VEXT ``b1``     VACSB ``b1``
+4       --              SD ``f0``, ``f1``        VST a ``f2``    VEXTR ``f4``    VACSF ``f2``
+5       ADDPK ``f3``    LD rec ``b4``, ``b5``    VLD a ``b4``    VEXT ``b2``     VACSB ``b2``
+6       --              SD ``f2``, ``f3``        VST a ``f3``    VEXTR ``f5``    VACSF ``f3``
+7       ADDPK ``f4``    LD in ``f6``, ``f7``     VLD a ``b5``    VEXT ``b3``     VACSB ``b3``
+8       --              VLD a ``b6``             VST a ``f4``    VEXTR ``f6``    VACSF ``f4``
+9       ADDPK ``f5``    LD rec ``b6``, ``b7``    VLD a ``b7``    VEXT ``b4``     VACSB ``b4``
+10      --              VLDQ ``v26`` *           --              VEXTR ``f7``    VACSF ``f5``
+11      ADDPK ``f6``    SD ``f4``, ``f5``        VST a ``f5``    VEXT ``b5``     VACSB ``b5``
+12      --              LD in ``f0``, ``f1`` *   VST a ``f6``    --              VACSF ``f6``
+13      ADDPK ``f7``    LD rec ``b0``, ``b1`` *  VLD a ``b0`` *  VEXT ``b6``     VACSB ``b6``
+14      --              SD ``f6``, ``f7``        VST a ``f7``    VEXTR ``f0`` *  VACSF ``f7``
+15      --              LD rec ``b2``, ``b3`` *  VLD a ``b1`` *  VEXT ``b7``     VACSB ``b7``
+16      ADDPK ``f0`` *  LD in ``f2``, ``f3`` *   VLD a ``b2`` *  VEXTR ``f1`` *  --
+======  ==============  =======================  ==============  ==============  ============
+
+The pass issues 16 V1, 16 V0 (8 VEXT and 8 VEXTR, in V0), 8 scalar and 30
+load-store syllables. It takes 17 bundles rather than the 16 that the slot
+counts allow, for two reasons. First, the eight VEXT of a pass merge into one
+register and issue at least two bundles apart, so in 16 bundles they take
+every other bundle and leave the eight VEXTR the eight bundles of the other
+parity. A VEXTR must issue at least four bundles after the VLDQ whose lanes
+it reads and no later than the next VLDQ, and VEXTR of ``fi`` must feed
+ADDPK and VACSF of ``fi`` within three bundles. That leaves 13 consecutive
+bundles, which hold at most seven of one parity. Second, the halfword writes
+of VSTQ hold every bank for a second cycle (Cascais-DSP Interface
+Specification, section 8), so the bundle after the scatter carries no DTCM
+access. The 28 other accesses then need the 14 bundles that are neither the
+scatter, the bundle after it, nor the gather.
+
+The first pass of each phase differs from the body as follows:
+
+* VACSB and VEXT of ``b0`` start from the boundary metrics in ``v25``, and
+  ``b0`` and ``b1`` take ``{Lp, Lsa}`` and forward metrics from the registers
+  of ``f7`` and ``f6`` of the pass before (``r23``, ``r22``, ``v6``, ``v5``),
+  because that pass stores them only in bundles 11 to 14. The loads of their
+  records still issue and are not used.
+* Bundle 0 sets the pair store pointer (ADDI), after the scatter of the pass
+  before has issued.
+* Bundle 10 holds QSETH of Q1 beside the VLDQ on Q0.
+* Bundle 14 stores ``v15``, the final backward metrics of the phase before,
+  to its boundary entry, in place of ``VST a f7``.
+* Three bundles follow bundle 16: QSETP of Q1 with ``VST a f7``, the loads of
+  the next phase's H and P rows, and the load of the next phase's boundary
+  metrics with the LOOPI of the remaining passes.
+
+Q1 is therefore set from rows loaded one phase earlier. The registers of the
+kernel are listed below.
+
+====================================  =================================================================
+Register                              Use
+====================================  =================================================================
+``r0``, ``r1``                        Alpha store pointer and ring descriptor (CIRC)
+``r2``, ``r3``                        Alpha load pointer and ring descriptor (CIRC)
+``r4``, ``r5``                        Pair load pointer and ring descriptor (CIRC)
+``r6``, ``r7``                        Pair store pointer, boundary pointer
+``r8``, ``r21``                       Pointers to the H rows and the P rows
+``r9``                                Input pointer
+``r10`` to ``r15``, ``r22``, ``r23``  ``{Lp, Ls}``, then ``{Lp, Lsa}``, of ``f0`` to ``f7``
+``r16``, ``r17``                      A-priori values from VEXTR, for even and odd steps
+``r24`` to ``r31``                    ``{Lp, Lsa}`` of ``b0`` to ``b7``, the pair ``b2j``, ``b2j+1`` in
+                                      ``r25 + 2j`` and ``r24 + 2j``
+``v0`` to ``v7``                      Forward metrics after ``f0`` to ``f7``
+``v8`` to ``v15``                     Backward metrics after ``b0`` to ``b7``
+``v16`` to ``v23``                    Forward metrics loaded for ``b0`` to ``b7``
+``v24`` to ``v28``                    Extrinsic values, boundary metrics, gathered a-priori values,
+                                      P row, H row
+====================================  =================================================================
+
+VEXT names its scalar register as ``r16`` to ``r31``, which is why the
+``{Lp, Lsa}`` of ``f6``, ``f7`` and of every backward step sit there.
+
+10.5.5 Cycles
+~~~~~~~~~~~~~
+
+A phase takes ``17 P + 3`` bundles and a half-iteration ``(n + 1)(17 P + 3)``
+bundles plus about 50 cycles of pointer and engine setup, the first pass's
+early loads and the last scatter. With no DTCM wait this gives the cycles a
+bit of each half-iteration listed below, which are the same for both
+decoders. The 2.5 cycles a bit of the requirements is met at every
+size but *K* = 40, where the one phase without a partner window and the setup
+weigh on five windows of eight steps.
+
+========  ====  ===  ========================  ============
+*K*       *W*   *n*  Bundles of the phases     Cycles a bit
+========  ====  ===  ========================  ============
+40        8     5    120                       4.450
+1,008     24    42   2,322                     2.351
+1,024     32    32   2,343                     2.335
+6,144     32    192  13,703                    2.238
+========  ====  ===  ========================  ============
+
+The figures in the table come from the bundle executor of the model, which
+issues the program with the latencies of section 10.1, a cycle for two
+accesses of one bundle in one bank and a cycle for an access in the bundle
+after a VSTQ (``make test``, check ``turbo_decode_model``). DTCM waits from
+other requesters add to them.
+After the last half-iteration the kernel forms the decoded bits eight
+elements at a time from four VLD of slots, seven VDILV, VNEG, VADDS, VCMPLT,
+PGET and SB.

@@ -23,7 +23,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
 import case_check  # noqa: E402
 
 SEED = 1008
-EXECUTOR_SIZES = (40, 1008, 1024)
+EXECUTOR_SIZES = (40, 1008, 1024, 6144)
 TARGET_CYCLES_PER_BIT = 2.5
 
 
