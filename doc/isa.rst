@@ -1772,26 +1772,22 @@ the eight P values at offset 16, one halfword a lane. Row 0 starts Q0. Row
 last window for *t* = 0. Row ``n + 2`` is read by the last phase and not
 used.
 
-For an engine whose next access covers steps *x* to ``x + 7``, the start
-values are given below. E is ``128 f2 mod K`` for decoder 2 and 0 for
-decoder 1, and K is the block size. Decoder 1 writes the backward window *w*
-from ``x = w W + W - 8``.
+Each walk uses a sequence of section 5.5.4, as listed below. The descending
+stride walk of decoder 1, which section 5.5.4 does not list, has
+``P[j] = x + j``, ``H[j] = K - 8`` and E = 0. A backward window *w* is
+walked from ``x = w W + W - 8``.
 
-=====================  ===================================  =============================================
-Walk                   P[j]                                 H[j]
-=====================  ===================================  =============================================
-Decoder 1, forward     ``x + j``                            8
-Decoder 1, backward    ``x + j``                            ``K - 8``
-Decoder 2, forward     ``pi(x + j)``                        ``(8 f1 + 16 f2 (x + j) + 64 f2) mod K``
-Decoder 2, backward    ``pi(x + j)``                        ``(-8 f1 - 16 f2 (x + j) + 64 f2) mod K``
-=====================  ===================================  =============================================
+==================  ======  =========================  =========
+Walk                Engine  Sequence                   Start *x*
+==================  ======  =========================  =========
+Decoder 1 gather    Q0      Stride 8                   0
+Decoder 1 scatter   Q1      Stride 8, descending       per row
+Decoder 2 gather    Q0      Ascending                  0
+Decoder 2 scatter   Q1      Descending                 per row
+==================  ======  =========================  =========
 
-For example, at *K* = 1,008 (``f1`` = 55, ``f2`` = 84, E = 672) row 0 holds
-P = (0, 139, 446, 921, 556, 359, 330, 469) and
-H = (776, 104, 440, 776, 104, 440, 776, 104). After the first VLDQ the engine
-holds P = (776, 243, 886, 689, 660, 799, 98, 573), which is ``pi(8)`` to
-``pi(15)``, and H = (440, 776, 104, 440, 776, 104, 440, 776). With *W* = 24
-the row of phase 1 starts the backward walk of window 0 at *x* = 16, with
+For example, at *K* = 1,008 (*W* = 24) the row of phase 1 starts the
+descending walk of window 0 at *x* = 16, with
 P = (208, 11, 990, 121, 428, 903, 538, 341) and
 H = (568, 232, 904, 568, 232, 904, 568, 232).
 
