@@ -13,4 +13,5 @@ dv/tb/cas_tb_dut.sv
 dv/tb/kernels/cas_kernel_pkg.sv
 dv/tb/kernels/cas_viterbi_pkg.sv
 dv/tb/kernels/cas_fft_pkg.sv
+dv/tb/kernels/cas_turbo_decode_pkg.sv
 dv/tb/kernels/tb_kernels.sv

@@ -62,6 +62,10 @@ module tb_kernel_model;
 `include "cas_fft_model.svh"
   end
 
+  if (1) begin : decode
+`include "cas_turbo_decode_model.svh"
+  end
+
   // --------------------------------------------------------------------------
   // Test
   // --------------------------------------------------------------------------
@@ -75,6 +79,7 @@ module tb_kernel_model;
     case (kernel)
       "viterbi": viterbi.run(title);
       "fft":     fft.run(title);
+      "turbo_decode": decode.run(title);
       default: begin
         title = $sformatf("kernel '%s'", kernel);
         fail($sformatf("no %s on the ISA model", title));

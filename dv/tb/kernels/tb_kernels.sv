@@ -59,6 +59,10 @@ module tb_kernels;
   if (1) begin : turbo
 `include "cas_turbo_kernel.svh"
   end
+
+  if (1) begin : decode
+`include "cas_turbo_decode_kernel.svh"
+  end
 `endif
 
   if (1) begin : viterbi
@@ -92,7 +96,8 @@ module tb_kernels;
 
     case (kernel)
 `ifndef CAS_TB_BUILD_N
-      "turbo":   turbo.run(seed, title);
+      "turbo":        turbo.run(seed, title);
+      "turbo_decode": decode.run(seed, title);
 `endif
       "viterbi": viterbi.run(seed, title);
       "fft":     fft.run(seed, title);

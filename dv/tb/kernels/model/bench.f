@@ -7,4 +7,5 @@ dv/model/cas_isa_pkg.sv
 dv/tb/kernels/cas_kernel_pkg.sv
 dv/tb/kernels/cas_viterbi_pkg.sv
 dv/tb/kernels/cas_fft_pkg.sv
+dv/tb/kernels/cas_turbo_decode_pkg.sv
 dv/tb/kernels/tb_kernel_model.sv
