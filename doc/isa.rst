@@ -1695,26 +1695,35 @@ An array holds ``K + W + 8`` words, the last ``W + 8`` of them zero, because
 the last phase reads one window and one pass beyond the block.
 
 The DTCM layout is listed below with the sizes at *K* = 6,144 (*W* = 32,
-*n* = 192 windows). The layout ends at ``0x1F100``, so the decode of the
-largest block fits the 128 KiB DTCM of build M with 3,840 bytes to spare.
+*n* = 192 windows). The layout ends at ``0x1F200``, so the decode of the
+largest block fits the 128 KiB DTCM of build M with 3,584 bytes to spare.
 
 ============  ==========  ==================================================================
 Address       Bytes       Contents
 ============  ==========  ==================================================================
 ``0x00100``   64          CYCLE before and after half-iteration *h*, at ``0x100 + 8h`` and
                           ``0x104 + 8h``
-``0x00180``   16          Metrics of state 0, the forward start
-``0x00190``   24          ``{Lp, Ls}`` of the three tail steps of encoder 1, then encoder 2
+``0x00140``   128         Parameter blocks of decoder 1 and decoder 2, 16 words each
+``0x001C0``   16          Metrics of state 0, the forward start
+``0x001D0``   24          ``{Lp, Ls}`` of the three tail steps of encoder 1, then encoder 2
 ``0x00200``   768         Decoded bits, bit *k* in bit ``k mod 8`` of byte ``k / 8``
 ``0x00500``   1,536       Record ring, two windows of pass records (section 10.5.2)
-``0x00B00``   6,272       Boundary metrics of decoder 1, ``n + 4`` entries of 32 bytes
-``0x02380``   6,272       Boundary metrics of decoder 2
-``0x03C00``   6,240       Engine rows of decoder 1, ``n + 3`` rows of 32 bytes
-``0x05460``   6,240       Engine rows of decoder 2
-``0x06F00``   24,736      Input array of decoder 1
-``0x0D000``   24,736      Input array of decoder 2
-``0x13100``   49,152      Element slots
+``0x00B20``   6,272       Boundary metrics of decoder 1, ``n + 4`` entries of 32 bytes
+``0x023A0``   6,272       Boundary metrics of decoder 2
+``0x03C50``   6,240       Engine rows of decoder 1, ``n + 3`` rows of 32 bytes
+``0x054D0``   6,240       Engine rows of decoder 2
+``0x07000``   24,736      Input array of decoder 1
+``0x0D100``   24,736      Input array of decoder 2
+``0x13200``   49,152      Element slots
 ============  ==========  ==================================================================
+
+A half-iteration starts by loading the sixteen words of its decoder's
+parameter block into ``r0`` to ``r9`` and ``r18`` to ``r23``, in that order.
+They hold the pointers and ring descriptors of the register table below, the
+gather BASE, the QSETB word ``{E, K}``, the scatter BASE, the P row pointer,
+the address of the start metrics and a zero. The bases of the boundary arrays
+and engine tables are chosen so that the window-change accesses of section
+10.5.4 meet no bank conflict.
 
 Entry ``w + 3`` of a boundary array holds the start metrics of window *w*
 (16 bytes, the other 16 unused). Entry ``n + 2`` holds the tail metrics,
@@ -1850,12 +1859,14 @@ The first pass of each phase differs from the body as follows:
   records still issue and are not used.
 * Bundle 0 sets the pair store pointer (ADDI), after the scatter of the pass
   before has issued.
+* Bundle 1 holds QSETP of Q1. A setup makes no DTCM request, so it may sit in
+  the bundle after the scatter.
 * Bundle 10 holds QSETH of Q1 beside the VLDQ on Q0.
 * Bundle 14 stores ``v15``, the final backward metrics of the phase before,
   to its boundary entry, in place of ``VST a f7``.
-* Three bundles follow bundle 16: QSETP of Q1 with ``VST a f7``, the loads of
-  the next phase's H and P rows, and the load of the next phase's boundary
-  metrics with the LOOPI of the remaining passes.
+* Two bundles follow bundle 16. The first holds ``VST a f7`` and the load of
+  the next phase's H row, and the second the loads of its P row and boundary
+  metrics, with the LOOPI of the remaining passes.
 
 Q1 is therefore set from rows loaded one phase earlier. The registers of the
 kernel are listed below.
@@ -1871,6 +1882,7 @@ Register                              Use
 ``r9``                                Input pointer
 ``r10`` to ``r15``, ``r22``, ``r23``  ``{Lp, Ls}``, then ``{Lp, Lsa}``, of ``f0`` to ``f7``
 ``r16``, ``r17``                      A-priori values from VEXTR, for even and odd steps
+``r18`` to ``r20``                    Gather BASE, ``{E, K}`` and scatter BASE, at setup
 ``r24`` to ``r31``                    ``{Lp, Lsa}`` of ``b0`` to ``b7``, the pair ``b2j``, ``b2j+1`` in
                                       ``r25 + 2j`` and ``r24 + 2j``
 ``v0`` to ``v7``                      Forward metrics after ``f0`` to ``f7``
@@ -1880,15 +1892,17 @@ Register                              Use
                                       P row, H row
 ====================================  =================================================================
 
-VEXT names its scalar register as ``r16`` to ``r31``, which is why the
-``{Lp, Lsa}`` of ``f6``, ``f7`` and of every backward step sit there.
+The setup of a half-iteration also uses ``r24`` to ``r27`` for the parameter
+pointers and the CYCLE stamps. VEXT names its scalar register as ``r16`` to
+``r31``, which is why the ``{Lp, Lsa}`` of ``f6``, ``f7`` and of every
+backward step sit there.
 
 10.5.5 Cycles
 ~~~~~~~~~~~~~
 
-A phase takes ``17 P + 3`` bundles and a half-iteration ``(n + 1)(17 P + 3)``
-bundles plus about 50 cycles of pointer and engine setup, the first pass's
-early loads and the last scatter. With no DTCM wait this gives the cycles a
+A phase takes ``17 P + 2`` bundles and a half-iteration ``(n + 1)(17 P + 2)``
+bundles plus about 30 cycles of parameter loads, engine setup, the first
+pass's early loads and the last scatter. With no DTCM wait this gives the cycles a
 bit of each half-iteration listed below, which are the same for both
 decoders. The 2.5 cycles a bit of the requirements is met at every
 size but *K* = 40, where the one phase without a partner window and the setup
@@ -1897,10 +1911,10 @@ weigh on five windows of eight steps.
 ========  ====  ===  ========================  ============
 *K*       *W*   *n*  Bundles of the phases     Cycles a bit
 ========  ====  ===  ========================  ============
-40        8     5    120                       4.450
-1,008     24    42   2,322                     2.351
-1,024     32    32   2,343                     2.335
-6,144     32    192  13,703                    2.238
+40        8     5    114                       3.850
+1,008     24    42   2,279                     2.291
+1,024     32    32   2,310                     2.285
+6,144     32    192  13,510                    2.204
 ========  ====  ===  ========================  ============
 
 The figures in the table come from the bundle executor of the model, which

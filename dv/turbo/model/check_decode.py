@@ -92,18 +92,20 @@ def check_clean_blocks(failures):
 
 
 def check_layout(failures):
+    """The areas of the largest block fit the DTCM and meet neither each other
+    nor the host load area of the tests."""
     program = gen_decode_cases.kernel(decode_kernel.MAX_SIZE)
-    ends = program.memory_end()
-    top = max(ends.values())
+    areas = program.regions() + [("host load", decode_kernel.LOAD_BASE,
+                                  decode_kernel.LOAD_BASE + 512)]
+    top = max(end for _, _, end in areas)
     print(f"layout: K = {decode_kernel.MAX_SIZE} ends at {top:#07x}, "
           f"{decode_kernel.DTCM_BYTES - top} bytes of the DTCM free")
     if top > decode_kernel.DTCM_BYTES:
         failures.append("the decode layout does not fit the DTCM of build M")
-    host = range(decode_kernel.LOAD_BASE, decode_kernel.LOAD_BASE + 512)
-    regions = [(decode_kernel.INPUT_BASE[0], ends["input"]), (decode_kernel.SLOT_BASE, ends["slots"]),
-               (decode_kernel.TABLE_BASE[0], ends["table"])]
-    if any(first < host.stop and host.start < end for first, end in regions):
-        failures.append("the host load area overlaps the decode layout")
+    for position, (name, first, end) in enumerate(areas):
+        for other, other_first, other_end in areas[position + 1:]:
+            if first < other_end and other_first < end:
+                failures.append(f"the {name} area meets the {other} area")
 
 
 # -----------------------------------------------------------------------------

@@ -15,15 +15,16 @@ import turbo_fixed as fixed
 # -----------------------------------------------------------------------------
 MAX_SIZE = 6144
 TIME_BASE = 0x0100      # CYCLE before and after each half-iteration
-START_BASE = 0x0180     # metrics of a trellis end in state 0
-TAIL_BASE = 0x0190      # {Lp, Ls} of the three tail steps, encoder 1 then 2
+PARAM_BASE = (0x0140, 0x0180)      # register values of a half-iteration
+START_BASE = 0x01C0     # metrics of a trellis end in state 0
+TAIL_BASE = 0x01D0      # {Lp, Ls} of the three tail steps, encoder 1 then 2
 BITS_BASE = 0x0200      # decoded bits, bit k in byte k / 8, bit k mod 8
 RING_BASE = 0x0500      # alpha and {Lp, Lsa} records of two windows
-BOUNDARY_BASE = (0x0B00, 0x2380)   # backward start metrics, decoder 1 and 2
-TABLE_BASE = (0x3C00, 0x5460)      # engine start values, decoder 1 and 2
-LOAD_BASE = 0x6D00      # host load chunks under +load
-INPUT_BASE = (0x6F00, 0xD000)      # {Lp, Ls} in the step order of each decoder
-SLOT_BASE = 0x13100     # element slots, 8 bytes each
+BOUNDARY_BASE = (0x0B20, 0x23A0)   # backward start metrics, decoder 1 and 2
+TABLE_BASE = (0x3C50, 0x54D0)      # engine start values, decoder 1 and 2
+LOAD_BASE = 0x6D40      # host load chunks under +load
+INPUT_BASE = (0x7000, 0xD100)      # {Lp, Ls} in the step order of each decoder
+SLOT_BASE = 0x13200     # element slots, 8 bytes each
 DTCM_BYTES = 128 * 1024
 
 # Element slot: extrinsic of decoder 2 (a-priori of decoder 1), extrinsic of
@@ -64,7 +65,6 @@ V_STEPS = 28         # H row of the next window
 
 CSR_CYCLE = 0x001
 PERIOD = 17          # bundles of a pass body
-EXTRA_BUNDLES = 3    # added at the end of the first pass of a window
 
 # -----------------------------------------------------------------------------
 # Syllables
@@ -525,18 +525,19 @@ class DecodeKernel:
 
         # Window change. The scatter of the pass before has issued in bundle
         # 0, so engine Q1 is set for this window's backward pass, from rows
-        # loaded one window ahead.
+        # loaded one window ahead. QSETP makes no DTCM request, so it may sit
+        # in the bundle after the scatter.
         pair_reset = self.pair_reset()
         bundles[pair_reset[0]].append(pair_reset[1])
+        bundles[1].append(Syllable("LS", "QSETP", t=V_LANES, q=1))
         bundles[GATHER_TIME % PERIOD].append(Syllable("LS", "QSETH", t=V_STEPS, q=1))
         store_slot = self.times[("VSTA", 7)] % PERIOD
         bundles[store_slot].append(imm("VST", V_BETA + 7, R_BOUNDARY, 3 * BOUNDARY_STRIDE // 16))
         extra = [
-            [Syllable("LS", "QSETP", t=V_LANES, q=1),
-             circ("VST", V_ALPHA + 6, R_ALPHA_STORE, self.stream_increments()[("VSTA", 7)])],
-            [imm("VLD", V_STEPS, R_TABLE, ROW_BYTES // 16),
-             imm("VLD", V_LANES, R_TABLE_LANES, ROW_BYTES // 16)],
-            [imm("VLD", V_BOUNDARY, R_BOUNDARY, -2 * BOUNDARY_STRIDE // 16)],
+            [circ("VST", V_ALPHA + 6, R_ALPHA_STORE, self.stream_increments()[("VSTA", 7)]),
+             imm("VLD", V_STEPS, R_TABLE, ROW_BYTES // 16)],
+            [imm("VLD", V_LANES, R_TABLE_LANES, ROW_BYTES // 16),
+             imm("VLD", V_BOUNDARY, R_BOUNDARY, -2 * BOUNDARY_STRIDE // 16)],
         ]
         return bundles + extra
 
@@ -551,6 +552,40 @@ class DecodeKernel:
         assert first_alpha[0] >= 1 and first_pair[0] >= 1 and last_pair[0] < PERIOD
         offset = self.layout.pair[first_pair[1]] - self.layout.alpha[first_alpha[1]]
         return 0, Syllable("S", "ADDI", rd=R_PAIR_STORE, rs1=R_ALPHA_STORE, imm=offset)
+
+    # --- parameter block -------------------------------------------------------------
+    def parameters(self, decoder):
+        """(register, value) of the parameter block of a half-iteration, in
+        word order. The stage -1 loads of the first pass read the records of
+        window -1 (the backward recursion of phase 0), in the second ring half."""
+        gather_base, scatter_base = self.engine_bases(decoder)
+        descriptor = self.ring_bytes << 16 | (RING_BASE & 0xFFFF)
+        first_alpha = self.stream_order("VSTA")[0][1]
+        first_load = self.stream_order("VLDA")[0][1]
+        first_pair = self.stream_order("LDB")[0][1]
+        first_input = self.stream_order("LDP")[0][1]
+
+        def in_ring(address):
+            return RING_BASE + (address - RING_BASE) % self.ring_bytes
+
+        return [
+            (R_ALPHA_STORE, RING_BASE + self.record(0, 0) + self.layout.alpha[first_alpha]),
+            (R_ALPHA_STORE + 1, descriptor),
+            (R_ALPHA_LOAD, in_ring(self.stream_address("VLDA", first_load, 0, 0))),
+            (R_ALPHA_LOAD + 1, descriptor),
+            (R_PAIR_LOAD, in_ring(self.stream_address("LDB", first_pair, 0, 0))),
+            (R_PAIR_LOAD + 1, descriptor),
+            (R_PAIR_STORE, 0),
+            (R_BOUNDARY, BOUNDARY_BASE[decoder] + 2 * BOUNDARY_STRIDE),
+            (R_TABLE, TABLE_BASE[decoder]),
+            (R_INPUT, self.stream_address("LDP", first_input, 0, 0, decoder)),
+            (R_SCRATCH, gather_base),
+            (R_SCRATCH + 1, self.step_value(decoder) << 16 | self.size),
+            (R_SCRATCH + 2, scatter_base),
+            (R_TABLE_LANES, TABLE_BASE[decoder] + 16),
+            (R_FORWARD[6], START_BASE),
+            (R_FORWARD[7], 0),
+        ]
 
     # --- engine start values ----------------------------------------------------------
     def engine_rows(self, decoder):
@@ -588,57 +623,36 @@ class DecodeKernel:
     def half_iteration(self, half):
         """Bundles of one half-iteration, with its CYCLE stamps."""
         decoder = half % 2
-        gather_base, scatter_base = self.engine_bases(decoder)
-        descriptor = self.ring_bytes << 16 | (RING_BASE & 0xFFFF)
-        first_alpha = self.stream_order("VSTA")[0][1]
-        first_load = self.stream_order("VLDA")[0][1]
-        first_pair = self.stream_order("LDB")[0][1]
-        first_input = self.stream_order("LDP")[0][1]
         time_address = TIME_BASE + 8 * half
-        bundles = []
-        bundles.append([Syllable("S", "CSRR", rd=R_SCRATCH, csr=CSR_CYCLE)])
-        bundles += li(R_SCRATCH + 1, time_address)
-        bundles.append([imm("SW", R_SCRATCH, R_SCRATCH + 1, 1)])
-
-        # Pointers. The stage -1 loads of the first pass read the records of
-        # window -1 (the phase-0 backward), which lie in the second ring half.
-        values = [
-            (R_ALPHA_STORE, RING_BASE + self.record(0, 0) + self.layout.alpha[first_alpha]),
-            (R_ALPHA_STORE + 1, descriptor),
-            (R_ALPHA_LOAD, self.stream_address("VLDA", first_load, 0, 0)),
-            (R_ALPHA_LOAD + 1, descriptor),
-            (R_PAIR_LOAD, self.stream_address("LDB", first_pair, 0, 0)),
-            (R_PAIR_LOAD + 1, descriptor),
-            (R_BOUNDARY, BOUNDARY_BASE[decoder] + 2 * BOUNDARY_STRIDE),
-            (R_TABLE, TABLE_BASE[decoder]),
-            (R_TABLE_LANES, TABLE_BASE[decoder] + 16),
-            (R_INPUT, self.stream_address("LDP", first_input, 0, 0, decoder)),
-            (R_SCRATCH, gather_base),
-            (R_SCRATCH + 1, self.step_value(decoder) << 16 | self.size),
-            (R_SCRATCH + 2, scatter_base),
-            (R_FORWARD[6], START_BASE),
+        stamp, address = R_BACKWARD + 2, R_BACKWARD + 3
+        low, high = R_BACKWARD, R_BACKWARD + 1
+        bundles = [
+            [Syllable("S", "CSRR", rd=stamp, csr=CSR_CYCLE)],
+            [Syllable("S", "MOVI", rd=address, imm=time_address)],
+            [Syllable("S", "MOVI", rd=low, imm=PARAM_BASE[decoder]),
+             imm("SW", stamp, address, 0)],
+            [Syllable("S", "MOVI", rd=high, imm=PARAM_BASE[decoder] + 8)],
         ]
-        for register, value in values:
-            low = value & 0xFFFFFFFF
-            if register in (R_ALPHA_LOAD, R_PAIR_LOAD):
-                low = RING_BASE + (low - RING_BASE) % self.ring_bytes
-            bundles += li(register, low)
 
-        # Engines: Q0 from row 0, Q1 from row 1, then row 2 waits in the row
-        # registers for the first window change
-        bundles.append([Syllable("LS", "QSETB", rs1=R_SCRATCH, rs2=R_SCRATCH + 1, q=0),
-                        Syllable("LS", "QSETB", rs1=R_SCRATCH + 2, rs2=R_SCRATCH + 1, q=1)])
+        # Registers from the parameter block, two pairs a bundle
+        pairs = [pair for pair, _ in self.parameters(decoder)[::2]]
+        for position in range(0, len(pairs), 2):
+            bundles.append([imm("LD", pairs[position], low, 2),
+                            imm("LD", pairs[position + 1], high, 2)])
+
+        # Engines: Q0 from row 0 and Q1 from row 1, while row 2 waits in the
+        # row registers for the first window change
         rows = ROW_BYTES // 16
-        bundles.append([imm("VLD", V_STEPS, R_TABLE, rows),
-                        imm("VLD", V_LANES, R_TABLE_LANES, rows)])
-        bundles.append([Syllable("LS", "QSETH", t=V_STEPS, q=0)])
-        bundles.append([Syllable("LS", "QSETP", t=V_LANES, q=0)])
-        bundles.append([imm("VLD", V_STEPS, R_TABLE, rows),
-                        imm("VLD", V_LANES, R_TABLE_LANES, rows)])
-        bundles.append([Syllable("LS", "QSETH", t=V_STEPS, q=1)])
-        bundles.append([Syllable("LS", "QSETP", t=V_LANES, q=1)])
-        bundles.append([imm("VLD", V_ALPHA + 7, R_FORWARD[6], 0),
-                        imm("VLD", V_BOUNDARY, R_BOUNDARY, -2 * BOUNDARY_STRIDE // 16)])
+        bundles += [
+            [Syllable("LS", "QSETB", rs1=R_SCRATCH, rs2=R_SCRATCH + 1, q=0),
+             Syllable("LS", "QSETB", rs1=R_SCRATCH + 2, rs2=R_SCRATCH + 1, q=1)],
+            [imm("VLD", V_LOADED + 1, R_TABLE, rows), imm("VLD", V_LOADED + 2, R_TABLE_LANES, rows)],
+            [imm("VLD", V_STEPS, R_TABLE, rows), imm("VLD", V_LANES, R_TABLE_LANES, rows)],
+            [imm("VLD", V_ALPHA + 7, R_FORWARD[6], 0),
+             imm("VLD", V_BOUNDARY, R_BOUNDARY, -2 * BOUNDARY_STRIDE // 16)],
+            [Syllable("LS", "QSETH", t=V_LOADED + 1, q=0), Syllable("LS", "QSETH", t=V_STEPS, q=1)],
+            [Syllable("LS", "QSETP", t=V_LOADED + 2, q=0), Syllable("LS", "QSETP", t=V_LANES, q=1)],
+        ]
 
         # Stage -1 of the first pass, then the loops
         prologue = [bundle for bundle in self.body(False, stages=(-1,)) if bundle]
@@ -655,9 +669,9 @@ class DecodeKernel:
         epilogue = [bundle for bundle in self.body(False, stages=(1,)) if bundle]
         epilogue.append([imm("VST", V_BETA + 7, R_BOUNDARY, 0)])
         bundles += epilogue
-        bundles.append([Syllable("S", "CSRR", rd=R_SCRATCH, csr=CSR_CYCLE)])
-        bundles += li(R_SCRATCH + 1, time_address + 4)
-        bundles.append([imm("SW", R_SCRATCH, R_SCRATCH + 1, 0)])
+        bundles.append([Syllable("S", "CSRR", rd=stamp, csr=CSR_CYCLE)])
+        bundles.append([Syllable("S", "MOVI", rd=address, imm=time_address + 4)])
+        bundles.append([imm("SW", stamp, address, 0)])
         return bundles, loop_start, loop_end, loop_start + len(peeled)
 
     def tail_metrics(self):
@@ -773,6 +787,9 @@ class DecodeKernel:
 
         size = self.size
         clear(TIME_BASE, TIME_BASE + 64)
+        for decoder in (0, 1):
+            for word, (_, value) in enumerate(self.parameters(decoder)):
+                image[PARAM_BASE[decoder] + 4 * word] = value & 0xFFFFFFFF
         put_vector(START_BASE, fixed.start_metrics(1)[0])
         for decoder in (0, 1):
             for step in range(3):
@@ -825,14 +842,26 @@ class DecodeKernel:
             words[BITS_BASE + word] = value
         return words
 
-    def memory_end(self):
-        return {
-            "ring": RING_BASE + self.ring_bytes,
-            "boundary": BOUNDARY_BASE[1] + (self.windows + 4) * BOUNDARY_STRIDE,
-            "table": TABLE_BASE[1] + ROW_BYTES * (self.windows + 3),
-            "input": INPUT_BASE[1] + 4 * (self.size + self.window + PASS_STEPS),
-            "slots": SLOT_BASE + 8 * self.size,
-        }
+    def regions(self):
+        """(name, first, end) of every area of the layout."""
+        windows = self.windows
+        padded = 4 * (self.size + self.window + PASS_STEPS)
+        areas = [("time", TIME_BASE, TIME_BASE + 64),
+                 ("start", START_BASE, START_BASE + 16),
+                 ("tail", TAIL_BASE, TAIL_BASE + 24),
+                 ("bits", BITS_BASE, BITS_BASE + self.size // 8),
+                 ("ring", RING_BASE, RING_BASE + self.ring_bytes),
+                 ("slots", SLOT_BASE, SLOT_BASE + 8 * self.size)]
+        for decoder in (0, 1):
+            areas += [
+                (f"parameters {decoder + 1}", PARAM_BASE[decoder], PARAM_BASE[decoder] + 64),
+                (f"boundary {decoder + 1}", BOUNDARY_BASE[decoder],
+                 BOUNDARY_BASE[decoder] + (windows + 4) * BOUNDARY_STRIDE),
+                (f"table {decoder + 1}", TABLE_BASE[decoder],
+                 TABLE_BASE[decoder] + (windows + 3) * ROW_BYTES),
+                (f"input {decoder + 1}", INPUT_BASE[decoder], INPUT_BASE[decoder] + padded),
+            ]
+        return areas
 
 
 def bundle_addresses(bundles):
