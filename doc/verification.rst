@@ -1688,7 +1688,7 @@ sent bit, on a half-iteration above 2.5 cycles a bit, on a run that does not
 reach the end bundle within 400,000 cycles, on the cycle watchdog of
 2,000,000 cycles, or on the compare of the registers and the whole DTCM with
 the ISA model. With ``+load`` the host load of section 1.4 runs beside each
-block, into chunks at ``0x6D00``, which the kernel layout leaves free.
+block, into chunks at ``0x6D40``, which the kernel layout leaves free.
 
 The cycles of a half-iteration are the difference of the two CYCLE reads that
 the kernel stores around it, so they include the pointer and engine setup and

@@ -12,7 +12,7 @@ package cas_turbo_decode_pkg;
   // --------------------------------------------------------------------------
   localparam logic [31:0] TIME_BASE = 32'h0000_0100;
   localparam logic [31:0] BITS_BASE = 32'h0000_0200;
-  localparam logic [31:0] DECODE_LOAD_BASE = 32'h0000_6D00;
+  localparam logic [31:0] DECODE_LOAD_BASE = 32'h0000_6D40;
   localparam logic [31:0] AREA_END  = 32'h0002_0000;
 
   localparam int    HALF_ITERATIONS       = 8;
