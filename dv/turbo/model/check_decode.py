@@ -6,6 +6,7 @@
 fixed-point decode, the committed decode cases and the decode kernel on the
 bundle executor."""
 
+import re
 import sys
 import time
 from pathlib import Path
@@ -106,6 +107,14 @@ def check_layout(failures):
         for other, other_first, other_end in areas[position + 1:]:
             if first < other_end and other_first < end:
                 failures.append(f"the {name} area meets the {other} area")
+
+    # The testbench repeats three addresses of the layout
+    bench = (gen_decode_cases.REPO / "dv" / "tb" / "kernels" / "cas_turbo_decode_pkg.sv").read_text()
+    for name, value in (("TIME_BASE", decode_kernel.TIME_BASE), ("BITS_BASE", decode_kernel.BITS_BASE),
+                        ("DECODE_LOAD_BASE", decode_kernel.LOAD_BASE)):
+        match = re.search(rf"{name}\s*=\s*32'h([0-9A-Fa-f_]+);", bench)
+        if not match or int(match.group(1).replace("_", ""), 16) != value:
+            failures.append(f"the testbench's {name} differs from the kernel layout")
 
 
 # -----------------------------------------------------------------------------
