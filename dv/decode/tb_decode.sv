@@ -55,6 +55,10 @@ module tb_decode #(
   halt_cause_e                      halt_cause;
   logic         [31:0]              halt_pc;
   dbg_reg_req_t                     dbg_reg;
+  logic                             dbg_qpp_we;
+  logic         [ 4:0]              dbg_qpp_idx;
+  logic         [31:0]              dbg_qpp_wdata;
+  logic         [31:0]              dbg_qpp_rdata;
   logic         [31:0]              dbg_rdata;
   trace_t                           trace;
 
@@ -96,6 +100,10 @@ module tb_decode #(
       .halt_cause   (halt_cause),
       .halt_pc      (halt_pc),
       .dbg_reg      (dbg_reg),
+      .dbg_qpp_we   (dbg_qpp_we),
+      .dbg_qpp_idx  (dbg_qpp_idx),
+      .dbg_qpp_wdata(dbg_qpp_wdata),
+      .dbg_qpp_rdata(dbg_qpp_rdata),
       .dbg_rdata    (dbg_rdata),
       .trace        (trace)
   );
@@ -287,6 +295,8 @@ module tb_decode #(
     logic [7:0]   mask;
     logic [63:0]  sdata;
     logic [127:0] vdata;
+    logic         engine;
+    logic [31:0]  desc;
   } ls_stage_t;
 
   ls_stage_t       ls2 [         2];
@@ -299,6 +309,19 @@ module tb_decode #(
     int              size;
     logic      [5:0] op;
     op = is.op[27:22];
+    // QPP syllables are checked in EX2 against the engines
+    if (is_qpp_op(op)) begin
+      st        = '0;
+      st.valid  = is.valid;
+      st.op     = op;
+      st.rt     = is.op[21:17];
+      st.addr   = is.base;
+      st.desc   = is.desc;
+      st.mask   = is.mask;
+      st.vdata  = is.vdata;
+      st.engine = is.op[QPP_ENGINE_BIT];
+      return st;
+    end
     case (op)
       LS_LW, LS_SW: size = 4;
       LS_LD, LS_SD: size = 8;
@@ -332,16 +355,31 @@ module tb_decode #(
     return st;
   endfunction
 
+  // Engines of the stand-in, updated when a QPP syllable commits. A bundle in EX2 has every
+  // older bundle committed, so the checks read them there.
+  qpp_engine_t qpp_state[2];
+
+  assign dbg_qpp_rdata = qpp_debug_word(qpp_state[dbg_qpp_idx[4]], int'(dbg_qpp_idx[3:0]));
+
   always_comb begin
     for (int l = 0; l < 2; l++) begin
       ls_ex2[l].ptr   = ls2[l].ptr;
       ls_ex2[l].fault = ls2[l].valid && ls2[l].fault;
       ls_ex2[l].cause = ls2[l].cause;
       ls_ex2[l].tval  = ls2[l].addr;
-      ls_wb[l]        = ls4[l];
-      ld_tags[l][0]   = '{valid: ls3[l].valid, vec: ls3[l].vec, pair: ls3[l].pair, rd: ls3[l].rd};
-      ld_tags[l][1]   = '0;
-      ld_tags[l][2]   = '{valid: ls4[l].valid, vec: ls4[l].vec, pair: ls4[l].pair, rd: ls4[l].rd};
+      if (ls2[l].valid && ls2[l].op inside {LS_VLDQ, LS_VSTQ}) begin
+        bit            fault;
+        cause_e        cause;
+        logic   [31:0] tval;
+        qpp_check(qpp_state[ls2[l].engine], ls2[l].mask, ls2[l].op == LS_VSTQ, fault, cause, tval);
+        ls_ex2[l].fault = fault;
+        ls_ex2[l].cause = cause;
+        ls_ex2[l].tval  = tval;
+      end
+      ls_wb[l]      = ls4[l];
+      ld_tags[l][0] = '{valid: ls3[l].valid, vec: ls3[l].vec, pair: ls3[l].pair, rd: ls3[l].rd};
+      ld_tags[l][1] = '0;
+      ld_tags[l][2] = '{valid: ls4[l].valid, vec: ls4[l].vec, pair: ls4[l].pair, rd: ls4[l].rd};
     end
     ls_sync = (ls2[0].valid && ls2[0].op == LS_SW && ls2[0].addr == EPC_ADDR) ||
         (ls2[1].valid && ls2[1].op == LS_SW && ls2[1].addr == EPC_ADDR);
@@ -358,6 +396,15 @@ module tb_decode #(
         ls4[l] <= '0;
       end
       for (int i = 0; i < DMEM_BYTES; i++) dmem[i] <= 8'(i * 7 + 3);
+      for (int q = 0; q < 2; q++) begin
+        qpp_state[q].base <= '0;
+        qpp_state[q].k    <= '0;
+        qpp_state[q].e    <= '0;
+        for (int j = 0; j < QPP_LANES; j++) begin
+          qpp_state[q].p[j] <= '0;
+          qpp_state[q].h[j] <= '0;
+        end
+      end
       epc_write <= 1'b0;
       epc_data  <= '0;
       ls_hold   <= 1'b0;
@@ -371,7 +418,34 @@ module tb_decode #(
       // Loads read before the stores of the same bundle write
       for (int l = 0; l < 2; l++) begin
         ls3[l] <= '0;
-        if (ex2_commit && ls2[l].valid && !ls2[l].op[3]) begin
+        if (ex2_commit && ls2[l].valid && is_qpp_op(ls2[l].op)) begin
+          qpp_engine_t q;
+          logic [127:0] data;
+          q    = qpp_state[ls2[l].engine];
+          data = ls2[l].vdata;
+          for (int j = 0; j < QPP_LANES; j++) begin
+            if (ls2[l].mask[j]) begin
+              logic [31:0] a;
+              a = qpp_lane_address(q, j);
+              data[16*j+:16] = {dmem[a+1], dmem[a]};
+            end
+          end
+          case (ls2[l].op)
+            LS_QGETB: data = {64'd0, 3'd0, q.e, 3'd0, q.k, q.base};
+            LS_QGETP: data = qpp_lanes(q.p);
+            LS_QGETH: data = qpp_lanes(q.h);
+            default:  ;
+          endcase
+          if (ls2[l].op inside {LS_VLDQ, LS_QGETB, LS_QGETP, LS_QGETH}) begin
+            ls3[l] <= '{
+                valid: 1'b1,
+                vec: (ls2[l].op != LS_QGETB),
+                pair: (ls2[l].op == LS_QGETB),
+                rd: ls2[l].rt,
+                data: data
+            };
+          end
+        end else if (ex2_commit && ls2[l].valid && !ls2[l].op[3]) begin
           logic [127:0] data;
           data = '0;
           if (ls2[l].op == LS_VLD) begin
@@ -393,7 +467,37 @@ module tb_decode #(
         end
       end
       for (int l = 0; l < 2; l++) begin
-        if (ex2_commit && ls2[l].valid && ls2[l].op[3]) begin
+        if (ex2_commit && ls2[l].valid && is_qpp_op(ls2[l].op)) begin
+          qpp_engine_t q;
+          q = qpp_state[ls2[l].engine];
+          case (ls2[l].op)
+            LS_VSTQ: begin
+              for (int j = 0; j < QPP_LANES; j++) begin
+                if (ls2[l].mask[j]) begin
+                  logic [31:0] a;
+                  a = qpp_lane_address(q, j);
+                  dmem[a]   <= ls2[l].vdata[16*j+:8];
+                  dmem[a+1] <= ls2[l].vdata[16*j+8+:8];
+                end
+              end
+            end
+            LS_QSETB: begin
+              q.base = ls2[l].addr;
+              q.k    = ls2[l].desc[12:0];
+              q.e    = ls2[l].desc[28:16];
+            end
+            LS_QSETP: for (int j = 0; j < QPP_LANES; j++) q.p[j] = ls2[l].vdata[16*j+:13];
+            LS_QSETH: for (int j = 0; j < QPP_LANES; j++) q.h[j] = ls2[l].vdata[16*j+:13];
+            default:  ;
+          endcase
+          if (ls2[l].op inside {LS_VLDQ, LS_VSTQ}) qpp_advance(q);
+          qpp_state[ls2[l].engine] <= q;
+        end else if (dbg_qpp_we && l == 0) begin
+          qpp_engine_t q;
+          q = qpp_state[dbg_qpp_idx[4]];
+          qpp_debug_write(q, int'(dbg_qpp_idx[3:0]), dbg_qpp_wdata);
+          qpp_state[dbg_qpp_idx[4]] <= q;
+        end else if (ex2_commit && ls2[l].valid && ls2[l].op[3]) begin
           if (ls2[l].addr == EPC_ADDR) begin
             epc_write <= 1'b1;
             epc_data  <= ls2[l].sdata[31:0];
@@ -497,6 +601,10 @@ module tb_decode #(
   int                 vacs_commits;
   int                 fft_commits;
   int                 fft_masked;
+  int                 qpp_accesses;
+  int                 qpp_others;
+  int                 extr_writes;
+  int                 qpp_cause        [32];
   bit                 was_waiting;
   bit                 was_offered;
   cause_e             last_cause;
@@ -531,6 +639,17 @@ module tb_decode #(
     return 0;
   endfunction
 
+  // A gather or scatter in the bundle at pc
+  function automatic bit find_qpp(logic [31:0] pc);
+    for (int k = 0; k < MAX_SYL; k++) begin
+      logic [31:0] word;
+      word = imem[pc[31:2]+k];
+      if (word[30:28] == 3'(CLS_LS) && word[27:22] inside {LS_VLDQ, LS_VSTQ}) return 1;
+      if (word[STOP_BIT]) break;
+    end
+    return 0;
+  endfunction
+
   task automatic fail(string text);
     errors++;
     if (errors <= 20) $display("[%0t] ERROR %s", $time, text);
@@ -546,6 +665,20 @@ module tb_decode #(
         if (u_dut.u_pipe.keep_mask_q[0] != '1) fft_masked++;
       end
       if (redirect) redirects++;
+      if (u_dut.u_pipe.ex2_commit) begin
+        for (int l = 0; l < 2; l++) begin
+          if (u_dut.u_pipe.ex2_q.slot[cas_decode_pkg::SLOT_LS0+l].present && is_qpp_op(
+                  u_dut.u_pipe.ex2_q.slot[cas_decode_pkg::SLOT_LS0+l].op[27:22]
+              )) begin
+            if (u_dut.u_pipe.ex2_q.slot[cas_decode_pkg::SLOT_LS0+l].op[27:22] inside
+                {LS_VLDQ, LS_VSTQ})
+              qpp_accesses++;
+            else qpp_others++;
+          end
+        end
+      end
+      if (trace.sw[1].we && u_dut.u_pipe.ex2_q.slot[cas_decode_pkg::SLOT_V0].op[27:22] == V0_EXTR)
+        extr_writes++;
 
       // A wait ends only on an offered interrupt or a halt
       if (u_dut.u_pipe.waiting && !was_waiting) waits++;
@@ -632,6 +765,9 @@ module tb_decode #(
           fail($sformatf("pc %h commit %0d with cause %0d", trace.pc, trace.commit, rec.cause));
         model_stopped = rec.stop;
         if (trace.trap) last_cause = trace.cause;
+        if (trace.trap && !trace.intr && find_qpp(trace.pc)) begin
+          qpp_cause[trace.cause]++;
+        end
         if (rec.trap && (trap_req.epc != rec.epc || trap_req.tval != rec.tval ||
                          trap_req.cause != rec.cause || !trap_req.trap))
           fail($sformatf(
@@ -828,6 +964,57 @@ module tb_decode #(
       fail($sformatf("final STICKY = %h, model %h", data, model.sticky));
     dbg_read(DBG_REG_CSR, 2, 0, data);
     if (data !== halt_pc) fail($sformatf("debug PC = %h, halt_pc %h", data, halt_pc));
+    compare_qpp();
+  endtask
+
+  // Every word of both engines, and a read of each class that names no register
+  task automatic compare_qpp();
+    logic [31:0] data;
+    for (int q = 0; q < 2; q++) begin
+      for (int w = 0; w < 16; w++) begin
+        dbg_read(DBG_REG_QPP, 16 * q + w, 0, data);
+        if (data !== qpp_debug_word(model.qpp[q], w))
+          fail($sformatf(
+               "final Q%0d word %0d = %h, model %h", q, w, data, qpp_debug_word(model.qpp[q], w)));
+      end
+    end
+    for (int c = 5; c < 8; c++) begin
+      dbg_read(dbg_reg_class_e'(c), $urandom_range(31, 0), 0, data);
+      if (data !== '0) fail($sformatf("debug class %0d read %h", c, data));
+    end
+  endtask
+
+  // Engine words written while halted: BASE moves by 16 bytes, which keeps the window in the
+  // data memory, and the rest is written with what it holds. A word past the fields, and a
+  // class that names no register, take a write that changes nothing.
+  task automatic poke_qpp(int round);
+    int          q;
+    int          word;
+    logic [31:0] data;
+    q    = round % 2;
+    word = $urandom_range(9, 1);
+    dbg_read(DBG_REG_QPP, 16 * q, 0, data);
+    if (data !== model.qpp[q].base)
+      fail($sformatf("Q%0d BASE reads %h, model %h", q, data, model.qpp[q].base));
+    data ^= 32'h10;
+    dbg_write(DBG_REG_QPP, 16 * q, 0, data);
+    qpp_debug_write(model.qpp[q], 0, data);
+    data = qpp_debug_word(model.qpp[q], word) | 32'hE000_E000;
+    dbg_write(DBG_REG_QPP, 16 * q + word, 0, data);
+    qpp_debug_write(model.qpp[q], word, data);
+    dbg_write(DBG_REG_QPP, 16 * q + $urandom_range(15, 10), 0, $urandom());
+    dbg_write(dbg_reg_class_e'($urandom_range(7, 5)), $urandom_range(31, 0), 0, $urandom());
+    dbg_read(DBG_REG_QPP, 16 * q + word, 0, data);
+    if (data !== qpp_debug_word(model.qpp[q], word))
+      fail($sformatf(
+           "Q%0d word %0d reads %h after a debug write, model %h",
+           q,
+           word,
+           data,
+           qpp_debug_word(
+               model.qpp[q], word
+           )
+           ));
   endtask
 
   // --------------------------------------------------------------------------
@@ -861,6 +1048,7 @@ module tb_decode #(
     void'($value$plusargs("fault_kind=%d", gen.fault_kind));
     void'($value$plusargs("vacs=%d", gen.p_vacs));
     void'($value$plusargs("fft=%d", gen.p_fft));
+    void'($value$plusargs("qpp=%d", gen.p_qpp));
     case (test)
       "scalar": begin
         gen.use_mem  = 0;
@@ -902,7 +1090,7 @@ module tb_decode #(
         nest_mode      = 1;
       end
       // Issue distances are exact only with fetch never empty and no hold
-      "vvacs", "vfft4": begin
+      "vvacs", "vfft4", "qpp": begin
         p_bubble  = 0;
         p_mispred = 0;
         p_hold    = 0;
@@ -913,7 +1101,7 @@ module tb_decode #(
     endcase
     gen.user_mode = !priv_reset;
     gen.build_n   = !BUILD_M;
-    gen.build(test == "vvacs", test == "vfft4");
+    gen.build(test == "vvacs", test == "vfft4", test == "qpp");
     if ($test$plusargs("dump")) begin
       for (int a = START_PC / 4; a < gen.end_pc / 4 + 2; a++) $display("%h: %h", a * 4, imem[a]);
     end
@@ -953,6 +1141,7 @@ module tb_decode #(
         data = $urandom();
         dbg_write(DBG_REG_VECTOR, 31, round % 4, data);
         model.v[31][32*(round%4)+:32] = data;
+        if (gen.p_qpp > 0) poke_qpp(round);
         if (at_end) break;
         steps = $urandom_range(3, 1);
         for (int s = 0; s < steps; s++) begin
@@ -996,7 +1185,7 @@ module tb_decode #(
         fail($sformatf("halt cause %0d, expected BREAK", halt_cause));
       if (halt_pc != gen.end_pc) fail($sformatf("halted at %h, expected %h", halt_pc, gen.end_pc));
       compare_state();
-      if (test == "vvacs" || test == "vfft4") check_gaps();
+      if (test == "vvacs" || test == "vfft4" || test == "qpp") check_gaps();
     end
 
     $display("test %s: %0d commits, %0d traps, %0d cycles, %0d redirects, %0d mask refetches",
@@ -1004,9 +1193,20 @@ module tb_decode #(
     $display("loop count forwards %0d, %0d interrupts, %0d waits, %0d VVACS", count_forwards,
              interrupts, waits, vacs_commits);
     $display("%0d VFFT4, %0d of them with disabled lanes", fft_commits, fft_masked);
+    $display("%0d QPP accesses, %0d QPP setups and readbacks, %0d V0 VEXTR writes", qpp_accesses,
+             qpp_others, extr_writes);
+    $display("QPP traps: %0d QPP_FAULT, %0d MISALIGNED, %0d LOAD_FAULT, %0d STORE_FAULT",
+             qpp_cause[CAUSE_QPP_FAULT], qpp_cause[CAUSE_MISALIGNED], qpp_cause[CAUSE_LOAD_FAULT],
+             qpp_cause[CAUSE_STORE_FAULT]);
     if ((test == "vvacs" || gen.p_vacs > 0) && vacs_commits == 0) fail("no VVACS committed");
     if ((test == "vfft4" || gen.p_fft > 0) && fft_masked == 0) fail("no VFFT4 with disabled lanes");
     if (test == "loop" && count_forwards == 0) fail("no LOOPR count was forwarded");
+    if ((test == "qpp" || gen.p_qpp > 0) && (qpp_accesses == 0 || qpp_others == 0))
+      fail("no QPP access, setup or readback committed");
+    if ((test == "qpp" || gen.p_qpp > 0) && extr_writes == 0) fail("no VEXTR in V0 wrote");
+    if (test == "qpp" && (qpp_cause[CAUSE_QPP_FAULT] == 0 || qpp_cause[CAUSE_MISALIGNED] == 0 ||
+                          qpp_cause[CAUSE_LOAD_FAULT] == 0 || qpp_cause[CAUSE_STORE_FAULT] == 0))
+      fail("a QPP fault cause was never taken");
     if ((test == "irq" || test == "debug_irq") && interrupts == 0) fail("no interrupt was taken");
     if (test == "wfi" && waits == 0) fail("no wait for interrupt was entered");
     if (test == "wfi" && ie_reset && interrupts == 0) fail("no interrupt was taken");
