@@ -138,11 +138,12 @@ task automatic run(int seed, output string title);
 
   // Cycles a bit of each half-iteration, against the target
   for (int decoder = 0; decoder < 2; decoder++) begin
+    string which = decoder == 0 ? "first" : "second";
+    string load = under_load ? "host load" : "no load";
     if (per_bit_count[decoder] > 0) begin
-      $display("turbo decode kernel: K %0d, %s half-iteration, %0.3f cycles a bit (worst %0.3f, target %0.2f)%s",
-               size, decoder == 0 ? "first" : "second",
-               per_bit_sum[decoder] / per_bit_count[decoder], per_bit_worst[decoder],
-               TARGET_CYCLES_PER_BIT, under_load ? ", host load" : ", no load");
+      $display("turbo decode kernel: K %0d, %s half-iteration, %0.3f cycles a bit (worst %0.3f, target %0.2f), %s",
+               size, which, per_bit_sum[decoder] / per_bit_count[decoder],
+               per_bit_worst[decoder], TARGET_CYCLES_PER_BIT, load);
     end
   end
 endtask
