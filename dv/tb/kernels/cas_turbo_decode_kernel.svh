@@ -73,6 +73,9 @@ task automatic run_block(cas_prog prog, int size, string block);
     return;
   end
 
+  // Wait bounds of every requester with gathers and scatters in the load
+  if (under_load) mem.judge_waits(name, RUN_CYCLES / 40);
+
   // Extrinsic values, boundary metrics and decoded bits of the model
   check_words(name, {prefix, "_expected.hex"}, "fixed-point model", wrong);
   if (block == "clean") check_words(name, {prefix, "_sent.hex"}, "sent bits", wrong);
