@@ -1932,8 +1932,8 @@ noisy    BPSK over AWGN at 1.0 dB, scaled by 8 and clipped to +-127, fixed seed 
 clean    +127 for a sent 1 and -127 for a sent 0, with no noise
 =======  ===========================================================================
 
-3.12.2 Tests
-~~~~~~~~~~~~
+3.12.2 Tests and figures
+~~~~~~~~~~~~~~~~~~~~~~~~
 
 The tests are listed below.
 
@@ -1955,6 +1955,32 @@ other three sizes E is 0 and every lane has the same increment, which would
 hide an update of H before P or a dropped E shared by the model and the
 design.
 
+The figures below were measured by ``make test`` in the tests named, as the
+mean cycles a bit over the half-iterations of each decoder and every block of
+the test. With no other DTCM requester every half-iteration of a size took
+the same number of cycles (2,339 at *K* = 1,024), at most one cycle a
+half-iteration below the estimate of the Instruction Set, section 10.5.5.
+Every extrinsic value, boundary metric and decoded bit matched the
+fixed-point model at all four sizes, the clean blocks decoded to their sent
+bits, and the state compare with the ISA model passed. Under the host load
+the longest wait of LS0, LS1 and the host was 2 cycles.
+
+=========================  ========  =================  ==================
+Test                       *K*       First half (D1)    Second half (D2)
+=========================  ========  =================  ==================
+turbo_decode_k40           40        3.825              3.825
+turbo_decode_k1008         1,008     2.290              2.290
+turbo_decode_k1024         1,024     2.284              2.284
+turbo_decode_k6144         6,144     2.204              2.204
+turbo_decode_load          1,024     2.862              2.864
+=========================  ========  =================  ==================
+
+The target of 2.5 cycles a bit is missed at *K* = 40 and under the host load,
+and both tests are listed as known failures. At *K* = 40 the sixth phase and
+the setup weigh on five windows of eight steps. Under the host load nearly
+every bundle of a pass accesses the DTCM and the gather and scatter take all
+eight banks, so host beats delay about 4.4 of the 17 bundles of a pass.
+
 3.12.3 Limits
 ~~~~~~~~~~~~~
 
@@ -1975,6 +2001,11 @@ The following limits of the decode tests are known:
 * Only the final extrinsic values of each decoder are compared word by word.
   An error in an earlier half-iteration is seen through the values it
   propagates to.
+* The systematic values in the interleaved order of decoder 2 are written to
+  its input array with the block, so the kernel gathers only a-priori values
+  and never the channel values.
+* The check ``turbo_decode_model`` takes about two minutes, most of it in the
+  bundle executor at *K* = 6,144.
 
 4 Cover points
 ==============
