@@ -1743,10 +1743,10 @@ exactly, so it knows the outcome of every access it places, announces each
 fault to the trap handler like the other planned faults, and keeps accesses
 out of branch shadows and out of loops whose trips it does not know. The
 valid start values are ascending, descending or stride-8 sequences at a
-random start index, for K = 1,024 of the turbo decoder's interleaver table and
-for K = 40, 1,008 and 6,144 with their coefficients from the LTE interleaver
-table (3GPP TS 36.212, table 5.1.3-3), the last in build M only. The setup reads them from a table at ``0x1000`` to ``0x2FFF``, which
-no generated store reaches, with junk in every ignored bit. The failing setups
+random start index, for the four block sizes of the turbo decoder's
+interleaver table (K = 40, 1,008, 1,024 and 6,144), the last in build M only.
+The setup reads them from a table at ``0x1000`` to ``0x2FFF``, which no
+generated store reaches, with junk in every ignored bit. The failing setups
 have an odd BASE, one lane at K or above, a repeated residue, a window past
 the DTCM end, at ``0xFFFF_0000`` or in the ITCM, or, with the MPU enabled, a
 window across the end of the prologue's middle region. An access uses a

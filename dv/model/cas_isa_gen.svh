@@ -904,9 +904,7 @@ class cas_gen;
     qpp_table_used = 0;
   endfunction
 
-  // K = 1,024 of the turbo decoder's interleaver table, and K = 40, 1,008 and
-  // 6,144 with their coefficients from the LTE interleaver table (3GPP TS
-  // 36.212, table 5.1.3-3)
+  // Block sizes and coefficients of the turbo decoder's interleaver table
   function qpp_code_t qpp_code();
     qpp_code_t codes[$] = '{'{40, 3, 10}, '{1008, 55, 84}, '{1024, 31, 64}, '{6144, 263, 480}};
     int last = build_m ? 3 : 2;
