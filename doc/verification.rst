@@ -559,6 +559,10 @@ top_n_vfft4_random_irq      tb/n          290   ``+test=vfft4_random_irq +seed=2
 top_n_vfft4_random_2        tb/n          291   ``+test=vfft4_random +seed=291``
 top_n_vfft4_random_irq_2    tb/n          292   ``+test=vfft4_random_irq +seed=292``
 top_n_vfft4_irq             tb/n          293   ``+test=vfft4_irq +seed=293``
+top_vfft4_refusal           tb            94    ``+test=vfft4_refusal +seed=94``
+top_vvacs_refusal           tb            95    ``+test=vvacs_refusal +seed=95``
+top_n_vfft4_refusal         tb/n          294   ``+test=vfft4_refusal +seed=294``
+top_n_vvacs_refusal         tb/n          295   ``+test=vvacs_refusal +seed=295``
 ==========================  ============  ====  =============================================================
 
 The bench ``tb/n`` is the same bench compiled with ``CAS_TB_BUILD_N`` against
@@ -1665,6 +1669,62 @@ The following limits of the FFT tests are known:
 * The kernels are straight-line code for one fixed DTCM layout, and no
   variant with the tables or the samples elsewhere is run.
 
+3.11 VFFT4 and VVACS behind a DTCM refusal
+-------------------------------------------
+
+``vfft4_refusal`` and ``vvacs_refusal`` hold a VFFT4 or a VVACS in EX3 while
+the DTCM refuses the load of its own bundle. The host writes and reads FIXED
+bursts on bank 0 (section 1.4), and the four DMA channels run the self-linked
+descriptors of ``dma_load`` (section 7.1) with weights 1 to 4, from before the
+RESUME until the core halts. A loop of 48 trips runs two copies of the
+bundles below. Each copy has its own destination pairs (``v8`` to ``v11`` or
+``v12`` to ``v15``) and its own random direction and shift, and VVACS its own
+decision registers and groups.
+
+======  ========================================================================
+Bundle  Syllables
+======  ========================================================================
+Held    VFFT4 half 0 under ``p3`` (or VVACS on ``v2``), VLD of banks 0 and 1 in
+        LS0, VLD (LW for VVACS) of banks 4 and 5 in LS1
+Skid    VFFT4 half 1 under ``p5`` (or VVACS on ``v3``), reading nothing that
+        the held bundle writes, so it can commit in the cycle the held bundle
+        is refused
+Store   Two bundles, each with VST of one pair, VXOR of the old destination
+        lanes with the loaded data, and CSRR of STICKY
+Update  SW of the STICKY word (XORed with the decisions for VVACS), new
+        sources, new masks in ``p3`` and ``p5``, then CSRW STICKY
+======  ========================================================================
+
+LS1 uses other banks than LS0, so a wait of the LS0 load comes from the host
+or the DMA only. The test counts the LS0 grants of bank 0 in the area that
+only the held bundle loads from, as logged by the arbiter monitor (section
+1.5), and requires exactly 96 of them and at least one that waited. A request
+that waits is in EX3 by the last rule of the monitor, so its bundle, with the
+VFFT4 or VVACS, was held there. The scoreboard checks every pair write,
+decision write and STICKY change against the model, and the final compare
+checks the stored pairs and STICKY words. The VFFT4 masks change every copy,
+so the kept lanes of both registers of the pair are compared under many
+masks, and the sources are moved to full scale often enough that enabled
+lanes clamp and set STICKY.VALU while clamps on disabled lanes must not. The
+test also requires every wait within 8 cycles and no trap, and checks the DMA
+rows after the channels have moved two passes and are aborted.
+
+The results of the last run are listed below (``make test``).
+
+===================  =====  ===========  =======  ==========  ===  ===  ===  ====
+Test                 Build  Held loads   Refused  Held wait   LS0  LS1  DMA  Host
+===================  =====  ===========  =======  ==========  ===  ===  ===  ====
+vfft4_refusal        M      96           39       2           2    0    2    2
+vvacs_refusal        M      96           35       2           2    1    2    3
+vfft4_refusal        N      96           19       2           2    0    2    2
+vvacs_refusal        N      96           14       2           2    0    2    2
+===================  =====  ===========  =======  ==========  ===  ===  ===  ====
+
+The held wait is the longest wait of a held load, and the last four columns
+the longest wait of each requester. The bench does not observe that the skid
+bundle commits in the cycle the held bundle is refused. That follows from the
+program only, and a stall between the two bundles would go unnoticed.
+
 4 Cover points
 ==============
 
@@ -1927,7 +1987,6 @@ With the earlier watch, which judged the arbiter counter, C passed
 
 The following limits of the bench are known:
 
-* No test holds a VFFT4 behind a DTCM refusal.
 * The model and the DFT form of the self-test and the testbench are all
   written from the ISA text, so a misreading common to them is not caught.
 * The top-level VFFT4 tests do not measure the bank conflicts of a kernel

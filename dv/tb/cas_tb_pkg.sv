@@ -21,5 +21,6 @@ package cas_tb_pkg;
   `include "cas_tb_tests_debug.svh"
   `include "cas_tb_tests_viterbi.svh"
   `include "cas_tb_tests_fft.svh"
+  `include "cas_tb_tests_refusal.svh"
 
 endpackage

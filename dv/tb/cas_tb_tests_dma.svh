@@ -316,20 +316,8 @@ class cas_dma_tests extends cas_mem_tests;
   // Channels 0 and 2 fill the DTCM and channels 1 and 3 drain it, each on a
   // descriptor that names itself as the next, so all four stay busy until
   // they are aborted.
-  task automatic dma_load();
-    int weights[CHANNELS] = '{1, 2, 3, 4};
-    bit busy[CHANNELS] = '{1, 1, 1, 1};
-    desc_t descs[CHANNELS];
+  task automatic dma_saturate(int weights[CHANNELS], output desc_t descs[CHANNELS]);
     cas_arb_record record = cas_arb_record::get();
-    cas_prog prog = frame();
-    bit reached;
-    logic [31:0] status;
-    int outer = 6;
-    void'($value$plusargs("outer=%d", outer));
-    load_stream(prog, outer);
-    finish(prog);
-    edge_data();
-
     record.clear_owners();
     foreach (descs[channel]) begin
       logic [31:0] dtcm = DMA_AREA + 32'(32'h800 * channel);
@@ -354,10 +342,49 @@ class cas_dma_tests extends cas_mem_tests;
       record.own(channel, dtcm, 32'h800);
       record.own(channel, desc.next, 32'd32);
     end
-
     env.dma_used = 1;
-    load_stop    = 0;
-    watch_stop   = 0;
+  endtask
+
+  // Every channel aborted, then its rows checked. A channel is aborted only
+  // after it has moved two passes of its descriptor, because the rows of a
+  // pass cut short are checked too, and only a complete earlier pass makes
+  // them right.
+  task automatic dma_release(string name, desc_t descs[CHANNELS]);
+    logic [31:0] status;
+    longint start = env.ctl.cycle;
+    foreach (descs[channel]) begin
+      longint pass = longint'(descs[channel].row_len) * longint'(descs[channel].row_count);
+      while (env.sysmem.bytes_by_range[channel] < 2 * pass && env.ctl.cycle - start < 100000)
+        @(negedge env.ctl.clk);
+      env.checks++;
+      if (env.sysmem.bytes_by_range[channel] < 2 * pass)
+        env.error($sformatf("%s: channel %0d moved only %0d bytes", name, channel,
+                            env.sysmem.bytes_by_range[channel]));
+    end
+    foreach (descs[channel]) env.host.poke(chan_reg(channel, DMA_CTRL), 32'd2);
+    foreach (descs[channel]) begin
+      wait_channel(channel, 20000, status);
+      env.expect_equal($sformatf("channel %0d STATUS after ABORT", channel), status, {
+                       20'd0, 4'(CAUSE_ABORT), 8'h04});
+      check_desc($sformatf("%s channel %0d", name, channel), descs[channel]);
+    end
+  endtask
+
+  task automatic dma_load();
+    int weights[CHANNELS] = '{1, 2, 3, 4};
+    bit busy[CHANNELS] = '{1, 1, 1, 1};
+    desc_t descs[CHANNELS];
+    cas_prog prog = frame();
+    bit reached;
+    int outer = 6;
+    void'($value$plusargs("outer=%d", outer));
+    load_stream(prog, outer);
+    finish(prog);
+    edge_data();
+    dma_saturate(weights, descs);
+
+    load_stop  = 0;
+    watch_stop = 0;
     env.load_program(prog);
     foreach (descs[channel]) start_channel(channel);
     env.begin_run(prog);
@@ -374,13 +401,7 @@ class cas_dma_tests extends cas_mem_tests;
       measure_shares();
     join
 
-    foreach (descs[channel]) env.host.poke(chan_reg(channel, DMA_CTRL), 32'd2);
-    foreach (descs[channel]) begin
-      wait_channel(channel, 20000, status);
-      env.expect_equal($sformatf("channel %0d STATUS after ABORT", channel), status, {
-                       20'd0, 4'(CAUSE_ABORT), 8'h04});
-      check_desc($sformatf("dma_load channel %0d", channel), descs[channel]);
-    end
+    dma_release("dma_load", descs);
     if (env.build_m)
       $display(
           "dma_load: system memory held up to %0d reads and %0d writes outstanding",

@@ -278,7 +278,6 @@ The known issues are listed below, one line each with its reason.
   trip keeps only about 7 bits of each input part, and the kernels are
   straight-line code for one DTCM layout that runs with no interrupt, DMA
   transfer or debug halt.
-- No test holds a VFFT4 in EX3 behind a DTCM refusal.
 - The Viterbi and FFT kernel tests run without the turbo kernel's check that
   the host port refuses transfers during reset.
 - The DMA testbench compiles into one C++ function of about 78,000 lines, so
