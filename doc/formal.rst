@@ -24,6 +24,8 @@ Task                                  Mode and depth        Property
 ====================================  ====================  ===========================================
 ``dtcm/cas_dtcm_arb:bmc``             bounded, 24           Arbiter wait bounds, from reset
 ``dtcm/cas_dtcm_arb:prove``           k-induction, 16       Arbiter wait bounds
+``dtcm/cas_dtcm_arb:cover``           cover, 24             Eight-bank requests and scatter holds
+                                                            reached (section 1.4)
 ``mpu/cas_mpu_lookup:lookup``         bounded, 2            Lookup allows exactly when the MPU is
                                                             disabled, the port is idle, or the range
                                                             does not wrap and its first and last byte
@@ -126,6 +128,36 @@ The pass count is followed for setups with n from 1 to 64 in either mode. The
 k-induction proof makes the pass property hold at any distance from the setup,
 not only within the bounded depth.
 
+1.4 DTCM arbiter
+----------------
+
+The arbiter harness drives ``cas_dtcm_arb`` with free requests, bank masks,
+bank busy flags and settings, and asserts ``a_wait_bound``: while a requester
+waits, its ``wait_cycles`` never exceeds its bound from ``SYS_ARB_BOUND``, or
+7 where a smaller bound is set. The Interface Specification, section 8, allows
+a request of one to eight banks, and a QPP gather or scatter asks for one bank
+for each enabled lane and holds every bank of a scatter for two cycles as a
+read-modify-write.
+
+Both cases lie inside the assumptions of section 2, and no assumption was
+added or changed for them. The bank mask of a request is free apart from
+being non-zero, so a request may name all eight banks. Any subset of the
+banks granted in one cycle may be busy in the next, so every bank of an
+eight-bank scatter may be held. The covers below show that the
+solver reaches these cases under the assumptions. Each is written for LS0
+and LS1, and the step is that of the shorter trace.
+
+======================  ===========================================================  ====
+Cover                   Case                                                         Step
+======================  ===========================================================  ====
+``c_scatter_held``      A request of all eight banks is granted, and all eight       3
+                        banks are busy in the next cycle
+``c_behind_scatter``    A request of all eight banks is granted in the cycle after   4
+                        all eight banks were busy
+``c_eight_banks_wait``  A request of all eight banks is granted after waiting 8      10
+                        cycles
+======================  ===========================================================  ====
+
 2 Assumptions
 =============
 
@@ -137,7 +169,7 @@ Harness            Assumption
 =================  ===============================================================================
 DTCM arbiter       Starts in reset, and reset stays low after it. The settings are stable, a
                    request holds until granted, and a bank is busy only in the cycle after its
-                   own grant. A request selects at least one bank.
+                   own grant. A request selects at least one bank, and up to all eight.
 MPU lookup         ``addr_last - addr_first`` is below 16, modulo 2^32.
 MPU registers      Starts in reset. Register bus, trap requests, the DMA lookup request,
                    pending flags and both resets are otherwise free in every cycle.
@@ -182,25 +214,30 @@ and depth, and a final count of passes and failures. A task fails on any
 status other than a pass, including a timeout after 300 seconds. The command
 lines of the simulator are in ``tools/``.
 
-The results of one run of ``make formal`` with eight jobs, on a machine
-shared with other work, are listed below. The whole run took 158 seconds.
+The results of one run of ``make formal`` with two jobs, on a machine shared
+with other work, are listed below. The whole run took 328 seconds.
 
 ====================================  ======  ===========
 Check                                 Result  Time (s)
 ====================================  ======  ===========
-``dtcm/cas_dtcm_arb:bmc``             pass    28
-``dtcm/cas_dtcm_arb:prove``           pass    10
-``loop/cas_loop:prove``               pass    64
-``loop/cas_loop:bmc``                 pass    158
-``mpu/cas_mpu:prove``                 pass    11
-``mpu/cas_mpu:bmc``                   pass    56
-``mpu/cas_mpu_lookup:granule``        pass    2
-``mpu/cas_mpu_lookup:lookup``         pass    2
-``sva/loop_loops``                    pass    4
+``dtcm/cas_dtcm_arb:bmc``             pass    45
+``dtcm/cas_dtcm_arb:prove``           pass    17
+``dtcm/cas_dtcm_arb:cover``           pass    4
+``loop/cas_loop:prove``               pass    128
+``loop/cas_loop:bmc``                 pass    284
+``mpu/cas_mpu:prove``                 pass    15
+``mpu/cas_mpu:bmc``                   pass    89
+``mpu/cas_mpu_lookup:granule``        pass    3
+``mpu/cas_mpu_lookup:lookup``         pass    25
+``sva/loop_loops``                    pass    7
 ``sva/loop_random``                   pass    1
-``sva/mpu_random``                    pass    7
+``sva/mpu_random``                    pass    13
 Exercise counts of the 7 checkers     pass    none
 ====================================  ======  ===========
+
+The bounded loop check is close to the limit of 300 seconds on a loaded
+machine. In an earlier run with two jobs it was stopped at the limit and
+failed, while every other task passed.
 
 The ``sva/loop_random`` run reaches no loop-back on a shared end, and the
 ``sva/loop_loops`` run reaches it many times.
@@ -236,6 +273,10 @@ simulator on the fetch bench.
 The following are not proved.
 
 - DTCM requests lost or duplicated per requester, and LSU request stability.
+- That the DTCM sets a bank busy only in the cycle after a read-modify-write
+  grant of that bank, as the arbiter harness assumes. The arbiter monitor of
+  the top-level bench checks the other direction in simulation, that no bank
+  is granted in the second cycle of a read-modify-write.
 - The pending flags themselves. The MPU proof takes ``ls_pending``,
   ``host_pending`` and ``dma_pending`` as given, so it does not show that they
   cover every access checked under the old settings.

@@ -4,12 +4,15 @@
 [tasks]
 bmc
 prove
+cover
 
 [options]
 bmc: mode bmc
 bmc: depth 24
 prove: mode prove
 prove: depth 16
+cover: mode cover
+cover: depth 24
 
 [engines]
 smtbmc yices

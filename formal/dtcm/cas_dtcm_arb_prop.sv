@@ -96,4 +96,24 @@ module cas_dtcm_arb_prop
     assert property (@(posedge clk) rst || !req[r] || wait_cycles[r] <= bound_eff[r]);
   end
 
+  // --------------------------------------------------------------------------
+  // Gather and scatter cases
+  // --------------------------------------------------------------------------
+  // The assumptions leave the bank mask free and let every bank granted in a
+  // cycle be busy in the next, so a request of all eight banks and the
+  // read-modify-write holds of a scatter are inside them. These covers show
+  // that the proof meets both.
+  for (genvar r = REQ_LS0; r <= REQ_LS1; r++) begin : g_ls
+    c_scatter_held :
+    cover property (@(posedge clk) !rst && gnt_q[r] && bank_sel_q[r] == '1 && bank_busy == '1);
+
+    c_eight_banks_wait :
+    cover property (@(posedge clk) !rst && req[r] && bank_sel[r] == '1 && gnt[r] &&
+                                   wait_cycles[r] >= 8'(BOUND_MIN + 1));
+
+    c_behind_scatter :
+    cover property (@(posedge clk) !rst && req[r] && bank_sel[r] == '1 && gnt[r] &&
+                                   $past(bank_busy) == '1);
+  end
+
 endmodule
