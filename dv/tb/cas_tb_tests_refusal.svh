@@ -1,7 +1,7 @@
 // ============================================================================
 // cas_tb_tests_refusal.svh : VFFT4 and VVACS held by a DTCM refusal
 // ============================================================================
-class cas_refusal_tests extends cas_fft_tests;
+class cas_refusal_tests extends cas_qpp_tests;
   localparam logic [31:0] HELD_AREA = 32'h2000;
   localparam logic [31:0] SIDE_AREA = 32'h4020;
   localparam logic [31:0] RESULT_AREA = 32'h6000;
