@@ -563,6 +563,8 @@ top_vfft4_refusal           tb            94    ``+test=vfft4_refusal +seed=94``
 top_vvacs_refusal           tb            95    ``+test=vvacs_refusal +seed=95``
 top_n_vfft4_refusal         tb/n          294   ``+test=vfft4_refusal +seed=294``
 top_n_vvacs_refusal         tb/n          295   ``+test=vvacs_refusal +seed=295``
+top_qpp_scatter_traffic     tb            96    ``+test=qpp_scatter_traffic +seed=96``
+top_n_qpp_scatter_traffic   tb/n          296   ``+test=qpp_scatter_traffic +seed=296``
 top_qpp_flush_branch        tb            501   ``+test=qpp_flush_branch +seed=501``
 top_qpp_flush_rett          tb            502   ``+test=qpp_flush_rett +seed=502``
 top_qpp_flush_trap          tb            503   ``+test=qpp_flush_trap +seed=503``
@@ -845,8 +847,9 @@ random_irq              Generated programs of 400 bundles with the interrupt opt
                         section 1.3
 dma_load                All four channels on descriptors that name themselves as the next,
                         channels 0 and 2 filling the DTCM and 1 and 3 draining it, beside
-                        both slots and the host load. The waits and channel shares of section
-                        7.1 are judged over a window of 10,000 cycles
+                        both slots, with gathers and scatters in each, and the host load.
+                        The waits, channel shares and gather and scatter requests of
+                        section 7.1 are judged over a window of 10,000 cycles
 dma_store_order         Under FIXED host bursts on bank 0 the core overwrites word 0 of a
                         descriptor beside a bank-0 store of the other slot and starts the
                         channel in the next bundle, which must fetch the new word
@@ -861,6 +864,11 @@ dma_done_irq            Each channel runs a chain of three descriptors with IRQ 
                         after the clear
 arb_skewed              ``dma_load`` with ``SYS_ARB_WEIGHT`` set to 15, 15, 1 and 1 (LS0,
                         LS1, DMA, host)
+qpp_scatter_traffic     60 trips of a scatter through Q0 (stride 8, a new mask each trip)
+                        followed by a halfword store into the word of lane 0 and a load of
+                        the word of lane 3, then a gather and a scatter through Q1 and a VST
+                        over the halfwords of lanes 6 and 7, while the DMA and INCR host
+                        bursts use every bank (section 7.1)
 ======================  =====================================================================
 
 3.2 Turbo kernel bench
@@ -2102,7 +2110,8 @@ W1C attempts not ordered by the bench, of 80 (bit set)      12 (5)  12 (6)
 
 The requirement allows no requester a wait above 8 cycles while both load-store
 slots, the four DMA channels and the host load the DTCM. ``dma_load`` runs all
-of them together, and ``dtcm_load`` the load-store slots and the host alone.
+of them together, with gathers and scatters in both slots, and ``dtcm_load``
+the load-store slots and the host alone, without them.
 ``arb_skewed`` runs ``dma_load`` with ``SYS_ARB_WEIGHT`` set to 15, 15, 1 and
 1 (LS0, LS1, DMA, host), so that the bound of the DMA and the host rests on
 urgency rather than on round-robin turns. The longest waits counted by the
@@ -2114,11 +2123,40 @@ gave the same values.
 ==========  =====  ====  ====  ===  ====
 Test        Build  LS0   LS1   DMA  Host
 ==========  =====  ====  ====  ===  ====
-dma_load    M      3     5     5    6
-dma_load    N      3     4     4    6
-arb_skewed  M      3     5     4    5
-arb_skewed  N      3     5     5    5
+dma_load    M      3     5     5    5
+dma_load    N      3     5     5    5
+arb_skewed  M      3     5     5    6
+arb_skewed  N      3     5     5    6
 ==========  =====  ====  ====  ===  ====
+
+Every inner loop of ``dma_load`` holds four more bundles, one for each slot
+and kind (VLDQ or VSTQ in LS0 or LS1), in a random order. An access in LS1
+follows a readback of the other engine, and an access in LS0 has one beside
+it in half of the bundles. Q0 walks the interleaver of K = 1,008 (f1 = 55,
+f2 = 84) and Q1 that of K = 1,024 (f1 = 31, f2 = 64), from random start
+indices, in windows that no other access of the program reaches. The scatter
+of LS0 enables every lane, and the other three use random predicates with
+some but not all lanes enabled. The arbiter monitor logs every LS grant, and
+the test groups the banks of one request by port and bundle. It fails unless
+each slot made gathers and scatters, every one of them took exactly one bank
+for each enabled lane, and some scatter took all eight banks. Each bank of a
+scatter costs two bank cycles, because a halfword write is a
+read-modify-write. The requests are listed below (``make test``, tests
+``top_dma_load`` and ``top_n_dma_load``), with the lanes each enabled and
+the longest wait counted by the monitor.
+
+=====  ====  =======  ========  =====  ===========
+Build  Slot  Kind     Requests  Lanes  Wait
+=====  ====  =======  ========  =====  ===========
+M      LS0   VSTQ     3,000     8      2
+M      LS0   VLDQ     3,000     2      3
+M      LS1   VSTQ     3,000     6      3
+M      LS1   VLDQ     3,000     6      2
+N      LS0   VSTQ     3,000     8      3
+N      LS0   VLDQ     3,000     4      2
+N      LS1   VSTQ     3,000     7      2
+N      LS1   VLDQ     3,000     3      3
+=====  ====  =======  ========  =====  ===========
 
 In ``dma_load`` every channel owns its descriptor and 2 KiB of DTCM rows, so
 the monitor assigns each DMA bank cycle to a channel by its address. The window
@@ -2138,15 +2176,16 @@ The shares are listed below (``make test``, tests ``top_dma_load`` and
 =======  ======  ======  ===============  ========  ===============  ========
 Channel  Weight  Target  Bank cycles (M)  Dev. (M)  Bank cycles (N)  Dev. (N)
 =======  ======  ======  ===============  ========  ===============  ========
-0        1       0.100   647              +2.4 %    324              +1.2 %
-1        2       0.200   1,322            +4.6 %    632              -1.3 %
-2        3       0.300   1,763            -7.0 %    961              +0.1 %
-3        4       0.400   2,588            +2.4 %    1,284            +0.3 %
+0        1       0.100   625              +3.7 %    324              +1.3 %
+1        2       0.200   1,266            +5.0 %    632              -1.3 %
+2        3       0.300   1,683            -6.9 %    960              +0.0 %
+3        4       0.400   2,454            +1.8 %    1,284            +0.3 %
 =======  ======  ======  ===============  ========  ===============  ========
 
-The DMA took 6,320 of the 10,000 bank cycles in build M and 3,201 in build N.
-In ``arb_skewed`` the largest deviation was 7.0 percent (channel 2) in build M
-and 0.4 percent (channels 0 and 1) in build N.
+The DMA took 6,028 of the 10,000 bank cycles in build M and 3,200 in build N.
+The largest deviation was 6.9 percent (channel 2) in build M and 1.3
+percent (channel 0) in build N. In ``arb_skewed`` it was 7.0 percent (channel
+2) in build M and 0.8 percent (channel 0) in build N.
 
 The ``dtcm_load`` figures are listed below.
 
@@ -2163,6 +2202,22 @@ never waited in ``ls_overlap`` because every one of its accesses shares a word
 with the LS0 access of its bundle. A probe run with every ``SYS_ARB_BOUND`` at
 63 and weights of 15 for LS0 and the host raised the longest LS1 wait to 7
 cycles and no further.
+
+In ``qpp_scatter_traffic`` the scatters of Q0 are told from the other
+writes of their window by their byte enables, and the requests of the next
+bundle by the EX3 entry count. The test fails unless at least 30 scatters
+were made, one of them waited for its banks, and one bank of the next bundle
+waited behind a scatter. Every wait must stay within 8 cycles, and the
+scoreboard and the final compare check the words that the scatter, the
+halfword store and the VST share. The figures are listed below (``make
+test``, tests ``top_qpp_scatter_traffic`` and ``top_n_qpp_scatter_traffic``).
+
+=====  ========  =======  ===========  =======  =======  ====  ====  ===  ====
+Build  Scatters  Waited   Next banks   Waited   Longest  LS0   LS1   DMA  Host
+=====  ========  =======  ===========  =======  =======  ====  ====  ===  ====
+M      59        18       118          30       2        2     3     3    2
+N      60        11       120          20       2        2     3     3    3
+=====  ========  =======  ===========  =======  =======  ====  ====  ===  ====
 
 The deliberate test bugs below were each applied to a copy of ``rtl/``, never
 to the design, and run in build M. The monitor column gives the longest wait
@@ -2183,10 +2238,11 @@ D    The host port is also granted with every     none            none      ``dm
      DMA grant                                                              owner a bank
 ===  ===========================================  ==============  ========  ==============================
 
-With the earlier watch, which judged the arbiter counter, C passed
-``dtcm_load``. Bugs A and B show that the reset weights keep every wait of
-``dtcm_load`` and ``dma_load`` within 8 cycles even without urgency, so only
-``arb_skewed`` exercises the urgency path.
+These runs predate the gathers and scatters of ``dma_load`` and were not
+repeated with them. With the earlier watch, which judged the arbiter counter,
+C passed ``dtcm_load``. Bugs A and B show that the reset weights keep every
+wait of ``dtcm_load`` and ``dma_load`` within 8 cycles even without urgency,
+so only ``arb_skewed`` exercises the urgency path.
 
 7.2 Known weaknesses
 --------------------
@@ -2201,6 +2257,12 @@ The following limits of the bench are known:
   test halts the core through the debug port. Gathers and scatters meet DMA
   and host load only in ``dma_load``, ``arb_skewed`` and
   ``qpp_scatter_traffic`` (section 7.1).
+* ``dtcm_load`` makes no gather or scatter. In ``dma_load`` every gather and
+  scatter bundle keeps its predicate for the whole run, so each of the four
+  requests always takes the same banks.
+* ``qpp_scatter_traffic`` shows that scatters and the bundle after them
+  waited, but the monitor does not record which requester held the bank, so
+  a wait is not tied to the DMA, the host or the hold of the scatter itself.
 * The tail-mask refetch bin of ``qpp_flush_cg`` is sampled on the bundle that
   the refetch rule names, not on an observed refetch, because the bench does
   not see the mask that fetch gave the bundle.

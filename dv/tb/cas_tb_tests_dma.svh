@@ -311,6 +311,95 @@ class cas_dma_tests extends cas_mem_tests;
   endfunction
 
   // --------------------------------------------------------------------------
+  // Gathers and scatters in the LS log
+  // --------------------------------------------------------------------------
+  // The banks of one LS request share the port and the EX3 entry count of
+  // their bundle, and a request whose banks lie in an engine window is a
+  // gather or a scatter, as no other access of the load stream goes there.
+  typedef struct {
+    int         port;
+    int         engine;
+    bit         rd;
+    int         banks;
+    logic [7:0] be;
+    int         wait_cycles;
+  } qpp_request_t;
+
+  function int window_of(logic [31:0] addr);
+    foreach (qpp_start[engine]) begin
+      logic [31:0] first = {qpp_start[engine].base[31:3], 3'b000};
+      if (addr - first < 32'(8 * qpp_start[engine].k)) return engine;
+    end
+    return -1;
+  endfunction
+
+  function void qpp_requests(output qpp_request_t requests[longint]);
+    cas_arb_record record = cas_arb_record::get();
+    foreach (record.ls_log[index]) begin
+      int port = record.ls_log[index].port - cas_pkg::REQ_LS0;
+      longint key = 2 * record.ls_log[index].bundle + longint'(port);
+      int engine = window_of(record.ls_log[index].addr);
+      if (engine < 0) continue;
+      if (!requests.exists(key)) begin
+        requests[key].port        = port;
+        requests[key].engine      = engine;
+        requests[key].rd          = record.ls_log[index].rd;
+        requests[key].banks       = 0;
+        requests[key].be          = '0;
+        requests[key].wait_cycles = record.ls_log[index].wait_cycles;
+      end
+      requests[key].banks++;
+      requests[key].be |= record.ls_log[index].be;
+    end
+  endfunction
+
+  // Every slot must have gathered and scattered, each request must take one
+  // bank for each lane its predicate enables, and at least one scatter must
+  // have taken all eight banks, each a read-modify-write
+  function void judge_qpp(string name);
+    string kinds[2] = '{"scatters", "gathers"};
+    qpp_request_t requests[longint];
+    int count[2][2];
+    int longest[2][2];
+    int full[2];
+    int wrong = 0;
+    qpp_requests(requests);
+    foreach (count[port, kind]) begin
+      count[port][kind]   = 0;
+      longest[port][kind] = 0;
+    end
+    full = '{0, 0};
+    foreach (requests[key]) begin
+      qpp_request_t request = requests[key];
+      count[request.port][request.rd]++;
+      if (request.wait_cycles > longest[request.port][request.rd])
+        longest[request.port][request.rd] = request.wait_cycles;
+      if (request.banks == cas_pkg::DTCM_BANKS) full[request.rd]++;
+      if (request.banks != qpp_lanes[request.port][request.rd]) begin
+        if (wrong == 0)
+          env.error($sformatf("%s: LS%0d %s took %0d banks for %0d enabled lanes", name,
+                              request.port, request.rd ? "gather" : "scatter", request.banks,
+                              qpp_lanes[request.port][request.rd]));
+        wrong++;
+      end
+    end
+    env.checks++;
+    if (wrong != 0)
+      env.error($sformatf("%s: %0d gathers and scatters took other banks than their lanes",
+                          name, wrong));
+    foreach (count[port, kind]) begin
+      $display("%s: LS%0d %0d %s of %0d lanes, longest wait %0d cycles", name, port,
+               count[port][kind], kinds[kind], qpp_lanes[port][kind], longest[port][kind]);
+      env.checks++;
+      if (count[port][kind] == 0)
+        env.error($sformatf("%s: LS%0d made no %s", name, port, kinds[kind]));
+    end
+    $display("%s: %0d scatters and %0d gathers on all eight banks", name, full[0], full[1]);
+    env.checks++;
+    if (full[0] == 0) env.error($sformatf("%s: no scatter took all eight banks", name));
+  endfunction
+
+  // --------------------------------------------------------------------------
   // Load target with the DMA
   // --------------------------------------------------------------------------
   // Channels 0 and 2 fill the DTCM and channels 1 and 3 drain it, each on a
@@ -374,16 +463,20 @@ class cas_dma_tests extends cas_mem_tests;
     int weights[CHANNELS] = '{1, 2, 3, 4};
     bit busy[CHANNELS] = '{1, 1, 1, 1};
     desc_t descs[CHANNELS];
+    cas_arb_record record = cas_arb_record::get();
     cas_prog prog = frame();
     bit reached;
     int outer = 6;
     void'($value$plusargs("outer=%d", outer));
-    load_stream(prog, outer);
+    load_stream(prog, outer, 1);
     finish(prog);
     edge_data();
+    qpp_start_data();
     dma_saturate(weights, descs);
 
-    load_stop  = 0;
+    record.ls_log.delete();
+    record.ls_logging = 1;
+    load_stop         = 0;
     watch_stop = 0;
     env.load_program(prog);
     foreach (descs[channel]) start_channel(channel);
@@ -401,6 +494,7 @@ class cas_dma_tests extends cas_mem_tests;
       measure_shares();
     join
 
+    record.ls_logging = 0;
     dma_release("dma_load", descs);
     if (env.build_m)
       $display(
@@ -410,6 +504,7 @@ class cas_dma_tests extends cas_mem_tests;
       );
     judge_waits("dma_load", SHARE_CYCLES);
     judge_shares("dma_load", weights, busy);
+    judge_qpp("dma_load");
     if (reached) env.compare_state();
   endtask
 
@@ -637,6 +732,139 @@ class cas_dma_tests extends cas_mem_tests;
     env.run_and_compare(prog);
   endtask
 
+  // A scatter of Q0 in LS0, whose BASE puts every lane in bytes 2 and 3
+  static function bit q0_scatter(qpp_request_t request);
+    return request.port == 0 && request.engine == 0 && !request.rd && request.be == 8'h0C;
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Scatter beside LS and DMA traffic on its banks
+  // --------------------------------------------------------------------------
+  // Q0 walks stride 8 from element 0 of a window whose BASE is halfword 1 of
+  // its element slots, so every trip scatters to the next eight slots, one a
+  // bank, and r1, r4, r5 and r6 follow lanes 0, 2, 3 and 5. The bundle after
+  // the scatter writes halfword 0 of the lane 0 slot, a read-modify-write of
+  // the word the scatter has just written, and reads the lane 3 word. A VST
+  // later overwrites the scattered halfwords of lanes 6 and 7, and an LD reads
+  // lane 2. Q1 gathers and scatters on the interleaver of K = 1,008 between.
+  // The DMA and INCR host bursts use every bank throughout.
+  task automatic qpp_scatter_traffic();
+    localparam logic [31:0] SLOTS = 32'h0000_3000;
+    localparam int TRIPS = 60;
+    int weights[CHANNELS] = '{1, 2, 3, 4};
+    desc_t descs[CHANNELS];
+    cas_arb_record record = cas_arb_record::get();
+    cas_prog prog = frame();
+    qpp_request_t requests[longint];
+    int scatters = 0;
+    int scatters_waited = 0;
+    int followers = 0;
+    int followers_waited = 0;
+    int longest = 0;
+    bit reached;
+
+    edge_values(prog);
+    random_predicates(prog);
+    qpp_start[0] = qpp_stride(SLOTS + 32'd2, 0, 512);
+    qpp_start[1] = qpp_ascending(QPP_WINDOW[1], gen.range(0, 1007), 1008, 55, 84);
+    qpp_setup(prog);
+    prog.li(1, SLOTS);
+    prog.li(4, SLOTS + 32'd16);
+    prog.li(5, SLOTS + 32'd24);
+    prog.li(6, SLOTS + 32'd44);
+    prog.li(7, 32'h0000_2000);
+    prog.li(8, 32'h0000_2400);
+    prog.li(21, 32'(gen.range(0, 255)));
+
+    prog.add_ref(cas_enc::loopi(0, 0, TRIPS, 0), "scatter_trips", FIX_END);
+    prog.stop();
+    prog.add(cas_enc::vstq(2, 0, 3));
+    prog.add(cas_enc::v0("VADD", 2, 2, 1));
+    prog.add(cas_enc::v1("VXOR", 3, 3, 2));
+    prog.add(cas_enc::i("ADDI", 21, 21, 37));
+    prog.stop();
+    prog.add(cas_enc::m_imm("SH", 21, 1, 32));
+    prog.add(cas_enc::m_imm("LW", 11, 5, 16));
+    prog.add(cas_enc::v1("VADD", 4, 4, 3));
+    prog.stop();
+    prog.add(cas_enc::vldq(8, 1, 5));
+    prog.add(cas_enc::qgetp(9, 0));
+    prog.add(cas_enc::pmov(3, 21));
+    prog.stop();
+    prog.add(cas_enc::m_imm("VST", 3, 6, 4));
+    prog.add(cas_enc::m_imm("LD", 12, 4, 8));
+    prog.stop();
+    prog.add(cas_enc::qgeth(10, 0));
+    prog.add(cas_enc::vstq(4, 1, 6));
+    prog.add(cas_enc::r("XOR", 14, 11, 12));
+    prog.stop();
+    prog.add(cas_enc::m_imm("LW", 15, 7, 1));
+    prog.add(cas_enc::m_imm("SW", 14, 8, 1));
+    prog.add(cas_enc::r("ADD", 21, 21, 15));
+    prog.stop();
+    prog.label("scatter_trips");
+    finish(prog);
+    edge_data();
+    qpp_start_data();
+    dma_saturate(weights, descs);
+
+    record.ls_log.delete();
+    record.ls_logging = 1;
+    load_stop         = 0;
+    watch_stop        = 0;
+    env.load_program(prog);
+    foreach (descs[channel]) start_channel(channel);
+    env.begin_run(prog);
+    fork
+      begin
+        bit left_halt;
+        env.wait_stop(200000, left_halt);
+        watch_stop = 1;
+        load_stop  = 1;
+        env.end_run(prog, 200000, left_halt, reached);
+      end
+      host_load(HOST_AREA, 64, 0);
+      watch_arbiter();
+    join
+    record.ls_logging = 0;
+    dma_release("qpp_scatter_traffic", descs);
+
+    // Scatters of Q0, told from the SH and VST of the window by their byte
+    // enables, and the requests of the bundle after each
+    qpp_requests(requests);
+    foreach (requests[key]) begin
+      if (!q0_scatter(requests[key])) continue;
+      scatters++;
+      if (requests[key].wait_cycles > 0) scatters_waited++;
+    end
+    foreach (record.ls_log[index]) begin
+      longint previous = 2 * (record.ls_log[index].bundle - 1);
+      int wait_cycles = record.ls_log[index].wait_cycles;
+      if (!requests.exists(previous) || !q0_scatter(requests[previous])) continue;
+      followers++;
+      if (wait_cycles > 0) followers_waited++;
+      if (wait_cycles > longest) longest = wait_cycles;
+    end
+    $display("qpp_scatter_traffic: %0d scatters in LS0, %0d waited", scatters, scatters_waited);
+    $display("qpp_scatter_traffic: %0d banks requested by the next bundle, %0d waited, longest %0d",
+             followers, followers_waited, longest);
+    judge_bounds("qpp_scatter_traffic");
+    env.checks++;
+    if (scatters < TRIPS / 2)
+      env.error($sformatf("qpp_scatter_traffic: only %0d scatters of %0d trips", scatters, TRIPS));
+    env.checks++;
+    if (scatters_waited == 0) env.error("qpp_scatter_traffic: no scatter waited for its banks");
+    env.checks++;
+    if (followers_waited == 0)
+      env.error("qpp_scatter_traffic: no access after a scatter waited for its bank");
+    env.checks++;
+    if (host_writes < 2) env.error("qpp_scatter_traffic: host load too light");
+    env.checks++;
+    if (env.sb.traps != 0)
+      env.error($sformatf("qpp_scatter_traffic: %0d traps in a program with none", env.sb.traps));
+    if (reached) env.compare_state();
+  endtask
+
   // --------------------------------------------------------------------------
   // Dispatch
   // --------------------------------------------------------------------------
@@ -647,6 +875,7 @@ class cas_dma_tests extends cas_mem_tests;
       "dma_store_order": dma_store_order();
       "dma_mpu_reprogram": dma_mpu_reprogram();
       "dma_done_irq": dma_done_irq();
+      "qpp_scatter_traffic": qpp_scatter_traffic();
       default: super.run_test(name, known);
     endcase
   endtask

@@ -13,6 +13,25 @@ class cas_mem_tests extends cas_tests;
   localparam logic [1:0] RESP_OKAY = 2'b00;
   localparam logic [1:0] RESP_SLVERR = 2'b10;
 
+  // QPP engines of the load stream, with their windows and start values
+  localparam logic [31:0] QPP_START_AREA = 32'h0000_7400;
+  localparam logic [31:0] QPP_WINDOW[2] = '{32'h0000_3002, 32'h0000_5004};
+
+  typedef struct {
+    logic [31:0] base;
+    int          k;
+    int          e;
+    int          p[8];
+    int          h[8];
+  } engine_t;
+
+  engine_t qpp_start[2];
+
+  // Lane masks of p0 to p7 as random_predicates left them, and the enabled
+  // lanes of the gather and scatter of each slot in the load stream
+  logic [7:0] predicate_masks[8];
+  int         qpp_lanes[2][2];
+
   // Host load and arbiter statistics
   bit     load_stop;
   bit     watch_stop;
@@ -172,21 +191,133 @@ class cas_mem_tests extends cas_tests;
 
   // Random lane masks in p1 to p7
   function void random_predicates(cas_prog prog);
+    predicate_masks[0] = 8'hFF;
     for (int index = 1; index < 8; index++) begin
-      prog.li(20, 32'(gen.range(0, 255)));
+      predicate_masks[index] = 8'(gen.range(0, 255));
+      prog.li(20, 32'(predicate_masks[index]));
       prog.one(cas_enc::pmov(index, 20));
     end
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // QPP engines
+  // --------------------------------------------------------------------------
+  static function int wrap(longint value, int k);
+    longint result = value % longint'(k);
+    return int'((result < 0) ? result + k : result);
+  endfunction
+
+  // Ascending interleaver sequence of ISA section 5.5.4 from index x
+  static function engine_t qpp_ascending(logic [31:0] base, int x, int k, int f1, int f2);
+    engine_t engine;
+    engine.base = base;
+    engine.k    = k;
+    engine.e    = wrap(128 * longint'(f2), k);
+    for (int lane = 0; lane < 8; lane++) begin
+      longint index = x + lane;
+      engine.p[lane] = wrap(longint'(f1) * index + longint'(f2) * index * index, k);
+      engine.h[lane] = wrap(8 * f1 + 16 * longint'(f2) * index + 64 * f2, k);
+    end
+    return engine;
+  endfunction
+
+  static function engine_t qpp_stride(logic [31:0] base, int x, int k);
+    engine_t engine;
+    engine.base = base;
+    engine.k    = k;
+    engine.e    = 0;
+    for (int lane = 0; lane < 8; lane++) begin
+      engine.p[lane] = wrap(x + lane, k);
+      engine.h[lane] = 8;
+    end
+    return engine;
+  endfunction
+
+  // Start lanes of both engines as four vectors at QPP_START_AREA
+  task automatic qpp_start_data();
+    logic [31:0] words[$];
+    foreach (qpp_start[engine]) begin
+      for (int lane = 0; lane < 8; lane += 2)
+        words.push_back({16'(qpp_start[engine].p[lane+1]), 16'(qpp_start[engine].p[lane])});
+      for (int lane = 0; lane < 8; lane += 2)
+        words.push_back({16'(qpp_start[engine].h[lane+1]), 16'(qpp_start[engine].h[lane])});
+    end
+    env.load_data(QPP_START_AREA, words);
+  endtask
+
+  // Both engines set from qpp_start, through r1, r12, r13, v24 and v25
+  function void qpp_setup(cas_prog prog);
+    prog.li(1, QPP_START_AREA);
+    foreach (qpp_start[engine]) begin
+      engine_t start = qpp_start[engine];
+      prog.one(cas_enc::m_imm("VLD", 24, 1, 1));
+      prog.one(cas_enc::m_imm("VLD", 25, 1, 1));
+      prog.li(12, start.base);
+      prog.li(13, {3'd0, 13'(start.e), 3'd0, 13'(start.k)});
+      prog.one(cas_enc::qsetb(engine, 12, 13));
+      prog.one(cas_enc::qsetp(engine, 24));
+      prog.one(cas_enc::qseth(engine, 25));
+    end
+  endfunction
+
+  // A readback of one engine into v28 to v31 or r12 and r13
+  function logic [31:0] qpp_readback(int engine);
+    case (gen.range(0, 2))
+      0:       return cas_enc::qgetp(28 + 2 * engine + gen.range(0, 1), engine);
+      1:       return cas_enc::qgeth(28 + 2 * engine + gen.range(0, 1), engine);
+      default: return cas_enc::qgetb(12, engine);
+    endcase
+  endfunction
+
+  // A gather into v24 to v27 or a scatter of v1 to v15 on one engine, in the
+  // slot given. The first load-store syllable of a bundle goes to LS0, so an
+  // access in LS1 follows a readback of the other engine.
+  function void qpp_access(cas_prog prog, int slot, bit scatter, int engine, int pred);
+    logic [31:0] access = scatter ? cas_enc::vstq(gen.range(1, 15), engine, pred) :
+        cas_enc::vldq(24 + 2 * engine + gen.range(0, 1), engine, pred);
+    qpp_lanes[slot][!scatter] = $countones(predicate_masks[pred]);
+    if (slot == 1) prog.add(qpp_readback(1 - engine));
+    prog.add(access);
+    if (slot == 0 && gen.chance(50)) prog.add(qpp_readback(1 - engine));
+    prog.add(cas_enc::v0("VADD", gen.range(1, 7), gen.range(1, 23), gen.range(1, 23)));
+    prog.add(cas_enc::v1("VXOR", gen.range(8, 15), gen.range(1, 23), gen.range(1, 23)));
+    prog.stop();
   endfunction
 
   // --------------------------------------------------------------------------
   // DTCM load target
   // --------------------------------------------------------------------------
   // Both slots stream VLD and VST through four overlapping circular buffers
-  // with random even steps, so accesses fall on two or three banks.
-  function void load_stream(cas_prog prog, int outer);
+  // with random even steps, so accesses fall on two or three banks. With
+  // qpp set, four more bundles of the loop body gather and scatter through
+  // both engines, so that each slot gathers and scatters. Q0 walks the
+  // interleaver of K = 1,008 and Q1 that of K = 1,024, from random start
+  // indices. The scatter of LS0 enables every lane, so it takes all eight
+  // banks, and the others take the masks of random predicates.
+  function void load_stream(cas_prog prog, int outer, bit qpp = 0);
     int pointers[4] = '{2, 4, 6, 8};
+    int slots[4] = '{0, 1, 1, 0};
+    bit scatters[4] = '{0, 1, 0, 1};
+    int engines[4] = '{0, 0, 1, 1};
     edge_values(prog);
     random_predicates(prog);
+    if (qpp) begin
+      qpp_start[0] = qpp_ascending(QPP_WINDOW[0], gen.range(0, 1007), 1008, 55, 84);
+      qpp_start[1] = qpp_ascending(QPP_WINDOW[1], gen.range(0, 1023), 1024, 31, 64);
+      qpp_setup(prog);
+      for (int index = 3; index > 0; index--) begin
+        int other = gen.range(0, index);
+        int slot = slots[index];
+        bit scatter = scatters[index];
+        int engine = engines[index];
+        slots[index]    = slots[other];
+        scatters[index] = scatters[other];
+        engines[index]  = engines[other];
+        slots[other]    = slot;
+        scatters[other] = scatter;
+        engines[other]  = engine;
+      end
+    end
     foreach (pointers[index]) begin
       logic [31:0] buffer = 32'h2000 + 32'(32'h100 * index);
       int step = 2 * gen.range(1, 48);
@@ -225,6 +356,15 @@ class cas_mem_tests extends cas_tests;
       prog.add(cas_enc::v0("VADD", gen.range(1, 7), gen.range(1, 23), gen.range(1, 23)));
       prog.add(cas_enc::v1("VXOR", gen.range(8, 15), gen.range(1, 23), gen.range(1, 23)));
       prog.stop();
+      if (qpp && bundle % 2 == 1) begin
+        int combo = bundle / 2;
+        int pred = 0;
+        if (!(slots[combo] == 0 && scatters[combo])) begin
+          for (int tries = 0; tries < 8 && predicate_masks[pred] inside {8'h00, 8'hFF}; tries++)
+            pred = gen.range(1, 7);
+        end
+        qpp_access(prog, slots[combo], scatters[combo], engines[combo], pred);
+      end
     end
     prog.label("load_inner");
     prog.one(cas_enc::i("ADDI", 23, 23, 1));

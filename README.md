@@ -125,11 +125,11 @@ the customer's targets.
 | Loop overhead, LOOPI with 0 to 300 trips and bodies of 1 to 64 bundles, single and nested, plain, element and tail, two runs each | 0 cycles | 0 in 1,438 of 1,440 runs, 1 in 2 (both builds) | `test` (`top_loop_sweep_strict`, `top_n_loop_sweep_strict`) |
 | Loop overhead, LOOPR whose count is written at or beyond the distance of ISA section 7.1 | 0 cycles | 0, except 1 cycle on the first run of a count of 0 whose END is a line away (9 of 1,152 runs) | `test` (`top_loop_sweep_strict`, `top_n_loop_sweep_strict`) |
 | Interrupt latency, line sampled high to the handler's first bundle in EX2 | none given (ISA section 9.5 states 8) | 8 cycles, and 7 from a doorbell write (both builds) | `test` (`top_irq_latency`, `top_irq_latency_internal`) |
-| Longest DTCM wait, both load-store slots, the host and all four DMA channels loading the TCM | at most 8 cycles | LS0 3, LS1 5, DMA 5, host 6 (build M), LS0 3, LS1 4, DMA 4, host 6 (build N) | `test` (`top_dma_load`, `top_n_dma_load`) |
+| Longest DTCM wait, both load-store slots (with QPP gathers and scatters), the host and all four DMA channels loading the TCM | at most 8 cycles | LS0 3, LS1 5, DMA 5, host 5 (build M), LS0 3, LS1 5, DMA 5, host 5 (build N) | `test` (`top_dma_load`, `top_n_dma_load`) |
 | Longest DTCM wait, both load-store slots and the host saturating the TCM | at most 8 cycles | LS0 2, LS1 3, host 4 (build M) | `test` (`top_dtcm_load`) |
 | Longest DTCM wait, four random requesters at full load, unit bench | at most 8 cycles | 7 | `test` (`dtcm_stress`, `dtcm_bounds`) |
 | DMA channel share of DMA bank cycles over 10,000 cycles | within 10 percent | worst 0.5 percent (M), 1.1 percent (N) | `test` (`dma_share`, `dma_n_share`) |
-| DMA channel share of DMA bank cycles under full TCM load over 10,000 cycles | within 10 percent | worst 7.0 percent (M), 1.3 percent (N) | `test` (`top_dma_load`, `top_n_dma_load`) |
+| DMA channel share of DMA bank cycles under full TCM load over 10,000 cycles | within 10 percent | worst 6.9 percent (M), 1.3 percent (N) | `test` (`top_dma_load`, `top_n_dma_load`) |
 | DMA AXI4 transactions outstanding | 8 reads and 8 writes | 8 and 8 | `test` (`dma_outstanding`) |
 | Viterbi decode kernel, tail-biting code of rate 1/3, K = 7, ACS loop | none given (ISA section 10.3 states four cycles a trellis step) | 4.000 cycles a step in both builds, decisions and decoded bits bit-exact with the fixed-point model, every clean full-scale block passing its CRC; 4.102 cycles a step under host load on the DTCM | `test` (`viterbi_kernel_mpdcch`, `viterbi_kernel_npdcch`, `viterbi_kernel_clean`, `viterbi_kernel_load` and their `_n_` versions) |
 | Viterbi decode of one control block (passes, best state, traceback) | none given | 18.8 to 23.6 cycles a decoded bit (K = 45 over two passes to K = 31 over three) | `test` (same tests) |
