@@ -53,5 +53,6 @@ gate_simulation = tools/gate_sim.sh $(1) $(2) $(3) $(4) $(5)
 # ----------------------------------------------------------------------------
 # Sign-off verdict of one layout
 # ----------------------------------------------------------------------------
-# Takes the layout's work folder and the flow's design nickname.
-layout_check = $(PYTHON) tools/check_layout.py $(1) $(2)
+# Takes the layout's work folder, the flow's design nickname and the file of
+# waived limit violations.
+layout_check = $(PYTHON) tools/check_layout.py $(1) $(2) $(3)
