@@ -35,7 +35,7 @@ FLOW_PARAMS_cas_sync = WIDTH=$(shell sed -n 's/^ *localparam int *IRQ_EXT *= *\(
 include tools/tools.mk
 include formal/formal.mk
 
-.PHONY: all lint test test-times elab coverage mutants mutants-ci synth equiv equiv-synth pnr gate gate-test gate-reset clean
+.PHONY: all lint test test-times elab coverage mutants mutants-ci synth equiv equiv-synth pnr pnr-check gate gate-test gate-reset clean
 
 all: lint test elab
 
@@ -154,12 +154,18 @@ equiv-synth: synth
 	  $(FLOW_EQUIV_RESET_$(FLOW_TOP)))
 
 # Each layout is judged by its reports: every net routed, no DRC violation
-# after routing, and no negative setup or hold slack at either corner.
-PNR_DIR = $(BUILD)/pnr/$(FLOW_BUILD)/$(FLOW_TOP)
+# after routing, no negative setup or hold slack at either corner, and no pin
+# past its slew, capacitance or fan-out limit at either corner unless
+# LIMIT_WAIVERS names it with a reason. pnr-check judges the last layout again.
+PNR_DIR       = $(BUILD)/pnr/$(FLOW_BUILD)/$(FLOW_TOP)
+LIMIT_WAIVERS = syn/limit_waivers.txt
 
 pnr: synth
 	$(call place_and_route,$(FLOW_BUILD),$(FLOW_TOP),$(SYNTH_DIR)/$(FLOW_TOP).v,$(PNR_DIR))
-	$(call layout_check,$(PNR_DIR),cascais_$(FLOW_BUILD))
+	$(call layout_check,$(PNR_DIR),cascais_$(FLOW_BUILD),$(LIMIT_WAIVERS))
+
+pnr-check:
+	$(call layout_check,$(PNR_DIR),cascais_$(FLOW_BUILD),$(LIMIT_WAIVERS))
 
 # ----------------------------------------------------------------------------
 # Gate-level runs of a whole build's netlist, outside CI

@@ -1,8 +1,9 @@
 # ============================================================================
-# signoff.tcl : slack per corner and unrouted nets of a layout
+# signoff.tcl : slack, limits and unrouted nets of a layout
 # ============================================================================
-# Runs at the end of the final report, once parasitics are estimated, and
-# writes REPORTS_DIR/signoff.rpt with one "key value" line per figure.
+# Runs at the end of the final report, once parasitics are extracted, and
+# writes REPORTS_DIR/signoff.rpt with one "key value" line per figure, and
+# REPORTS_DIR/signoff_limits.rpt with one line per pin past a limit.
 
 set signoff_file [file join $::env(REPORTS_DIR) signoff.rpt]
 set signoff      [open $signoff_file w]
@@ -13,6 +14,66 @@ set signoff      [open $signoff_file w]
 foreach corner $::env(CORNERS) {
   puts $signoff [format "setup_slack_%s %.2f" $corner [sta::worst_slack -max -corner $corner]]
   puts $signoff [format "hold_slack_%s %.2f" $corner [sta::worst_slack -min -corner $corner]]
+}
+
+# ----------------------------------------------------------------------------
+# Slew, capacitance and fan-out limits per corner
+# ----------------------------------------------------------------------------
+# The violation counters of the timer add up all corners, so the violator
+# table of each corner is read back instead. A line of it that does not
+# parse goes to signoff.rpt as it stands, where the layout check refuses it.
+set limit_kinds    {max_slew max_capacitance max_fanout}
+set limit_sections {"max slew" max_slew "max capacitance" max_capacitance "max fanout" max_fanout}
+set limit_row      {^(\S+)\s+(-?[0-9.]+)\s+(-?[0-9.]+)\s+(-?[0-9.]+) \(VIOLATED\)$}
+set limits_file    [file join $::env(REPORTS_DIR) signoff_limits.rpt]
+set limits         [open $limits_file w]
+set limit_pins     [dict create]
+
+foreach corner $::env(CORNERS) {
+  set table_file [file join $::env(REPORTS_DIR) signoff_checks_$corner.rpt]
+  report_check_types -max_slew -max_capacitance -max_fanout -violators -corner $corner > $table_file
+
+  set counts [dict create]
+  foreach kind $limit_kinds {
+    dict set counts $kind 0
+  }
+  set kind ""
+  set table [open $table_file r]
+  foreach line [split [read $table] "\n"] {
+    set line [string trim $line]
+    if {$line eq "" || [regexp {^-+$} $line] || [regexp {^Pin\s+Limit\s+\w+\s+Slack$} $line]} {
+      continue
+    }
+    if {[dict exists $limit_sections $line]} {
+      set kind [dict get $limit_sections $line]
+      continue
+    }
+    if {$kind ne "" && [regexp $limit_row $line -> pin limit value slack]} {
+      dict incr counts $kind
+      dict set limit_pins $kind $pin 1
+      puts $limits [format "%-3s %-15s %s %s %s %s" $corner $kind $pin $limit $value $slack]
+      continue
+    }
+    puts $signoff "unread_limit_line $corner $line"
+  }
+  close $table
+
+  foreach kind $limit_kinds {
+    puts $signoff [format "%s_violations_%s %d" $kind $corner [dict get $counts $kind]]
+  }
+}
+close $limits
+
+# Pins past a limit at any corner, as the timer counts them, against the
+# pins read from the tables
+foreach {kind count} [list max_slew [sta::max_slew_violation_count] \
+                          max_capacitance [sta::max_capacitance_violation_count] \
+                          max_fanout [sta::max_fanout_violation_count]] {
+  set listed [expr {[dict exists $limit_pins $kind] ? [dict size [dict get $limit_pins $kind]] : 0}]
+  puts $signoff "${kind}_pins $count"
+  if {$listed != $count} {
+    puts $signoff "unread_limit_line $kind: the tables list $listed pins, the timer counts $count"
+  }
 }
 
 # ----------------------------------------------------------------------------
