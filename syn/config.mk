@@ -66,6 +66,14 @@ export SETUP_SLACK_MARGIN = 150
 # there it took up to 33 ps at the same inputs.
 export HOLD_SLACK_MARGIN = $(if $(filter n,$(CAS_BUILD)),50,30)
 
+# Slew and load are repaired to 10 percent inside their limits, because
+# detailed routing lengthened nets beyond the global routes, and repeated
+# after the setup and hold repair of global routing (route_repair.tcl).
+export SLEW_MARGIN         = 10
+export CAP_MARGIN          = 10
+export ROUTE_REPAIR_PASSES = 6
+export POST_GLOBAL_ROUTE_TCL = $(CAS_ROOT)/syn/route_repair.tcl
+
 # ----------------------------------------------------------------------------
 # Sign-off figures
 # ----------------------------------------------------------------------------
