@@ -59,6 +59,10 @@ module cas_pipe
     input  logic         [    XLEN-1:0]                          dbg_s_rdata,
     input  logic         [    VLEN-1:0]                          dbg_v_rdata,
     input  logic         [   LANES-1:0]                          dbg_p_rdata,
+    output logic                                                 dbg_qpp_we,
+    output logic         [         4:0]                          dbg_qpp_idx,
+    output logic         [        31:0]                          dbg_qpp_wdata,
+    input  logic         [        31:0]                          dbg_qpp_rdata,
     output logic         [        31:0]                          dbg_rdata,
     output trace_t                                               trace
 );
@@ -185,20 +189,24 @@ module cas_pipe
     v1_mask = v1_issue.mask;
   end
 
-  // Load-store operands sit in read-port order: base, descriptor, index, data
+  // Load-store operands sit in read-port order: base, descriptor, index, data. A QPP syllable
+  // has rs1 and rs2 on the first two ports and its vector on the vector port.
   always_comb begin
     logic   [5:0] opcode;
     amode_e       amode;
     logic         is_vec;
+    logic         is_qpp;
     logic         uses_desc;
     logic         uses_index;
     for (int l = 0; l < 2; l++) begin
       opcode = ex1_q.slot[SLOT_LS0+l].op[27:22];
       amode = amode_e'(ex1_q.slot[SLOT_LS0+l].op[11:10]);
-      is_vec = (opcode == LS_VLD) || (opcode == LS_VST);
-      uses_desc = (amode == AM_CIRC);
-      uses_index        = (amode == AM_REG) || (amode == AM_BREV) ||
-          ((amode == AM_CIRC) && !ex1_q.slot[SLOT_LS0+l].op[4]);
+      is_qpp = (opcode >= LS_VLDQ) && (opcode <= LS_QGETH);
+      is_vec = (opcode == LS_VLD) || (opcode == LS_VST) || (opcode == LS_VLDQ) ||
+          (opcode == LS_VSTQ);
+      uses_desc = (amode == AM_CIRC) || is_qpp;
+      uses_index        = !is_qpp && ((amode == AM_REG) || (amode == AM_BREV) ||
+          ((amode == AM_CIRC) && !ex1_q.slot[SLOT_LS0+l].op[4]));
       ls_issue[l] = '0;
       ls_issue[l].valid = ex1_q.slot[SLOT_LS0+l].present;
       ls_issue[l].op = ex1_q.slot[SLOT_LS0+l].op;
@@ -231,6 +239,7 @@ module cas_pipe
   // ==========================================================================
   // EX2
   // ==========================================================================
+  logic ex2_v0_lane_q;
   logic ex2_v1_lane_q;
 
   // --------------------------------------------------------------------------
@@ -338,17 +347,22 @@ module cas_pipe
   always_ff @(posedge clk) begin
     if (rst) begin
       ex2_q         <= '0;
+      ex2_v0_lane_q <= 1'b0;
       ex2_v1_lane_q <= 1'b0;
     end else if (flush) begin
       ex2_q         <= '0;
+      ex2_v0_lane_q <= 1'b0;
       ex2_v1_lane_q <= 1'b0;
     end else if (ex1_adv) begin
       ex2_q <= ex1_q;
       // VEXTR writes nothing when its lane is disabled
+      ex2_v0_lane_q <= (ex1_q.slot[SLOT_V0].op[27:22] != V0_EXTR) ||
+          ex1_mask[0][ex1_q.slot[SLOT_V0].op[5:3]];
       ex2_v1_lane_q <= (ex1_q.slot[SLOT_V1].op[27:22] != V1_EXTR) ||
           v1_mask[ex1_q.slot[SLOT_V1].op[5:3]];
     end else if (ex2_commit) begin
       ex2_q         <= '0;
+      ex2_v0_lane_q <= 1'b0;
       ex2_v1_lane_q <= 1'b0;
     end
   end
@@ -406,6 +420,11 @@ module cas_pipe
 
   assign dbg_write = dbg_access && dbg_reg.req && dbg_reg.we;
 
+  // QPP engines, written and read in the LSU
+  assign dbg_qpp_we    = dbg_write && (dbg_reg.cls == DBG_REG_QPP);
+  assign dbg_qpp_idx   = dbg_reg.idx;
+  assign dbg_qpp_wdata = dbg_reg.wdata;
+
   // A debug write replaces one word of a vector register. The other words come from a copy of
   // the selected register taken at the edge before, with that edge's writes merged as the
   // register file merges them, so the write does not use the read port that DE shares.
@@ -439,7 +458,7 @@ module cas_pipe
       s_write[SW_S].addr = dbg_reg.idx;
       s_write[SW_S].data = dbg_reg.wdata;
     end
-    s_write[SW_V0].we   = ex2_commit && ex2_q.slot[SLOT_V0].sw_en;
+    s_write[SW_V0].we   = ex2_commit && ex2_q.slot[SLOT_V0].sw_en && ex2_v0_lane_q;
     s_write[SW_V0].addr = ex2_q.slot[SLOT_V0].sw_addr;
     s_write[SW_V0].data = v0_result.rd;
     s_write[SW_V1].we   = ex2_commit && ex2_q.slot[SLOT_V1].sw_en && ex2_v1_lane_q;
@@ -544,7 +563,7 @@ module cas_pipe
       DBG_REG_SCALAR: dbg_read = dbg_s_rdata;
       DBG_REG_VECTOR: dbg_read = dbg_v_rdata[32*dbg_reg.word+:32];
       DBG_REG_PRED:   dbg_read = {{(32 - LANES) {1'b0}}, dbg_p_rdata};
-      default: begin
+      DBG_REG_CSR: begin
         case (dbg_reg.idx)
           5'd0:    dbg_read = {{(32 - STICKY_W) {1'b0}}, sticky_q};
           5'd1:    dbg_read = cycle_q;
@@ -552,6 +571,8 @@ module cas_pipe
           default: dbg_read = '0;
         endcase
       end
+      DBG_REG_QPP:    dbg_read = dbg_qpp_rdata;
+      default:        dbg_read = '0;
     endcase
   end
 
