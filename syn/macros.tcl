@@ -15,9 +15,10 @@ set core_y [expr {double([$core yMin]) / $dbu}]
 set core_w [expr {double([$core dx]) / $dbu}]
 set core_h [expr {double([$core dy]) / $dbu}]
 
-set edge    6.0
-set channel 24.0
-set gap     4.0
+set edge     6.0
+set channel  24.0
+set gap      4.0
+set itcm_gap 12.0
 
 # ----------------------------------------------------------------------------
 # Macros by role
@@ -62,13 +63,17 @@ proc put {name x y orient} {
 # ----------------------------------------------------------------------------
 # Two columns on the west edge, both mirrored so that the pins face east. The
 # channel between the columns takes the pins of the outer one, whose wires
-# cross the inner column above the macros' own layers.
+# cross the inner column above the macros' own layers. The macros of a column
+# stand 12 um apart so that wires also pass between them on the lower layers.
+# With 4 um, the crossing was full beside the middle of the inner column, and
+# global routing took nets there round detours of up to 250 um, which left
+# their loads past the slew limit.
 set itcm [lsort -integer -index 0 $itcm]
 lassign [macro_size [lindex $itcm 0 1]] itcm_w itcm_h
-set column_h [expr {4 * $itcm_h + 3 * $gap}]
+set column_h [expr {4 * $itcm_h + 3 * $itcm_gap}]
 if {[llength $lbuf] > 0} {
   lassign [macro_size [lindex $lbuf 0]] lbuf_w lbuf_h
-  set inner_h [expr {$column_h + $gap + $lbuf_h}]
+  set inner_h [expr {$column_h + $itcm_gap + $lbuf_h}]
 } else {
   set inner_h $column_h
 }
@@ -80,13 +85,13 @@ foreach entry $itcm {
   lassign $entry index name
   set row [expr {$index % 4}]
   if {$index < 4} {
-    put $name $outer_x [expr {$outer_y + $row * ($itcm_h + $gap)}] MY
+    put $name $outer_x [expr {$outer_y + $row * ($itcm_h + $itcm_gap)}] MY
   } else {
-    put $name $inner_x [expr {$inner_y + $row * ($itcm_h + $gap)}] MY
+    put $name $inner_x [expr {$inner_y + $row * ($itcm_h + $itcm_gap)}] MY
   }
 }
 foreach name $lbuf {
-  put $name $inner_x [expr {$inner_y + $column_h + $gap}] MY
+  put $name $inner_x [expr {$inner_y + $column_h + $itcm_gap}] MY
 }
 
 # ----------------------------------------------------------------------------

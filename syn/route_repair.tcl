@@ -2,11 +2,10 @@
 # route_repair.tcl : slew and load repair on the global routes
 # ============================================================================
 # Runs after the flow's own repair at global routing, whose setup and hold
-# repair resizes cells and adds buffers with no slew repair behind it. Nets
-# that cross the ITCM columns are routed far around them, so a buffer that
-# repair plans on the straight line often ends on a detour. Repair is
-# therefore repeated on the global routes until no pin is past its limit,
-# for at most ROUTE_REPAIR_PASSES passes.
+# repair resizes cells and adds buffers with no slew repair behind it. A
+# buffer that repair plans on the straight line can end on a detour of the
+# global routes, so repair is repeated on those routes until no pin is past
+# its limit, for at most ROUTE_REPAIR_PASSES passes.
 
 proc limit_violations {} {
   return [expr {[sta::max_slew_violation_count] + [sta::max_capacitance_violation_count] \
