@@ -193,12 +193,21 @@ minimum. Once the clock tree is built, the delays count from the clock at a
 register of median latency (`syn/time_ports.tcl`). The macros are placed by
 `syn/macros.tcl`, the ITCM and the loop buffer on the west edge beside fetch,
 the DTCM banks in two rows on the east edge around the arbiter and the
-load-store path, and the DMA pools on the south edge between them. Setup is
-repaired to 150 ps above zero after the clock tree and after global routing,
-and hold to 30 ps (50 ps in build N). A layout passes when every net is
-routed, no DRC violation is left after routing, every port but the clock has a
-minimum and a maximum delay, and setup and hold are met at both corners (WC
-and BC). `make equiv` proves the routed netlist equal to the RTL from any
+load-store path, and the DMA pools on the south edge between them. The
+macros of each ITCM column stand 12 um apart, so that the wires of the outer
+column can also pass between those of the inner one. Setup is repaired to
+150 ps above zero after the clock tree and after global routing, and hold to
+30 ps (50 ps in build N). Slew and load are repaired to 10 percent inside
+their limits, and once more on the global routes after the setup and hold
+repair there, in up to six passes until no pin is past a limit
+(`syn/route_repair.tcl`). A layout passes when every net is routed, no DRC
+violation is left after routing, every port but the clock has a minimum and
+a maximum delay, setup and hold are met at both corners (WC and BC), and no
+pin is past its maximum slew, capacitance or fan-out at either corner unless
+`syn/limit_waivers.txt` waives it with a reason. The limits are the
+libraries' own (a slew of 320 ps at the standard cells and 227 ps at the
+SRAM macros), and no library sets a fan-out limit. No violation is waived.
+`make equiv` proves the routed netlist equal to the RTL from any
 power-up state. The results on the present RTL are listed below.
 
 | Build | Cells after routing | Area (um2) | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) | Unrouted nets | DRC violations | Layout | Equivalence |
@@ -210,9 +219,20 @@ Cells after routing count the hold and port buffers but no filler or tap
 cells, and the area includes the SRAM macros. The worst setup path of build M
 runs from `rst_n` to `s_axi_arready`, through the port budgets alone. Build
 N's runs from the ITCM macro select through the align stage to the fetch
-line's loop registers. The final reports hold 83 (M) and 92 (N) pins whose
-slew passes the library's 320 ps limit, which the check does not judge, and
-timing on them relies on the tables being extended past their range.
+line's loop registers.
+
+The layouts in the table were made before the check judged slew and
+capacitance, and their final reports hold 83 (M) and 92 (N) pins past the
+slew limit at WC, up to 102 ps over it in build N. Those of build N sat on
+nets between the two ITCM columns and the logic east of them, which global
+routing took round detours of up to 250 um where the crossing beside the
+inner column was full, and many were on buffers that the setup and hold
+repair after global routing had added. With the ITCM macros 12 um apart and
+the repeated repair, `make pnr FLOW_BUILD=n` on the RTL before QPP left no
+pin past a slew, capacitance or fan-out limit at either corner, with setup
++273.5 ps (WC) and +433.2 ps (BC), hold +72.5 ps (WC) and +15.8 ps (BC),
+347,537 cells, no unrouted net and no DRC violation. Build M has not been
+laid out with these settings.
 
 Earlier layouts of this work are listed for the record. Before the align stage
 and the fetch queue were arranged for their long paths (Cascais-DSP
@@ -250,8 +270,11 @@ The known issues are listed below, one line each with its reason.
 - In both layouts the DTCM bank write data meets hold at the BC corner by
   only 11.0 ps (M) and 15.4 ps (N), after hold repair margins of 30 ps and
   50 ps, because detailed routing takes 20 to 33 ps of hold slack at those
-  macro inputs. The final reports also hold 83 (M) and 92 (N) pins past the
-  library's 320 ps slew limit, which the layout check does not judge.
+  macro inputs.
+- The layouts in the table fail the present layout check, on 83 (M) and
+  92 (N) pins past the slew limit. Build N passes it with the present flow
+  settings on the RTL before QPP, and build M has not been laid out with
+  them.
 - The loop overhead target is missed by one cycle in the first-run cases of
   a count of 0 listed above, so `top_loop_sweep_strict` and
   `top_n_loop_sweep_strict` and five grid tests of the fetch bench are known
