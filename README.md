@@ -228,8 +228,10 @@ nets between the two ITCM columns and the logic east of them, which global
 routing took round detours of up to 250 um where the crossing beside the
 inner column was full, and many were on buffers that the setup and hold
 repair after global routing had added. With the ITCM macros 12 um apart and
-the repeated repair, `make pnr FLOW_BUILD=n` on the RTL before QPP left no
-pin past a slew, capacitance or fan-out limit at either corner, with setup
+the repeated repair, build N on the RTL before QPP left no pin past a slew,
+capacitance or fan-out limit at either corner and passed the layout check
+(the flow of `make pnr FLOW_BUILD=n`, run on these settings in a work folder
+of its own before they were committed), with setup
 +273.5 ps (WC) and +433.2 ps (BC), hold +72.5 ps (WC) and +15.8 ps (BC),
 347,537 cells, no unrouted net and no DRC violation. Build M has not been
 laid out with these settings.
