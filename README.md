@@ -223,7 +223,7 @@ line's loop registers.
 
 The layouts in the table were made before the check judged slew and
 capacitance, and their final reports hold 83 (M) and 92 (N) pins past the
-slew limit at WC, up to 102 ps over it in build N. Those of build N sat on
+slew limit, up to 102 ps over it in build N. Those of build N sat on
 nets between the two ITCM columns and the logic east of them, which global
 routing took round detours of up to 250 um where the crossing beside the
 inner column was full, and many were on buffers that the setup and hold
