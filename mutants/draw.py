@@ -148,7 +148,18 @@ def faults(line):
 # -----------------------------------------------------------------------------
 # Candidate lines
 # -----------------------------------------------------------------------------
-def candidates(unit, only=()):
+def added_lines(commit, relative):
+    """Numbers of the lines of the file that were added since the commit."""
+    diff = subprocess.run(["git", "diff", "-U0", commit, "--", relative], cwd=REPO,
+                          capture_output=True, text=True, check=True).stdout
+    numbers = set()
+    for match in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", diff, re.MULTILINE):
+        start, count = int(match.group(1)), int(match.group(2) or 1)
+        numbers.update(range(start, start + count))
+    return numbers
+
+
+def candidates(unit, only=(), since=None):
     control, datapath = [], []
     files = sorted((REPO / "rtl" / unit).glob("*.sv"))
     if only:
@@ -156,6 +167,8 @@ def candidates(unit, only=()):
     if not files:
         sys.exit(f"error: no RTL files in rtl/{unit}")
     for path in files:
+        relative = path.relative_to(REPO).as_posix()
+        added = added_lines(since, relative) if since else None
         in_block = False
         depth = 0
         for number, line in enumerate(path.read_text().splitlines(), 1):
@@ -164,11 +177,11 @@ def candidates(unit, only=()):
                 in_block, depth = True, 0
             if in_block:
                 depth += len(re.findall(r"\bbegin\b", code)) - len(re.findall(r"\bend\b", code))
-            if not code or "\t" in line or DECLARATION.match(code) or not faults(line):
+            fresh = added is None or number in added
+            if not code or "\t" in line or DECLARATION.match(code) or not faults(line) or not fresh:
                 if in_block and depth <= 0 and "end" in code:
                     in_block = False
                 continue
-            relative = path.relative_to(REPO).as_posix()
             entry = (relative, number, line)
             assignment = ASSIGNMENT.match(code)
             if in_block and (IF_CONDITION.search(code) or CASE_ITEM.match(code) or (
@@ -227,6 +240,8 @@ def main():
                         help="UNIT=TEST, the test that must catch the unit's faults")
     parser.add_argument("--file", action="append", default=[],
                         help="draw only from this file (rtl/UNIT/NAME.sv), for new RTL")
+    parser.add_argument("--since", metavar="COMMIT",
+                        help="draw only from lines added or changed since this commit")
     args = parser.parse_args()
 
     tests = dict(item.split("=", 1) for item in args.test)
@@ -239,7 +254,7 @@ def main():
         test = tests.get(unit) or default_test(unit)
         if not test:
             sys.exit(f"error: no test for unit {unit}; give --test {unit}=NAME")
-        control, datapath = candidates(unit, set(args.file))
+        control, datapath = candidates(unit, set(args.file), args.since)
         control = [e for e in control if (e[0], str(e[1])) not in taken]
         datapath = [e for e in datapath if (e[0], str(e[1])) not in taken]
         control_count = args.count // 2
