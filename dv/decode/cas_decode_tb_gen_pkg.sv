@@ -437,6 +437,35 @@ package cas_decode_tb_gen_pkg;
       return s | mbz_bits(fields[rnd(0, fields.size()-1)]);
     endfunction
 
+    // A QPP syllable with one must-be-zero field set, or the odd pair of QGETB
+    function automatic logic [31:0] qpp_mbz_syllable();
+      logic [5:0] ops[] = '{LS_VLDQ, LS_VSTQ, LS_QSETB, LS_QSETP, LS_QSETH, LS_QGETB, LS_QGETP,
+                            LS_QGETH};
+      logic [5:0] op;
+      logic [31:0] fields[$];
+      logic [31:0] s;
+      op = ops[rnd(0, ops.size()-1)];
+      case (op)
+        LS_VLDQ, LS_VSTQ: begin
+          s = enc_q(op, rnd(0, 31), 0, 0, rnd(0, 1), rnd(0, 7));
+          fields = '{32'h0001_F000, 32'h0000_0F80, 32'h0000_0038};
+        end
+        LS_QSETB: begin
+          s = enc_q(op, 0, rnd(1, 31), rnd(1, 31), rnd(0, 1), 0);
+          fields = '{32'h003E_0000, 32'h0000_0007, 32'h0000_0038};
+        end
+        LS_QGETB: begin
+          s = enc_q(op, 2 * rnd(0, 15), 0, 0, rnd(0, 1), 0);
+          fields = '{32'h0002_0000, 32'h0001_F000, 32'h0000_0F80, 32'h0000_0007, 32'h0000_0038};
+        end
+        default: begin
+          s = enc_q(op, rnd(0, 31), 0, 0, rnd(0, 1), 0);
+          fields = '{32'h0001_F000, 32'h0000_0F80, 32'h0000_0007, 32'h0000_0038};
+        end
+      endcase
+      return s | mbz_bits(fields[rnd(0, fields.size()-1)]);
+    endfunction
+
     // WFI alone or with a vector syllable that commits with it
     function automatic void wfi_unit();
       logic [31:0] wfi;
@@ -477,6 +506,7 @@ package cas_decode_tb_gen_pkg;
         19: syls = '{enc_v(CLS_V0, V0_EXT, 1, 2, 3, 4, 5)};
         20: syls = '{enc_v(CLS_V1, V1_ACSF, 1, 2, 3, 0, 0)};
         21: syls = '{mbz_syllable()};
+        22: syls = '{qpp_mbz_syllable()};
         13: begin
           emit('{enc_u(S_MOVI, R_JUMP, 16'h0102)});
           syls = '{enc_m(LS_LW, 7, R_JUMP, 0, 0, 0)};
@@ -796,6 +826,13 @@ package cas_decode_tb_gen_pkg;
       emit('{enc_u(S_MOVI, 22, QPP_SCRATCH + 16)});
       pair_case("QSETH lanes from VLD", '{enc_m(LS_VLD, 26, 22, 0, 0, 0)},
                 '{enc_q(LS_QSETH, 26, 0, 0, 0, 0)}, 4);
+      repeat (3) emit('{enc_r(S_NOP, 0, 0, 0)});
+
+      // Setups and readbacks read no predicate, so a pending compare into p0 holds none of them
+      pair_case("QSETB after a compare into p0", '{enc_v(CLS_V0, V_CMPEQ, 0, 1, 2, 0, 0)},
+                '{enc_q(LS_QSETB, 0, 10, 11, 0, 0)}, 1);
+      pair_case("QGETP after a compare into p0", '{enc_v(CLS_V1, V_CMPEQ, 0, 1, 2, 0, 0)},
+                '{enc_q(LS_QGETP, 24, 0, 0, 1, 0)}, 1);
       repeat (3) emit('{enc_r(S_NOP, 0, 0, 0)});
 
       // Accesses and readbacks against their neighbours
