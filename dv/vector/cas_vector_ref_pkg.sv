@@ -478,12 +478,25 @@ package cas_vector_ref_pkg;
     endfunction
 
     // ------------------------------------------------------------------------
+    // VEXTR in V0, section 6.1
+    // ------------------------------------------------------------------------
+    static function expect_t extract(v_issue_t issue);
+      expect_t e;
+      e = '{default: '0};
+      e.vd = issue.vd;
+      e.has_rd = 1;
+      e.rd = 32'(get16(issue.va, field(issue.op, 6, 3) & 7));
+      return e;
+    endfunction
+
+    // ------------------------------------------------------------------------
     // Slot dispatch
     // ------------------------------------------------------------------------
     static function expect_t execute(int slot, v_issue_t issue);
       int opc = field(issue.op, 27, 22);
       if (opc <= 'h18) return alu(issue);
       if (slot == 0) begin
+        if (opc == 'h19) return extract(issue);
         if (opc == 'h30) return ext(issue);
         if (opc == 'h32) return fft4(issue);
         return mac(issue);

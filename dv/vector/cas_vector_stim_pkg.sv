@@ -30,6 +30,7 @@ package cas_vector_stim_pkg;
         v0_ops.push_back(opc);
         v1_ops.push_back(opc);
       end
+      v0_ops.push_back('h19);
       v0_ops.push_back('h30);
       v0_ops.push_back('h32);
       for (int opc = 'h30; opc <= 'h35; opc++) v1_ops.push_back(opc);
@@ -115,7 +116,7 @@ package cas_vector_stim_pkg;
           (slot == 1 && opc inside {['h30 : 'h35]}))
         f4 = below(16);
       if (slot == 1 && opc inside {['h20 : 'h23]}) f4 = below(2);
-      if (slot == 1 && opc inside {['h24 : 'h27]}) f4 = below(8);
+      if ((slot == 1 && opc inside {['h24 : 'h27]}) || (slot == 0 && opc == 'h19)) f4 = below(8);
       if (slot == 1 && opc inside {['h33 : 'h35]}) vb = below(2);
       return encode(opc, vd, va, vb, f4, pred);
     endfunction
