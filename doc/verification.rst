@@ -1889,8 +1889,43 @@ regions that deny the host, so the final DTCM compare read errors. The tests
 now grant the user domains and turn the MPU off at the end, and all five MPU
 tests pass. The coverage files of the last run of the 32 tests hit all 20 bins of
 ``qpp_cg``, ``qpp_fault_cg``, ``qpp_flush_cg`` and ``vextr_v0_cg``, counted by
-a merge of those files. ``make coverage`` was not run, and no mutant rows were
-drawn for the QPP engines.
+a merge of those files. ``make coverage`` was not run.
+
+Eight rows of the mutant table were drawn with ``mutants/draw.py --since``
+from the lines that the QPP change added (seed 56): two from ``cas_qpp.sv``,
+one each from ``cas_lsu_req.sv`` and ``cas_lsu_align.sv``, one from the MPU
+lookup, two from ``cas_dec_ls.sv`` and one from ``cas_valu.sv``. The outcomes
+of ``make mutants`` are listed below.
+
+=====  ==============================  ===============  ========  ==============================
+Row    Fault                           Test             Outcome   Seen
+=====  ==============================  ===============  ========  ==============================
+M056   EX2 QPP valid loaded when EX1   lsu_random_m     killed    A faulting bundle entered EX3
+       does not advance
+M057   TVAL of a lane fault stuck at   lsu_random_m     killed    Wrong TVAL of QPP_FAULT
+       all ones
+M058   Read enable of every bank set   lsu_random_m_s2  SURVIVED  Waived (``mutants/README.rst``,
+       for a QPP access                                           section 4)
+M059   Halfword of each bank for the   lsu_random_m_s2  killed    Wrong gathered lanes
+       gather stuck at all ones
+M060   MPU allow stuck at 1            lsu_random_m     killed    A refused range allowed
+M061   Predicate read of every QPP     decode_qpp       SURVIVED  No test kills it
+       syllable
+M062   Must-be-zero fields of setups   decode_qpp_mbz   killed    ILLEGAL not raised
+       and readbacks not checked
+M063   VEXTR result in V0 stuck at 0   vector_random    killed    Wrong scalar result
+=====  ==============================  ===============  ========  ==============================
+
+M062 first survived ``decode_qpp_random`` and M063 ``vector_random``, because
+neither test issued a QPP syllable with a must-be-zero field set or a VEXTR in
+V0. ``decode_qpp_mbz`` (fault kind 22 of the decode generator) was added for
+M062, and VEXTR in V0 joined the random and directed stimulus of the vector
+testbench for M063, checked against the decode model and the vector reference
+model. Every legal setup and readback names ``p0``, which reads as 0xFF, so
+M061 can change no more than an issue cycle. Two pair cases of ``decode_qpp``
+issue a QSETB and a QGETP one cycle after a compare into ``p0`` and did not
+kill it. M061 stays out of ``make mutants-ci`` with neither a killing test nor
+a proof. The six killed rows are live.
 
 4 Cover points
 ==============
@@ -2168,6 +2203,11 @@ With the earlier watch, which judged the arbiter counter, C passed
 The following limits of the bench are known:
 
 * No test holds a VFFT4 behind a DTCM refusal.
+* No test checks the issue cycle of an illegal QPP syllable whose ``pred``
+  field names a predicate with a pending write, so mutant row M061 survives.
+* The vector testbench does not see the lane mask of the write port, so the
+  rule that VEXTR writes nothing when its lane is disabled is left to the
+  decode and top-level testbenches.
 * QPP work enters only the random tests of section 3.11, because the
   generator leaves it out while ``qpp_share`` is 0. In those tests no branch
   skips a QPP syllable and no access sits in a loop whose trips the generator
