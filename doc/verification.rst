@@ -2205,9 +2205,9 @@ The following limits of the bench are known:
 * No test holds a VFFT4 behind a DTCM refusal.
 * No test checks the issue cycle of an illegal QPP syllable whose ``pred``
   field names a predicate with a pending write, so mutant row M061 survives.
-* The vector testbench does not see the lane mask of the write port, so the
-  rule that VEXTR writes nothing when its lane is disabled is left to the
-  decode and top-level testbenches.
+* The vector testbench checks the scalar result of VEXTR in V0 but not the
+  rule that it writes nothing when its lane is disabled, which is decided
+  outside the vector ALU.
 * QPP work enters only the random tests of section 3.11, because the
   generator leaves it out while ``qpp_share`` is 0. In those tests no branch
   skips a QPP syllable and no access sits in a loop whose trips the generator
