@@ -5,13 +5,15 @@
 """Writes the tables and the input and expected output of the FFT kernel test
 cases into dv/cases/fft."""
 
-import argparse
 import sys
 from pathlib import Path
 
 import numpy as np
 
 import fft_fixed as fixed
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
+import case_check  # noqa: E402
 
 REPO = Path(__file__).resolve().parents[3]
 OUTPUT = REPO / "dv" / "cases" / "fft"
@@ -116,24 +118,7 @@ def outputs():
 
 
 def main():
-    parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--check", action="store_true",
-                        help="compare with the committed files instead of writing")
-    args = parser.parse_args()
-    stale = []
-    for name, text in outputs().items():
-        path = OUTPUT / name
-        if args.check:
-            if not path.exists() or path.read_text() != text:
-                stale.append(name)
-            continue
-        path.parent.mkdir(parents=True, exist_ok=True)
-        path.write_text(text)
-        print(f"wrote {path.relative_to(REPO)}")
-    if stale:
-        print(f"out of date: {', '.join(stale)}")
-        return 1
-    return 0
+    return case_check.generate(__doc__, outputs, OUTPUT, REPO)
 
 
 if __name__ == "__main__":

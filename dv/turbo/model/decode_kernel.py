@@ -9,6 +9,7 @@ import random
 import qpp
 import turbo_decode
 import turbo_fixed as fixed
+from kernel import AMODE, CLASS, field
 
 # -----------------------------------------------------------------------------
 # DTCM layout (byte addresses, build M)
@@ -69,7 +70,6 @@ PERIOD = 17          # bundles of a pass body
 # -----------------------------------------------------------------------------
 # Syllables
 # -----------------------------------------------------------------------------
-CLASS = {"S": 0, "LS": 1, "V0": 2, "V1": 3}
 OPCODE = {
     ("S", "NOP"): 0x00, ("S", "ADDPK"): 0x10, ("S", "ADDI"): 0x18, ("S", "MOVI"): 0x20,
     ("S", "MOVHI"): 0x21, ("S", "J"): 0x24, ("S", "LOOPI"): 0x30, ("S", "CSRR"): 0x32,
@@ -82,15 +82,8 @@ OPCODE = {
     ("V0", "VEXTR"): 0x19, ("V0", "VEXT"): 0x30,
     ("V1", "VDILV"): 0x21, ("V1", "VEXTR"): 0x26, ("V1", "VACSF"): 0x38, ("V1", "VACSB"): 0x39,
 }
-AMODE = {"IMM": 0, "REG": 1, "CIRC": 2}
 QPP_NAMES = ("VLDQ", "VSTQ", "QSETB", "QSETP", "QSETH")
 MEMORY_NAMES = ("LW", "LD", "VLD", "SB", "SW", "SD", "VST", "VLDQ", "VSTQ")
-
-
-def field(value, width, signed=False):
-    low, high = (-(1 << (width - 1)), (1 << (width - 1)) - 1) if signed else (0, (1 << width) - 1)
-    assert low <= value <= high, f"{value} does not fit {width} bits"
-    return value & ((1 << width) - 1)
 
 
 class Syllable:

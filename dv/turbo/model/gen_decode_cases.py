@@ -5,7 +5,6 @@
 """Writes the decode kernel program of each block size and the DTCM images
 and expected words of its blocks into dv/cases/turbo_decode."""
 
-import argparse
 import functools
 import sys
 from pathlib import Path
@@ -15,6 +14,9 @@ import numpy as np
 import decode_kernel
 import kernel_sim
 import turbo_decode
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
+import case_check  # noqa: E402
 
 REPO = Path(__file__).resolve().parents[3]
 OUTPUT = REPO / "dv" / "cases" / "turbo_decode"
@@ -137,25 +139,7 @@ def check_on_executor(size, name):
 
 
 def main():
-    parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--check", action="store_true",
-                        help="compare the committed files instead of writing them")
-    args = parser.parse_args()
-    files = outputs()
-    stale = []
-    for name, text in files.items():
-        path = OUTPUT / name
-        if args.check:
-            if not path.exists() or path.read_text() != text:
-                stale.append(name)
-        else:
-            OUTPUT.mkdir(parents=True, exist_ok=True)
-            path.write_text(text)
-            print(f"wrote {path.relative_to(REPO)}")
-    if stale:
-        print(f"out of date: {', '.join(stale)}")
-        return 1
-    return 0
+    return case_check.generate(__doc__, outputs, OUTPUT, REPO)
 
 
 if __name__ == "__main__":
