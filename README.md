@@ -6,8 +6,9 @@ cycle to a scalar slot, two load-store slots and two 128-bit vector slots. The
 core has its own instruction and data TCMs, an MPU and a host port, and runs
 at a target clock of 307.2 MHz.
 
-This is release 1.0 with two instructions of later work, the Viterbi
-add-compare-select VVACS and the radix-4 FFT butterfly VFFT4. The features
+This is release 1.0 with three items of later work, the Viterbi
+add-compare-select VVACS, the radix-4 FFT butterfly VFFT4 and the QPP address
+generator of the load-store unit with its gather VLDQ and scatter VSTQ. The features
 below work in both builds unless a build is named, every figure under
 "Measured results" names the make target that measured it, and what is missed
 or untested is listed under "Known issues". Build M has a 128 KiB DTCM, the
@@ -26,7 +27,7 @@ AHB5 master, and takes the turbo instructions as illegal.
               | arbiter   |     cas_decode steer, scoreboard, bypass,      |   |
               |   ^       |                commit, register files          |   |
               |   |       |     cas_scalar   | cas_v0 MAC, ALU, ext, VVACS,|   |
-              |   |       |     cas_lsu x2   |        VFFT4                |   |
+              |   |       |     cas_lsu, QPP |        VFFT4, VEXTR         |   |
               |   |       |                  | cas_v1 ALU, permute, pack,  |   |
               |   |       |                  |        ACS                  |   |
               |   |       +------------------------------------------------+   |
@@ -47,8 +48,9 @@ AHB5 master, and takes the turbo instructions as illegal.
   setup, CSRs and predicate logic.
 - V0: eight real or four complex 16x16 MACs a cycle into 32-bit accumulator
   pairs, rounding shifts with saturation, vector ALU, turbo extrinsic (build
-  M only), and the Viterbi add-compare-select VVACS for the tail-biting
-  convolutional code of rate 1/3 and constraint length 7, one a cycle.
+  M only), the Viterbi add-compare-select VVACS for the tail-biting
+  convolutional code of rate 1/3 and constraint length 7, one a cycle, and
+  VEXTR, the lane-to-scalar move, through V0's scalar write port.
 - VFFT4 in V0: four radix-4 decimation-in-frequency butterflies a cycle on
   complex lane pairs, forward or inverse, with a rounding shift of 0 to 3 and
   saturation, writing two of the four outputs to a register pair. The
@@ -60,6 +62,16 @@ AHB5 master, and takes the turbo instructions as illegal.
   modes, unaligned 128-bit accesses over two or three banks, predicated
   stores, merging of same-bundle accesses, MPU checks on the first and last
   enabled byte.
+- Two QPP engines in the load-store unit (ISA section 5.5), each holding a
+  base, a block size and eight lane indices and increments, with setup and
+  readback syllables. VLDQ gathers and VSTQ scatters eight halfwords of a
+  quadratic permutation interleaver in one DTCM request of one bank a lane,
+  with the lane checks, the window check against the DTCM and one MPU region,
+  the QPP_FAULT cause, and working copies that a flush reloads from the
+  committed state. The engines are read and written by the debugger.
+- The whole turbo decode of ISA section 10.5 (build M), eight half-iterations
+  with the a-priori gather and extrinsic scatter through the QPP engines,
+  bit-exact with the fixed-point model at K = 40, 1,008, 1,024 and 6,144.
 - Eight-bank DTCM with a weighted round-robin arbiter, urgency and per
   requester wait bounds.
 - ITCM fetch with alignment across lines, two nested hardware loops with
@@ -121,6 +133,8 @@ the customer's targets.
 | Figure | Target | Measured | Make target (test) |
 |---|---|---|---|
 | Turbo half-iteration, K = 1,024 | at most 2.5 cycles a bit | 2.473 cycles a bit, extrinsics bit-exact with the fixed-point model | `test` (`turbo_kernel_nominal`, `turbo_kernel_saturated`) |
+| Whole turbo decode, 8 half-iterations with the QPP gather and scatter (build M) | at most 2.5 cycles a bit in each half-iteration | 2.290 (K = 1,008), 2.284 (K = 1,024) and 2.204 (K = 6,144) cycles a bit in both half-iterations; 3.825 at K = 40 (missed, see Known issues); every extrinsic and decoded bit bit-exact with the fixed-point model, clean blocks decoded to their sent bits | `test` (`turbo_decode_k40`, `turbo_decode_k1008`, `turbo_decode_k1024`, `turbo_decode_k6144`) |
+| Whole turbo decode under host load on the DTCM, K = 1,024 | at most 2.5 cycles a bit | 2.855 to 2.865 cycles a bit over the eight half-iterations (missed, see Known issues), every wait within 2 cycles | `test` (`turbo_decode_load`) |
 | Loop overhead, nested inner loops of 1, 8 and 64 bundles with a masked tail | 0 cycles | 0, 0 and 0 cycles | `test` (`top_loop_overhead`) |
 | Loop overhead, LOOPI with 0 to 300 trips and bodies of 1 to 64 bundles, single and nested, plain, element and tail, two runs each | 0 cycles | 0 in 1,438 of 1,440 runs, 1 in 2 (both builds) | `test` (`top_loop_sweep_strict`, `top_n_loop_sweep_strict`) |
 | Loop overhead, LOOPR whose count is written at or beyond the distance of ISA section 7.1 | 0 cycles | 0, except 1 cycle on the first run of a count of 0 whose END is a line away (9 of 1,152 runs) | `test` (`top_loop_sweep_strict`, `top_n_loop_sweep_strict`) |
@@ -142,50 +156,62 @@ The full FER sweep (`dv/turbo/model/turbo_float.py --full`, outside CI, 10,000
 frames a point) put the fixed-point decoder 0.166 dB behind the floating-point
 one at FER 0.01.
 
-`make formal` proves the DTCM wait bound (k-induction), MPU containment, the
-MPU's registered answer to the DMA and the loop-counter sequencing, 18 of 18
-checks. In the last full run of `.ci/run` (on a clean clone with an empty
-`HOME`), `make test` passed 308 tests, with the 7 known failures listed in
-`dv/known_failures.txt`, and the turbo, Viterbi and FFT model checks.
-`make mutants-ci` killed all 51 of its live rows. `make coverage`
-reported 99.3 percent of the RTL's lines and 98.2 percent of its
-branches against a 90 percent target, with all 424 cover bins hit. The bound
-checkers of `rtl/chk` run in every top-level test.
+`make formal` proves the DTCM wait bound (k-induction, with eight-bank
+requests and read-modify-write holds among its assumptions), MPU containment,
+the window form of the MPU lookup, the MPU's registered answer to the DMA and
+the loop-counter sequencing, 19 of 19 checks. In the last full run of
+`.ci/run` (on a clean clone with an empty `HOME`), `make test` passed 356
+tests, with the 9 known failures listed in `dv/known_failures.txt`, and the
+turbo, turbo decode, Viterbi and FFT model checks. `make mutants-ci` killed
+all 57 of its live rows. `make coverage` failed in that run on a waiver whose
+line the QPP change had moved. With the line corrected, `make coverage` on the
+same clone ran the tests again and reported 99.3 percent of the RTL's lines
+and 98.3 percent of its branches against a 90 percent target, with all 444
+cover bins hit. The bound checkers of `rtl/chk` run in every top-level
+test.
 
-On 8 cores `.ci/run` took 22 min 20 s in that run (`make test` 765 s, `make
-mutants-ci` 450 s, `make formal` 92 s) on a loaded machine, against 41 min
-50 s on an idle machine before the compiler cache, the fixed grouping of the
-generated C++, the recorded test times and the merged kernel benches. A clean
-clone with an empty `HOME` then took 35 min 58 s with nothing else running
-(`make test` 1,005 s, `make mutants-ci` 945 s, `make formal` 161 s). The larger part of the difference
-lies in the mutant builds. GCC compiles a precompiled header to different
-bytes each time, and ccache hashes those bytes into the key of every C++ unit
-that includes the header, so a mutant copy reuses the objects of `make test`
-only when its precompiled header came from the cache as well. `dv/tb` and
-`dv/tb/n` compiled the same header text at the same moment under one cache
-entry, of which ccache kept one, and every mutant row of the other bench then
-compiled most of its units again on one slot. Which of the two was kept depends on
-timing. Each bench now has its own Verilator prefix, and every build joins a
-make jobserver that holds the run's slots, so a bench or a mutant copy
-compiles its units on every slot that no other job holds. A full run after
-this change has not yet been timed.
+A clean clone with an empty `HOME` on 8 cores took 35 min 58 s with nothing
+else running before the change below (`make test` 1,005 s, `make mutants-ci`
+945 s, `make formal` 161 s), where an earlier run had taken 22 min 20 s. The
+larger part of the difference lay in the mutant builds. GCC compiles a
+precompiled header to different bytes each time, and ccache hashes those
+bytes into the key of every C++ unit that includes the header, so a mutant
+copy reuses the objects of `make test` only when its precompiled header came
+from the cache as well. `dv/tb` and `dv/tb/n` compiled the same header text
+at the same moment under one cache entry, of which ccache kept one, and every
+mutant row of the other bench then compiled most of its units again on one
+slot. Which of the two was kept depends on timing. Each bench now has its own
+Verilator prefix, and every build joins a make jobserver that holds the run's
+slots, so a bench or a mutant copy compiles its units on every slot that no
+other job holds. The last full run above, on a clean clone with an empty
+`HOME` and a nearly idle machine, took 32 min 38 s (`make lint` 22 s, `make
+test` 1,021 s, `make elab` 5 s, `make formal` 136 s, `make mutants-ci` 748 s,
+`make coverage` 25 s) with 45 more tests and 6 more live mutant rows than the
+run of 35 min 58 s. That is still above the half hour of the requirements.
 
-`make synth` maps build M to 237,564 cells (109,538 um2 with the SRAM macros)
-and build N to 232,126 cells (108,794 um2) at the slow corner. Timed with
+`make synth` maps build M to 255,034 cells (111,831 um2 with the SRAM macros)
+and build N to 252,414 cells (111,379 um2) at the slow corner. Timed with
 ideal clocks and wires by fan-out, before any buffering, the worst setup
-slack is -258 ps in build M, from the scalar operand registers of decode into
-the V0 multiplier, and -508 ps in build N, from the align stage's output
-register to the fetch line's loop registers. The synthesis estimate of the
-layout (wires, clock tree and port buffers) puts the same netlists at +54 ps
-and +6 ps. `make equiv-synth` proved each synthesized netlist equal to its
-RTL in 1,378 s (build M) and 654 s (build N).
+slack is -418.8 ps in build M, from the align stage's output register to the
+fetch line's loop registers, and -321.7 ps in build N, from the ITCM macro
+select to the same registers. The synthesis estimate of the layout (wires,
+clock tree and port buffers) puts the same netlists at +11 ps and +48 ps.
+The worst paths through the QPP logic end at the AGU pointer of EX2 (-209.6 ps
+in build M and -154.7 ps in build N, from the EX1 register of decode) and at
+the engines' working copies (-103.7 ps and -61.3 ps). The request, gather
+select and MPU window logic have no endpoint among the 2,000 worst. Before
+the QPP address generator the two builds mapped to 237,564 and 232,126 cells
+at -258 ps and -508 ps (+54 ps and +6 ps by the estimate), and `make
+equiv-synth` proved those netlists equal to their RTL in 1,378 s (build M)
+and 654 s (build N). It has not been run on the present RTL.
 
 `make gate-test` runs the top-level test `smoke` on each build's synthesized
 netlist, once for each SRAM fill seed of `GATE_SEEDS` (1, 2 and 3 by
 default), and `make gate-reset` finds `host_irq`, `halted`, `fault`,
 `fault_addr`, `fault_synd` and every valid and ready of the host port and the
-system master known after a reset from X. Both pass in both builds on the
-netlists of the present RTL, `make gate-test` with all three fill seeds. In
+system master known after a reset from X. Both passed in both builds on the
+netlists of the RTL before the QPP address generator, `make gate-test` with
+all three fill seeds, and neither has been run on the present RTL. In
 `make gate-test` the SRAM models start with random words, as SRAM does at
 power-up, because the fetch unit scans a whole two-line ITCM window for a
 loop of no trips, and unwritten words past the program carried X into the
@@ -217,7 +243,8 @@ pin is past its maximum slew, capacitance or fan-out at either corner unless
 libraries' own (a slew of 320 ps at the standard cells and 227 ps at the
 SRAM macros), and no library sets a fan-out limit. No violation is waived.
 `make equiv` proves the routed netlist equal to the RTL from any
-power-up state. The results on the present RTL are listed below.
+power-up state. The results on the RTL before the QPP address generator are
+listed below. The present RTL has not been laid out.
 
 | Build | Cells after routing | Area (um2) | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) | Unrouted nets | DRC violations | Layout | Equivalence |
 |---|---|---|---|---|---|---|---|---|---|---|
@@ -250,7 +277,7 @@ and the fetch queue were arranged for their long paths (Cascais-DSP
 Microarchitecture, section 3), build M missed setup at WC by 112.0 ps and,
 with the 150 ps setup repair margin, by 106.8 ps, on the path from the fetch
 queue's head through the align stage to the queue entries, while build N met
-setup by 103.9 ps and 199.6 ps. With the present RTL, build N first missed
+setup by 103.9 ps and 199.6 ps. With the RTL of the table, build N first missed
 hold at BC by 2.7 ps at a DTCM macro input with a 30 ps hold repair margin,
 which is now 50 ps in build N.
 
@@ -271,10 +298,10 @@ The known issues are listed below, one line each with its reason.
   high. An MPU write then waits, and only a block reset releases the channel,
   as the interface specification (section 4.7) states.
 - At synthesis, timed with ideal clocks and wires by fan-out, the fetch
-  unit's paths from the align stage's output register through the loop
-  evaluation to the fetch line's loop registers miss the clock by up to
-  508 ps in build N, and build M's worst path (-258 ps) runs into the V0
-  multiplier. Both layouts meet the clock after repair. A further
+  unit's paths through the loop evaluation to the fetch line's loop
+  registers miss the clock by up to 418.8 ps in build M and 321.7 ps in
+  build N, and the AGU pointer of EX2 by 209.6 ps (M). The layouts of the
+  RTL before the QPP address generator met the clock after repair. A further
   restructuring of the fetch decisions (worked out for both values of a
   pending loop count, or a registered reload select in the line fetcher)
   was not tried.
@@ -286,6 +313,9 @@ The known issues are listed below, one line each with its reason.
   92 (N) pins past the slew limit. Build N passes it with the present flow
   settings on the RTL before QPP, and build M has not been laid out with
   them.
+- The present RTL, with the QPP address generator, has not been laid out,
+  and `make pnr`, `make equiv`, `make equiv-synth`, `make gate-test` and
+  `make gate-reset` have not been run on it. Only `make synth` has.
 - The loop overhead target is missed by one cycle in the first-run cases of
   a count of 0 listed above, so `top_loop_sweep_strict` and
   `top_n_loop_sweep_strict` and five grid tests of the fetch bench are known
@@ -317,5 +347,35 @@ The known issues are listed below, one line each with its reason.
 - The DMA testbench compiles into one C++ function of about 78,000 lines, so
   the two DMA benches take about 160 s each to build and the compiler cache
   does not shorten that on a clean clone.
-- The mutant row M049 (VMUL marked as a sticky writer) survives and is waived
-  with its reason in `mutants/README.rst`.
+- The mutant rows M049 (VMUL marked as a sticky writer) and M058 (every bank
+  read enable set for a gather or scatter) survive and are waived with their
+  reasons in `mutants/README.rst`, which uses both waivers. Neither was
+  proved equivalent by a formal tool.
+- The mutant row M061 (the predicate of every QPP syllable read) survives and
+  is neither killed nor waived, so it stays out of `make mutants-ci`. It can
+  change only the issue cycle of a QPP syllable whose `pred` field names a
+  predicate with a write pending, and no test checks that cycle.
+- The whole turbo decode misses the 2.5 cycles a bit at K = 40 (3.825),
+  because its five windows of eight steps carry the pipeline fill and about
+  30 cycles of setup, and under the saturating host load at K = 1,024 (up to
+  2.865),
+  because nearly every bundle of a pass accesses the DTCM and the gather and
+  scatter take all eight banks. `turbo_decode_k40` and `turbo_decode_load`
+  are known failures. The pass takes 17 bundles for eight steps against the
+  16 of the plan, for the reasons given in ISA section 10.5.
+- The decode kernel runs with no interrupt, DMA transfer or debug halt, under
+  host load only at K = 1,024, with the channel values of the second decoder
+  laid out in interleaved order beforehand, so it gathers only a-priori
+  values. Its NumPy model, the QPP engines of the ISA model and the RTL are
+  written from the same ISA sections, so a misreading shared by all is
+  caught only by the clean blocks decoding to their sent bits.
+- QPP syllables enter only the QPP random tests, the directed QPP tests, the
+  full-load tests and the decode kernel. In the random tests no branch skips
+  a QPP syllable, accesses sit only in loops whose trip count the generator
+  knows, and no access runs in user mode or is halted by the debugger.
+- The loop-counter proof (`loop/cas_loop:bmc`) took 284 s of its 300 s limit
+  on a loaded machine, and once ran past it.
+- A clean-clone `.ci/run` takes 32 min 38 s on 8 cores, against the half hour
+  of the requirements. The four top-level benches take about 10 minutes each
+  to build on the shared slots, and the mutant rows that change a model
+  header compile their bench again.
