@@ -31,21 +31,26 @@ module cas_mpu_lookup_sva
   // ==========================================================================
   // Byte-wise reference
   // ==========================================================================
+  // Whether a region is enabled, grants the access and holds the granule
+  function automatic logic region_holds(int region, logic [GRAN_W-1:0] granule);
+    logic [2:0] rights;
+    logic       granted;
+    rights = priv ? rgn_sup[region] : rgn_user[region][3*domain+:3];
+    case (access)
+      MPU_READ:  granted = rights[0];
+      MPU_WRITE: granted = rights[1];
+      MPU_EXEC:  granted = rights[2];
+      default:   granted = 1'b0;
+    endcase
+    return rgn_en[region] && granted && granule >= rgn_first[region] &&
+        granule <= rgn_last[region];
+  endfunction
+
   function automatic logic byte_covered(logic [GRAN_W-1:0] granule);
     logic covered;
     covered = 1'b0;
     for (int region = 0; region < MPU_REGIONS; region++) begin
-      logic [2:0] rights;
-      logic       granted;
-      rights = priv ? rgn_sup[region] : rgn_user[region][3*domain+:3];
-      case (access)
-        MPU_READ:  granted = rights[0];
-        MPU_WRITE: granted = rights[1];
-        MPU_EXEC:  granted = rights[2];
-        default:   granted = 1'b0;
-      endcase
-      if (rgn_en[region] && granted && granule >= rgn_first[region] &&
-          granule <= rgn_last[region]) begin
+      if (region_holds(region, granule)) begin
         covered = 1'b1;
       end
     end
@@ -58,18 +63,7 @@ module cas_mpu_lookup_sva
     logic held;
     held = 1'b0;
     for (int region = 0; region < MPU_REGIONS; region++) begin
-      logic [2:0] rights;
-      logic       granted;
-      rights = priv ? rgn_sup[region] : rgn_user[region][3*domain+:3];
-      case (access)
-        MPU_READ:  granted = rights[0];
-        MPU_WRITE: granted = rights[1];
-        MPU_EXEC:  granted = rights[2];
-        default:   granted = 1'b0;
-      endcase
-      if (rgn_en[region] && granted && first_granule >= rgn_first[region] &&
-          first_granule <= rgn_last[region] && last_granule >= rgn_first[region] &&
-          last_granule <= rgn_last[region]) begin
+      if (region_holds(region, first_granule) && region_holds(region, last_granule)) begin
         held = 1'b1;
       end
     end
