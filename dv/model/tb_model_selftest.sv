@@ -27,6 +27,24 @@ module tb_model_selftest;
     return {16'(l7), 16'(l6), 16'(l5), 16'(l4), 16'(l3), 16'(l2), 16'(l1), 16'(l0)};
   endfunction
 
+  // One bundle in a new model, loaded or stepped once
+  function automatic void load_bundle(logic [31:0] words[$], bit build_m = 1);
+    cas_prog prog = new();
+    foreach (words[index]) prog.add(words[index]);
+    prog.stop();
+    prog.label("end");
+    prog.one(cas_enc::j("J", 0));
+    prog.finish();
+    model = new(build_m);
+    model.load_program(prog);
+  endfunction
+
+  function automatic cas_commit step_bundle(logic [31:0] words[$], bit build_m = 1, bit ie = 0);
+    load_bundle(words, build_m);
+    if (ie) model.ie = 1;
+    return model.step();
+  endfunction
+
   // Run from the program base up to the label "end"
   function automatic cas_commit run(cas_prog prog, bit build_m = 1);
     cas_commit rec;
@@ -278,14 +296,7 @@ module tb_model_selftest;
     expect_value("STICKY.TURBO", model.sticky[cas_pkg::STK_TURBO], 1'b1);
 
     // Build N refuses the turbo opcodes
-    prog = new();
-    prog.one(cas_enc::v1("VACSF", 3, 1, 10));
-    prog.label("end");
-    prog.one(cas_enc::j("J", 0));
-    prog.finish();
-    model = new(0);
-    model.load_program(prog);
-    rec = model.step();
+    rec = step_bundle('{cas_enc::v1("VACSF", 3, 1, 10)}, 0);
     expect_value("VACSF illegal in build N", {rec.trap, 5'(rec.cause)}, {1'b1, 5'd1});
   endtask
 
@@ -424,17 +435,8 @@ module tb_model_selftest;
           '{cas_enc::vvacs(10, 2, 5, 20, 1), cas_enc::v1("VEXTR", 20, 1, 0)}
       };
       foreach (cases[index]) begin
-        prog = new();
-        foreach (cases[index][word]) prog.add(cases[index][word]);
-        prog.stop();
-        prog.label("end");
-        prog.one(cas_enc::j("J", 0));
-        prog.finish();
         for (int build = 0; build < 2; build++) begin
-          model = new(build);
-          model.load_program(prog);
-          model.ie = 1;
-          rec = model.step();
+          rec = step_bundle(cases[index], build, 1);
           expect_value($sformatf("VVACS illegal case %0d, build %0d", index, build),
                        {rec.trap, rec.commit, 5'(rec.cause)}, {1'b1, 1'b0, 5'd1});
         end
@@ -442,16 +444,8 @@ module tb_model_selftest;
     end
 
     // Legal neighbours: va of 27, and the scalar source equal to the destination
-    prog = new();
-    prog.add(cas_enc::vvacs(0, 27, 20, 20, 3));
-    prog.add(cas_enc::v1("VMOV", 2, 1, 0));
-    prog.add(cas_enc::r("ADD", 19, 20, 0));
-    prog.stop();
-    prog.label("end");
-    prog.one(cas_enc::j("J", 0));
-    prog.finish();
-    model = new(0);
-    model.load_program(prog);
+    load_bundle('{cas_enc::vvacs(0, 27, 20, 20, 3), cas_enc::v1("VMOV", 2, 1, 0),
+                  cas_enc::r("ADD", 19, 20, 0)}, 0);
     model.r[20] = 32'h0000_0001;
     rec = model.step();
     expect_value("VVACS with va 27 commits", {rec.trap, rec.commit}, 2'b01);
@@ -795,13 +789,7 @@ module tb_model_selftest;
 
   // A new model holding one syllable
   function automatic void load_one(logic [31:0] word, bit build_m = 1);
-    cas_prog prog = new();
-    prog.one(word);
-    prog.label("end");
-    prog.one(cas_enc::j("J", 0));
-    prog.finish();
-    model = new(build_m);
-    model.load_program(prog);
+    load_bundle('{word}, build_m);
   endfunction
 
   task automatic check_fft();
@@ -976,15 +964,7 @@ module tb_model_selftest;
       };
       foreach (cases[index]) begin
         for (int build = 0; build < 2; build++) begin
-          prog = new();
-          foreach (cases[index][word]) prog.add(cases[index][word]);
-          prog.stop();
-          prog.label("end");
-          prog.one(cas_enc::j("J", 0));
-          prog.finish();
-          model = new(build);
-          model.load_program(prog);
-          rec = model.step();
+          rec = step_bundle(cases[index], build);
           expect_value($sformatf("VFFT4 illegal case %0d, build %0d", index, build),
                        {rec.trap, rec.commit, 5'(rec.cause)}, {1'b1, 1'b0, 5'd1});
         end
@@ -992,16 +972,7 @@ module tb_model_selftest;
     end
 
     // Legal neighbours: sources beside a V1 write of a source, build N
-    prog = new();
-    prog.add(cas_enc::vfft4(2, 2, 4, 1, 1, 3));
-    prog.add(cas_enc::v1("VMOV", 4, 2, 0));
-    prog.stop();
-    prog.label("end");
-    prog.one(cas_enc::j("J", 0));
-    prog.finish();
-    model = new(0);
-    model.load_program(prog);
-    rec = model.step();
+    rec = step_bundle('{cas_enc::vfft4(2, 2, 4, 1, 1, 3), cas_enc::v1("VMOV", 4, 2, 0)}, 0);
     expect_value("VFFT4 beside a write of its source commits in build N", {rec.trap, rec.commit},
                  2'b01);
   endtask
@@ -1308,16 +1279,7 @@ module tb_model_selftest;
     };
     foreach (illegal_bundles[case_index]) begin
       for (int build_m = 0; build_m < 2; build_m++) begin
-        cas_prog prog = new();
-        cas_commit rec;
-        foreach (illegal_bundles[case_index][index]) prog.add(illegal_bundles[case_index][index]);
-        prog.stop();
-        prog.label("end");
-        prog.one(cas_enc::j("J", 0));
-        prog.finish();
-        model = new(build_m);
-        model.load_program(prog);
-        rec = model.step();
+        cas_commit rec = step_bundle(illegal_bundles[case_index], build_m);
         expect_value($sformatf("illegal QPP bundle %0d, build %0d", case_index, build_m),
                      {rec.trap, 5'(rec.cause)}, {1'b1, 5'd1});
       end
@@ -1325,16 +1287,7 @@ module tb_model_selftest;
 
     // Legal forms may still fault on the engine state
     foreach (legal_bundles[case_index]) begin
-      cas_prog prog = new();
-      cas_commit rec;
-      foreach (legal_bundles[case_index][index]) prog.add(legal_bundles[case_index][index]);
-      prog.stop();
-      prog.label("end");
-      prog.one(cas_enc::j("J", 0));
-      prog.finish();
-      model = new(0);
-      model.load_program(prog);
-      rec = model.step();
+      cas_commit rec = step_bundle(legal_bundles[case_index], 0);
       expect_value($sformatf("legal QPP bundle %0d", case_index),
                    rec.cause == cas_pkg::CAUSE_ILLEGAL, 1'b0);
     end
