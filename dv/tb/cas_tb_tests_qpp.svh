@@ -740,6 +740,270 @@ class cas_qpp_tests extends cas_fft_tests;
   endtask
 
   // --------------------------------------------------------------------------
+  // Expected state apart from the model
+  // --------------------------------------------------------------------------
+  // The corner tests keep their own copy of both engines, of the halfwords
+  // they gather and write and of the registers they check, with the update of
+  // ISA section 5.5.1 written out again. The copy is stepped in program order
+  // while the program is built, or by the bench where a debug write falls
+  // between two accesses.
+  localparam logic [31:0] QPP_RESULT = 32'h0000_3000;
+
+  state_t       shadow    [2];
+  logic [ 15:0] shadow_mem[logic [31:0]];
+  logic [ 15:0] shadow_out[logic [31:0]];
+  logic [127:0] shadow_v  [int];
+  logic [ 31:0] shadow_r  [int];
+
+  function void shadow_clear();
+    shadow_mem.delete();
+    shadow_out.delete();
+    shadow_v.delete();
+    shadow_r.delete();
+    for (int engine = 0; engine < 2; engine++) begin
+      shadow[engine].base = '0;
+      shadow[engine].k    = 0;
+      shadow[engine].e    = 0;
+      for (int lane_index = 0; lane_index < 8; lane_index++) begin
+        shadow[engine].p[lane_index] = 0;
+        shadow[engine].h[lane_index] = 0;
+      end
+    end
+  endfunction
+
+  static function state_t advance(state_t state);
+    for (int lane_index = 0; lane_index < 8; lane_index++) begin
+      int index_sum = state.p[lane_index] + state.h[lane_index];
+      int step_sum = state.h[lane_index] + state.e;
+      if (index_sum >= state.k) index_sum -= state.k;
+      if (step_sum >= state.k) step_sum -= state.k;
+      state.p[lane_index] = index_sum % 8192;
+      state.h[lane_index] = step_sum % 8192;
+    end
+    return state;
+  endfunction
+
+  static function logic [31:0] lane_word(logic [127:0] value, int lane_index);
+    return {{16{value[16*lane_index+15]}}, value[16*lane_index+:16]};
+  endfunction
+
+  function void shadow_block(logic [31:0] base, int k, int marker);
+    for (int element = 0; element < k; element++)
+      shadow_mem[base + 32'(8 * element)] = 16'(marker + element);
+  endfunction
+
+  function void shadow_gather(int vt, int engine, logic [7:0] mask = 8'hFF);
+    logic [127:0] value = shadow_v.exists(vt) ? shadow_v[vt] : '0;
+    bit known = shadow_v.exists(vt) || mask == 8'hFF;
+    for (int lane_index = 0; lane_index < 8; lane_index++) begin
+      logic [31:0] addr = shadow[engine].base + 32'(8 * shadow[engine].p[lane_index]);
+      if (!mask[lane_index]) continue;
+      if (shadow_mem.exists(addr)) value[16*lane_index+:16] = shadow_mem[addr];
+      else known = 0;
+    end
+    if (known) shadow_v[vt] = value;
+    else shadow_v.delete(vt);
+    shadow[engine] = advance(shadow[engine]);
+  endfunction
+
+  function void shadow_write(logic [31:0] addr, int vt, int lane_index);
+    if (shadow_v.exists(vt)) begin
+      shadow_mem[addr] = shadow_v[vt][16*lane_index+:16];
+      shadow_out[addr] = shadow_v[vt][16*lane_index+:16];
+    end else begin
+      shadow_mem.delete(addr);
+      shadow_out.delete(addr);
+    end
+  endfunction
+
+  function void shadow_scatter(int vt, int engine, logic [7:0] mask = 8'hFF);
+    for (int lane_index = 0; lane_index < 8; lane_index++) begin
+      if (mask[lane_index])
+        shadow_write(shadow[engine].base + 32'(8 * shadow[engine].p[lane_index]), vt, lane_index);
+    end
+    shadow[engine] = advance(shadow[engine]);
+  endfunction
+
+  // VST of eight lanes at addr
+  function void shadow_store(int vt, logic [31:0] addr, logic [7:0] mask = 8'hFF);
+    for (int lane_index = 0; lane_index < 8; lane_index++)
+      if (mask[lane_index]) shadow_write(addr + 32'(2 * lane_index), vt, lane_index);
+  endfunction
+
+  function void shadow_qgetp(int vt, int engine);
+    logic [127:0] value = '0;
+    for (int lane_index = 0; lane_index < 8; lane_index++)
+      value[16*lane_index+:16] = 16'(shadow[engine].p[lane_index]);
+    shadow_v[vt] = value;
+  endfunction
+
+  function void shadow_base(int engine, logic [31:0] base, logic [31:0] descriptor);
+    shadow[engine].base = base;
+    shadow[engine].k    = int'(descriptor[12:0]);
+    shadow[engine].e    = int'(descriptor[28:16]);
+  endfunction
+
+  // A vector constant through the table, in a slot of a setup entry's size
+  function void constant(cas_prog prog, int vd, logic [127:0] value);
+    logic [31:0] entry = QPP_TABLE + 32'(32 * table_entries);
+    for (int word = 0; word < 4; word++) table_words.push_back(value[32*word+:32]);
+    for (int word = 0; word < 4; word++) table_words.push_back(32'd0);
+    table_entries++;
+    prog.li(R_TABLE, entry);
+    prog.one(cas_enc::m_imm("VLD", vd, R_TABLE, 0));
+    shadow_v[vd] = value;
+  endfunction
+
+  // Debug words of both engines against the copy, in the layout of the
+  // Interface Specification (DBG page, CLASS 4)
+  task automatic compare_shadow(string what);
+    logic [31:0] value;
+    for (int engine = 0; engine < 2; engine++) begin
+      state_t state = shadow[engine];
+      logic [31:0] words[10];
+      words[0] = state.base;
+      words[1] = {3'd0, 13'(state.e), 3'd0, 13'(state.k)};
+      for (int pair = 0; pair < 4; pair++) begin
+        words[2+pair] = {3'd0, 13'(state.p[2*pair+1]), 3'd0, 13'(state.p[2*pair])};
+        words[6+pair] = {3'd0, 13'(state.h[2*pair+1]), 3'd0, 13'(state.h[2*pair])};
+      end
+      foreach (words[index]) begin
+        qpp_read(16 * engine + index, value);
+        env.expect_equal($sformatf("%s: Q%0d debug word %0d, test's copy", what, engine, index),
+                         value, words[index]);
+      end
+    end
+  endtask
+
+  // Registers and written halfwords against the copy, with the core halted
+  task automatic compare_expected(string what);
+    logic [31:0] value;
+    foreach (shadow_v[vd]) begin
+      for (int word = 0; word < 4; word++) begin
+        env.reg_read(1, vd, word, value);
+        env.expect_equal($sformatf("%s: v%0d word %0d, test's copy", what, vd, word), value,
+                         shadow_v[vd][32*word+:32]);
+      end
+    end
+    foreach (shadow_r[rd]) begin
+      env.reg_read(0, rd, 0, value);
+      env.expect_equal($sformatf("%s: r%0d, test's copy", what, rd), value, shadow_r[rd]);
+    end
+    foreach (shadow_out[addr]) begin
+      env.host.peek({addr[31:2], 2'b00}, value);
+      env.expect_equal($sformatf("%s: halfword %08h, test's copy", what, addr),
+                       value[16*addr[1]+:16], shadow_out[addr]);
+    end
+  endtask
+
+  // run_qpp, then the copy
+  task automatic run_corner(cas_prog prog, string what);
+    run_qpp(prog, what);
+    if (env.ctl.halted && !env.ctl.fault) begin
+      compare_shadow(what);
+      compare_expected(what);
+    end else begin
+      env.error($sformatf("%s: the core is not halted for the final compare", what));
+    end
+  endtask
+
+  // --------------------------------------------------------------------------
+  // VEXTR in V0 with its lane disabled
+  // --------------------------------------------------------------------------
+  // The lane is disabled by a predicate, by a predicate written in the bundle
+  // before and by a tail mask, and each VEXTR shares its bundle with V1 and
+  // scalar writes. A disabled VEXTR writes nothing, so its readers and a load
+  // of the same register in the bundle before keep the old value.
+  task automatic vextr_v0_mask();
+    cas_prog prog = qpp_frame();
+    logic [127:0] source = {
+      16'h0042, 16'hC350, 16'h8000, 16'h0005, 16'hFFFF, 16'h7FFF, 16'h8001, 16'h1234
+    };
+    logic [127:0] loaded = {64'd0, 32'hA5A5_0002, 32'h5A5A_0001};
+    shadow_clear();
+    constant(prog, 3, source);
+    constant(prog, 4, loaded);
+    prog.li(10, 32'h1111_2222);
+    prog.li(15, 32'h3333_4444);
+    prog.li(19, 32'h5555_6666);
+    prog.li(4, 32'h9999_0000);
+    prog.li(7, 32'h0000_4000);
+    prog.li(5, 32'hBF);
+    prog.one(cas_enc::pmov(2, 5));
+    prog.li(6, 32'h40);
+    prog.one(cas_enc::pmov(4, 6));
+
+    // Lane 6 off by p2, beside a V1 VEXTR, a MOVI and a load
+    prog.add(cas_enc::u("MOVI", 11, 77));
+    prog.add(cas_enc::m_imm("LW", 12, R_TABLE, 0));
+    prog.add(cas_enc::v0("VEXTR", 10, 3, 0, 6, 2));
+    prog.add(cas_enc::v1("VEXTR", 13, 3, 0, 1, 2));
+    prog.stop();
+    prog.one(cas_enc::r("OR", 14, 10, 10));
+    prog.one(cas_enc::r("ADD", 16, 10, 11));
+    shadow_r[10] = 32'h1111_2222;
+    shadow_r[11] = 32'd77;
+    shadow_r[12] = loaded[31:0];
+    shadow_r[13] = lane_word(source, 1);
+    shadow_r[14] = 32'h1111_2222;
+    shadow_r[16] = 32'h1111_2222 + 32'd77;
+
+    // Lane 6 on by p4, beside a V1 add and a store
+    prog.add(cas_enc::u("MOVI", 17, -5));
+    prog.add(cas_enc::v0("VEXTR", 15, 3, 0, 6, 4));
+    prog.add(cas_enc::v1("VADD", 8, 3, 3, 0, 4));
+    prog.add(cas_enc::m_imm("SW", 13, 7, 0));
+    prog.stop();
+    prog.one(cas_enc::r("OR", 18, 15, 15));
+    shadow_r[15] = lane_word(source, 6);
+    shadow_r[17] = 32'hFFFF_FFFB;
+    shadow_r[18] = lane_word(source, 6);
+    shadow_out[32'h4000] = source[31:16];
+    shadow_out[32'h4002] = 16'hFFFF;
+
+    // p5 written in the bundle before, off and then on
+    prog.one(cas_enc::u("MOVI", 8, 0));
+    prog.one(cas_enc::pmov(5, 8));
+    prog.add(cas_enc::v0("VEXTR", 19, 3, 0, 0, 5));
+    prog.add(cas_enc::u("MOVI", 2, 33));
+    prog.stop();
+    prog.one(cas_enc::r("OR", 24, 19, 19));
+    prog.one(cas_enc::pmov(5, 6));
+    prog.one(cas_enc::v0("VEXTR", 9, 3, 0, 6, 5));
+    shadow_r[19] = 32'h5555_6666;
+    shadow_r[2]  = 32'd33;
+    shadow_r[24] = 32'h5555_6666;
+    shadow_r[9]  = lane_word(source, 6);
+
+    // A load followed at once by a VEXTR of its register, off and on
+    prog.one(cas_enc::m_imm("LW", 20, R_TABLE, 1));
+    prog.one(cas_enc::v0("VEXTR", 20, 3, 0, 6, 2));
+    prog.one(cas_enc::m_imm("LW", 21, R_TABLE, 0));
+    prog.one(cas_enc::v0("VEXTR", 21, 3, 0, 2, 2));
+    prog.one(cas_enc::r("ADD", 26, 20, 21));
+    shadow_r[20] = loaded[31:0];
+    shadow_r[21] = lane_word(source, 2);
+    shadow_r[26] = loaded[31:0] + lane_word(source, 2);
+
+    // Tail of 5 lanes: lane 6 off, lane 4 on
+    prog.one(cas_enc::u("MOVI", 31, 0));
+    prog.add_ref(cas_enc::loopi(0, 1, 5, 0), "vextr_tail", FIX_END);
+    prog.stop();
+    prog.add(cas_enc::v0("VEXTR", 4, 3, 0, 6));
+    prog.add(cas_enc::v1("VEXTR", 28, 3, 0, 4));
+    prog.add(cas_enc::i("ADDI", 31, 31, 1));
+    prog.stop();
+    prog.label("vextr_tail");
+    prog.one(cas_enc::r("OR", 5, 4, 4));
+    shadow_r[4]  = 32'h9999_0000;
+    shadow_r[28] = lane_word(source, 4);
+    shadow_r[31] = 32'd1;
+    shadow_r[5]  = 32'h9999_0000;
+    run_corner(prog, "vextr_v0_mask");
+    env.expect_equal("vextr_v0_mask: traps", env.sb.traps, 0);
+  endtask
+
+  // --------------------------------------------------------------------------
   // Random programs
   // --------------------------------------------------------------------------
   function void qpp_shares(int qpp_default, int vextr_default);
@@ -800,6 +1064,7 @@ class cas_qpp_tests extends cas_fft_tests;
       "qpp_check_mpu_split": qpp_check_mpu_split();
       "qpp_check_mpu_denied": qpp_check_mpu_denied();
       "qpp_mpu_reprogram": qpp_mpu_reprogram();
+      "vextr_v0_mask": vextr_v0_mask();
       "qpp_random": qpp_random();
       "qpp_random_irq": qpp_random_irq();
       "qpp_random_mpu": qpp_random_mpu();
