@@ -1004,6 +1004,137 @@ class cas_qpp_tests extends cas_fft_tests;
   endtask
 
   // --------------------------------------------------------------------------
+  // QPP syllables skipped
+  // --------------------------------------------------------------------------
+  // Taken branches, jumps and loops of count 0 skip bundles of QPP syllables,
+  // and accesses run with no lane enabled, on an engine whose BASE would
+  // fault as well. Setups and readbacks take no predicate, so a pred field
+  // on them is illegal (ISA sections 3 and 5.5.2). After each skip the engine
+  // is read back and gathered from, and v20 and v21, written only in skipped
+  // bundles, must keep their reset value.
+  task automatic qpp_skip();
+    cas_prog prog = qpp_frame();
+    state_t first = ascending(QPP_WINDOW, 0);
+    state_t second = ascending(QPP_OTHER, 0, 40, 3, 10);
+    string forms[$] = '{"BNE", "BNE.T", "J", "JR", "CALLR", "BGE"};
+    logic [31:0] skipped[3][$];
+    shadow_clear();
+    load_block(QPP_WINDOW, QPP_K, 16'h1300);
+    load_block(QPP_OTHER, 40, 16'h2300);
+    shadow_block(QPP_WINDOW, QPP_K, 16'h1300);
+    shadow_block(QPP_OTHER, 40, 16'h2300);
+    prog.li(10, 32'd1);
+    prog.li(11, 32'd2);
+    setup(prog, 0, first);
+    setup(prog, 1, second);
+    shadow[0] = first;
+    shadow[1] = second;
+    prog.li(4, QPP_OTHER + 32'd1);
+    prog.li(5, 32'h0007_0063);
+    constant(prog, 22, {8{16'd5000}});
+
+    // Branch shadows, three bundles each
+    skipped[0] = '{cas_enc::vldq(20, 0), cas_enc::qsetb(1, 4, 5), cas_enc::vstq(21, 0)};
+    skipped[1] = '{cas_enc::qsetp(1, 22), cas_enc::vldq(20, 1), cas_enc::qseth(0, 22)};
+    skipped[2] = '{cas_enc::vstq(21, 1), cas_enc::qsetb(0, 4, 5), cas_enc::vldq(20, 0)};
+    foreach (forms[index]) begin
+      string target = $sformatf("skip_%0d", index);
+      int engine = index % 2;
+      logic [31:0] jump_target = '0;
+      case (forms[index])
+        "JR", "CALLR": begin
+          jump_target = prog.here() + 32'd8 + 32'd4 + 32'd12;
+          prog.li(12, jump_target);
+          prog.one(cas_enc::r(forms[index], 0, 12, 0));
+        end
+        "J": prog.add_ref(cas_enc::j("J", 0), target, FIX_J);
+        "BGE": prog.add_ref(cas_enc::b("BGE", 11, 10, 0), target, FIX_B);
+        default: prog.add_ref(cas_enc::b(forms[index], 10, 11, 0), target, FIX_B);
+      endcase
+      if (forms[index] != "JR" && forms[index] != "CALLR") prog.stop();
+      foreach (skipped[index%3][word]) prog.one(skipped[index%3][word]);
+      prog.label(target);
+      if (jump_target != 0 && prog.addr_of(target) != jump_target)
+        $fatal(1, "qpp_skip: %s target %08h is not the label", forms[index], jump_target);
+      prog.add(cas_enc::qgetp(8 + index, engine));
+      prog.add(cas_enc::qgeth(28, 1 - engine));
+      prog.stop();
+      prog.one(cas_enc::vldq(14 + index, engine));
+      shadow_qgetp(8 + index, engine);
+      shadow_gather(14 + index, engine);
+    end
+
+    // Loop bodies skipped by a count of 0, by LOOPI and by an element LOOPR
+    prog.add_ref(cas_enc::loopi(0, 0, 0, 0), "skip_loopi", FIX_END);
+    prog.stop();
+    prog.one(cas_enc::vldq(20, 0));
+    prog.one(cas_enc::vstq(21, 1));
+    prog.label("skip_loopi");
+    prog.one(cas_enc::u("MOVI", 15, 0));
+    for (int index = 0; index < 3; index++) prog.one(cas_enc::i("ADDI", 13, 13, 1));
+    prog.add_ref(cas_enc::loopr(1, 1, 15, 0), "skip_loopr", FIX_END);
+    prog.stop();
+    prog.one(cas_enc::qsetb(0, 4, 5));
+    prog.one(cas_enc::vldq(20, 1));
+    prog.label("skip_loopr");
+    prog.one(cas_enc::qgetp(26, 0));
+    shadow_qgetp(26, 0);
+
+    // No lane enabled by a predicate written in the bundle before
+    constant(prog, 23, {16'h7007, 16'h6006, 16'h5005, 16'h4004, 16'h3003, 16'h2002, 16'h1001,
+                        16'h0000});
+    constant(prog, 24, {8{16'h0BAD}});
+    constant(prog, 25, {16'hE777, 16'hE666, 16'hE555, 16'hE444, 16'hE333, 16'hE222, 16'hE111,
+                        16'hE000});
+    prog.li(16, 32'd0);
+    prog.one(cas_enc::pmov(3, 16));
+    prog.one(cas_enc::vldq(23, 0, 3));
+    prog.one(cas_enc::vstq(23, 1, 3));
+    prog.one(cas_enc::v0("VCMPLT", 4, 24, 24));
+    prog.one(cas_enc::vldq(24, 1, 4));
+    shadow_gather(23, 0, 8'h00);
+    shadow_scatter(23, 1, 8'h00);
+    shadow_gather(24, 1, 8'h00);
+
+    // The same on Q1 with an odd BASE, which no check may see
+    prog.one(cas_enc::qsetb(1, 4, R_DESC));
+    prog.one(cas_enc::vldq(24, 1, 3));
+    prog.one(cas_enc::vstq(24, 1, 4));
+    prog.one(cas_enc::qsetb(1, R_BASE, R_DESC));
+    shadow[1].base = QPP_OTHER + 32'd1;
+    shadow_gather(24, 1, 8'h00);
+    shadow_scatter(24, 1, 8'h00);
+    shadow[1].base = QPP_OTHER;
+
+    // Some lanes on, then a gather over the scattered elements
+    prog.li(17, 32'h5A);
+    prog.one(cas_enc::pmov(5, 17));
+    prog.one(cas_enc::vldq(25, 0, 5));
+    prog.one(cas_enc::vstq(25, 1, 5));
+    prog.one(cas_enc::vldq(27, 1));
+    shadow_gather(25, 0, 8'h5A);
+    shadow_scatter(25, 1, 8'h5A);
+    shadow_gather(27, 1);
+
+    // A pred field on setups and readbacks, one naming a predicate written
+    // in the bundle before, and one beside a VLDQ that must not commit
+    faulting(prog, '{cas_enc::q("QSETP", 22, 0, 0, 0, 3)});
+    prog.one(cas_enc::u("MOVI", R_SKIP, 4));
+    prog.one(cas_enc::pmov(6, 17));
+    prog.one(cas_enc::q("QSETB", 0, 4, R_DESC, 1, 6));
+    prog.one(cas_enc::u("MOVI", R_SKIP, 0));
+    log_entries++;
+    faulting(prog, '{cas_enc::q("QGETP", 9, 0, 0, 1, 2)});
+    faulting(prog, '{cas_enc::q("QSETH", 22, 0, 0, 0, 7), cas_enc::vldq(20, 1)});
+    prog.one(cas_enc::vldq(18, 0));
+    shadow_gather(18, 0);
+    readback(prog, 0);
+    readback(prog, 1);
+    run_corner(prog, "qpp_skip");
+    expect_faults("qpp_skip", '{1});
+  endtask
+
+  // --------------------------------------------------------------------------
   // Random programs
   // --------------------------------------------------------------------------
   function void qpp_shares(int qpp_default, int vextr_default);
@@ -1065,6 +1196,7 @@ class cas_qpp_tests extends cas_fft_tests;
       "qpp_check_mpu_denied": qpp_check_mpu_denied();
       "qpp_mpu_reprogram": qpp_mpu_reprogram();
       "vextr_v0_mask": vextr_v0_mask();
+      "qpp_skip": qpp_skip();
       "qpp_random": qpp_random();
       "qpp_random_irq": qpp_random_irq();
       "qpp_random_mpu": qpp_random_mpu();
