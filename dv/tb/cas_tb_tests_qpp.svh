@@ -1135,6 +1135,132 @@ class cas_qpp_tests extends cas_fft_tests;
   endtask
 
   // --------------------------------------------------------------------------
+  // Gathers and scatters in hardware loops
+  // --------------------------------------------------------------------------
+  // Five loops, all short enough for the loop buffer, each gathering through
+  // one engine, storing the gathered vector at r4 and scattering through the
+  // other: LOOPI of 12 trips, LOOPR of 9, an element LOOPI of 13 elements
+  // (tail of 5 lanes), an element LOOPR of 5 whose count is written in the
+  // bundle before the setup, so its only trip is a tail, and a LOOPI of 3
+  // around an element LOOPR of 11 (tail of 3 lanes) ending on one bundle.
+  task automatic qpp_loop();
+    cas_prog prog = qpp_frame();
+    state_t first = ascending(QPP_WINDOW, 0);
+    state_t second = stride(QPP_OTHER, 0, 1024);
+    logic [31:0] result = QPP_RESULT;
+    shadow_clear();
+    load_block(QPP_WINDOW, QPP_K, 16'h1500);
+    load_block(QPP_OTHER, 1024, 16'h2500);
+    shadow_block(QPP_WINDOW, QPP_K, 16'h1500);
+    shadow_block(QPP_OTHER, 1024, 16'h2500);
+    setup(prog, 0, first);
+    setup(prog, 1, second);
+    shadow[0] = first;
+    shadow[1] = second;
+    constant(prog, 9, {16'h0700, 16'h0600, 16'h0500, 16'h0400, 16'h0300, 16'h0200, 16'h0100,
+                       16'h8000});
+    constant(prog, 5, {8{16'h5555}});
+    constant(prog, 6, {8{16'h6666}});
+    constant(prog, 7, {8{16'h7777}});
+    prog.one(cas_enc::u("MOVI", 14, 9));
+    prog.one(cas_enc::u("MOVI", 16, 11));
+    prog.li(4, result);
+
+    // LOOPI of 12 trips, with a V1 add between the gather and the scatter
+    prog.add_ref(cas_enc::loopi(0, 0, 12, 0), "loop_plain", FIX_END);
+    prog.stop();
+    prog.add(cas_enc::vldq(1, 0));
+    prog.add(cas_enc::i("ADDI", 13, 13, 1));
+    prog.stop();
+    prog.add(cas_enc::m_imm("VST", 1, 4, 1));
+    prog.add(cas_enc::v1("VADD", 2, 1, 9));
+    prog.stop();
+    prog.one(cas_enc::vstq(2, 1));
+    prog.label("loop_plain");
+    for (int trip = 0; trip < 12; trip++) begin
+      logic [127:0] sum;
+      shadow_gather(1, 0);
+      shadow_store(1, result);
+      result += 32'd16;
+      for (int lane_index = 0; lane_index < 8; lane_index++)
+        sum[16*lane_index+:16] = shadow_v[1][16*lane_index+:16] + shadow_v[9][16*lane_index+:16];
+      shadow_v[2] = sum;
+      shadow_scatter(2, 1);
+    end
+
+    // LOOPR of 9 trips, count written well ahead
+    prog.add_ref(cas_enc::loopr(1, 0, 14, 0), "loop_register", FIX_END);
+    prog.stop();
+    prog.one(cas_enc::vldq(3, 1));
+    prog.one(cas_enc::m_imm("VST", 3, 4, 1));
+    prog.one(cas_enc::vstq(3, 0));
+    prog.label("loop_register");
+    for (int trip = 0; trip < 9; trip++) begin
+      shadow_gather(3, 1);
+      shadow_store(3, result);
+      result += 32'd16;
+      shadow_scatter(3, 0);
+    end
+
+    // Element LOOPI of 13: 8 lanes, then 5
+    prog.add_ref(cas_enc::loopi(0, 1, 13, 0), "loop_tail", FIX_END);
+    prog.stop();
+    prog.one(cas_enc::vldq(5, 0));
+    prog.one(cas_enc::m_imm("VST", 5, 4, 1));
+    prog.one(cas_enc::vstq(5, 1));
+    prog.label("loop_tail");
+    for (int trip = 0; trip < 2; trip++) begin
+      logic [7:0] mask = (trip == 0) ? 8'hFF : 8'h1F;
+      shadow_gather(5, 0, mask);
+      shadow_store(5, result, mask);
+      result += 32'd16;
+      shadow_scatter(5, 1, mask);
+    end
+
+    // Element LOOPR of 5 right after its count, a scatter ending the body
+    prog.one(cas_enc::u("MOVI", 15, 5));
+    prog.add_ref(cas_enc::loopr(0, 1, 15, 0), "loop_short", FIX_END);
+    prog.stop();
+    prog.one(cas_enc::vldq(6, 1));
+    prog.one(cas_enc::m_imm("VST", 6, 4, 1));
+    prog.one(cas_enc::vstq(6, 0));
+    prog.label("loop_short");
+    shadow_gather(6, 1, 8'h1F);
+    shadow_store(6, result, 8'h1F);
+    result += 32'd16;
+    shadow_scatter(6, 0, 8'h1F);
+
+    // LOOPI of 3 around an element LOOPR of 11, one end
+    prog.add_ref(cas_enc::loopi(0, 0, 3, 0), "loop_nest", FIX_END);
+    prog.stop();
+    prog.add_ref(cas_enc::loopr(1, 1, 16, 0), "loop_nest", FIX_END);
+    prog.stop();
+    prog.one(cas_enc::vldq(7, 0));
+    prog.one(cas_enc::m_imm("VST", 7, 4, 1));
+    prog.one(cas_enc::vstq(7, 1));
+    prog.label("loop_nest");
+    for (int outer = 0; outer < 3; outer++) begin
+      for (int trip = 0; trip < 2; trip++) begin
+        logic [7:0] mask = (trip == 0) ? 8'hFF : 8'h07;
+        shadow_gather(7, 0, mask);
+        shadow_store(7, result, mask);
+        result += 32'd16;
+        shadow_scatter(7, 1, mask);
+      end
+    end
+    prog.one(cas_enc::qgetp(10, 0));
+    prog.one(cas_enc::qgetp(11, 1));
+    shadow_qgetp(10, 0);
+    shadow_qgetp(11, 1);
+    readback(prog, 0);
+    readback(prog, 1);
+    shadow_r[4] = result;
+    shadow_r[13] = 32'd12;
+    run_corner(prog, "qpp_loop");
+    env.expect_equal("qpp_loop: traps", env.sb.traps, 0);
+  endtask
+
+  // --------------------------------------------------------------------------
   // Random programs
   // --------------------------------------------------------------------------
   function void qpp_shares(int qpp_default, int vextr_default);
@@ -1197,6 +1323,7 @@ class cas_qpp_tests extends cas_fft_tests;
       "qpp_mpu_reprogram": qpp_mpu_reprogram();
       "vextr_v0_mask": vextr_v0_mask();
       "qpp_skip": qpp_skip();
+      "qpp_loop": qpp_loop();
       "qpp_random": qpp_random();
       "qpp_random_irq": qpp_random_irq();
       "qpp_random_mpu": qpp_random_mpu();
