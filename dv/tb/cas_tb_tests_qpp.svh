@@ -1261,6 +1261,263 @@ class cas_qpp_tests extends cas_fft_tests;
   endtask
 
   // --------------------------------------------------------------------------
+  // Interrupt and debug halt between a QSETB and its first access
+  // --------------------------------------------------------------------------
+  // The handler logs EPC and CAUSE at r23, masks every source, clears the
+  // latched ones, and then sets up Q1 again and gathers and scatters through
+  // it. It saves and restores nothing and uses r22, r25, r28, v26 and v27.
+  localparam int QPP_LINE = 3;
+
+  function cas_prog qpp_irq_frame(state_t handler_state);
+    cas_prog prog = new();
+    logic [31:0] words[4] = '{default: 32'd0};
+    prog.add_ref(cas_enc::j("J", 0), "start", FIX_J);
+    prog.stop();
+    prog.label("handler");
+    prog.li(28, env.TRAP + 32'(cas_pkg::TRAP_EPC));
+    prog.one(cas_enc::m_imm("LW", 25, 28, 0));
+    prog.li(28, env.TRAP + 32'(cas_pkg::TRAP_CAUSE));
+    prog.one(cas_enc::m_imm("LW", 22, 28, 0));
+    prog.one(cas_enc::m_imm("SW", 25, R_LOG, 1));
+    prog.one(cas_enc::m_imm("SW", 22, R_LOG, 1));
+    prog.li(28, IRQ + 32'(cas_pkg::IRQ_ENABLE));
+    prog.one(cas_enc::u("MOVI", 25, 0));
+    prog.one(cas_enc::m_imm("SW", 25, 28, 0));
+    prog.li(28, IRQ + 32'(cas_pkg::IRQ_PENDING));
+    prog.li(25, 32'h01FF_0000);
+    prog.one(cas_enc::m_imm("SW", 25, 28, 0));
+    prog.li(25, handler_state.base);
+    prog.li(22, {3'd0, 13'(handler_state.e), 3'd0, 13'(handler_state.k)});
+    prog.one(cas_enc::qsetb(1, 25, 22));
+    prog.one(cas_enc::vldq(26, 1));
+    prog.one(cas_enc::vstq(26, 1));
+    prog.one(cas_enc::qgetp(27, 1));
+    prog.one(cas_enc::rett());
+    prog.label("start");
+    prog.li(R_ADDR, env.TRAP + 32'(cas_pkg::TRAP_TVEC));
+    prog.li(R_SCRATCH, prog.addr_of("handler"));
+    prog.one(cas_enc::m_imm("SW", R_SCRATCH, R_ADDR, 0));
+    prog.li(R_ADDR, env.TRAP + 32'(cas_pkg::TRAP_STATUS));
+    prog.one(cas_enc::u("MOVI", R_SCRATCH, 1));
+    prog.one(cas_enc::m_imm("SW", R_SCRATCH, R_ADDR, 0));
+    prog.li(R_LOG, QPP_LOG);
+    words[QPP_LINE/8][4*(QPP_LINE%8)+:4] = 4'd2;
+    words[DOORBELL/8][4*(DOORBELL%8)+:4] = 4'd2;
+    cas_gen::irq_config(prog, '0, words);
+    table_words.delete();
+    table_entries = 0;
+    log_entries   = 0;
+    return prog;
+  endfunction
+
+  // Line 3 stays high. Each round restores P and H of Q0, enables the line
+  // 0 to 6 bundles before a QSETB with a new BASE and gathers right after
+  // it, so some entries replace that gather. A last round places a WFI in
+  // the QSETB bundle and the host rings the doorbell, so the entry must
+  // replace the gather (ISA section 9.6).
+  task automatic qpp_irq_setup();
+    state_t first = ascending(QPP_WINDOW, 0);
+    state_t second = stride(QPP_OTHER, 0, 512);
+    cas_prog prog = qpp_irq_frame(second);
+    logic [31:0] targets[$];
+    logic [31:0] wake_target;
+    int hits = 0;
+    bit seen;
+    bit left_halt;
+    bit reached;
+    shadow_clear();
+    load_block(QPP_WINDOW, QPP_K + 16, 16'h1700);
+    load_block(QPP_OTHER, 512, 16'h2700);
+    shadow_block(QPP_WINDOW, QPP_K + 16, 16'h1700);
+    setup(prog, 1, second);
+    setup(prog, 0, first);
+    shadow[1] = second;
+    for (int round = 0; round < 8; round++) begin
+      logic [31:0] base = QPP_WINDOW + 32'(8 * round);
+      logic [24:0] lines = '0;
+      lines[(round < 7) ? QPP_LINE : DOORBELL] = 1'b1;
+      prog.li(R_BASE, base);
+      prog.one(cas_enc::qsetp(0, V_INDEX));
+      prog.one(cas_enc::qseth(0, V_STEP));
+      write_enable(prog, lines);
+      if (round < 7) begin
+        for (int index = 0; index < round; index++) prog.one(cas_enc::i("ADDI", 13, 13, 1));
+        prog.one(cas_enc::qsetb(0, R_BASE, R_DESC));
+        targets.push_back(prog.here());
+      end else begin
+        prog.add(cas_enc::qsetb(0, R_BASE, R_DESC));
+        prog.add(cas_enc::wfi());
+        prog.stop();
+        wake_target = prog.here();
+      end
+      prog.one(cas_enc::vldq(1 + round, 0));
+      prog.one(cas_enc::qgetp(10 + round, 0));
+      for (int index = 0; index < 16; index++) prog.one(cas_enc::i("ADDI", 14, 14, 1));
+      shadow[0]      = first;
+      shadow[0].base = base;
+      shadow_gather(1 + round, 0);
+      shadow_qgetp(10 + round, 0);
+    end
+    readback(prog, 0);
+    readback(prog, 1);
+    finish(prog);
+    env.irq_used = 1;
+    load_tables();
+    env.load_program(prog);
+    env.begin_run(prog);
+    env.set_line(QPP_LINE, 1);
+
+    // The WFI round
+    wait_waiting("qpp_irq_setup", STEP_CYCLES, seen);
+    cycles(40);
+    host_doorbell();
+    wait_entry("qpp_irq_setup", DOORBELL, 1, 500, seen);
+    if (seen) begin
+      env.expect_equal("qpp_irq_setup: EPC of the WFI wake", env.sb.irq_log[$].pc, wake_target);
+      env.expect_equal("qpp_irq_setup: entry from the WFI", env.sb.irq_log[$].wfi_wake, 1'b1);
+    end
+
+    env.wait_stop(200000, left_halt);
+    env.end_run(prog, 200000, left_halt, reached);
+    if (reached) begin
+      env.compare_state(32'h0, env.model.dtcm_size);
+      compare_engines("qpp_irq_setup");
+      for (int index = 0; index < 2 * env.sb.irq_log.size(); index++)
+        shadow[1] = advance(shadow[1]);
+      compare_shadow("qpp_irq_setup");
+      compare_expected("qpp_irq_setup");
+    end
+    env.set_line(QPP_LINE, 0);
+    foreach (env.sb.irq_log[index]) begin
+      foreach (targets[round]) if (env.sb.irq_log[index].pc == targets[round]) hits++;
+    end
+    $display("qpp_irq_setup: %0d entries, %0d replaced the gather after a QSETB, WFI wake at %08h",
+             env.sb.irq_log.size(), hits, wake_target);
+    env.expect_equal("qpp_irq_setup: entries, one a round", env.sb.irq_log.size(), 8);
+    env.expect_equal("qpp_irq_setup: line entries", entries_of(QPP_LINE), 7);
+    env.checks++;
+    if (hits == 0) env.error("qpp_irq_setup: no line entry replaced the gather after its QSETB");
+    env.expect_equal("qpp_irq_setup: faults", env.sb.traps, 0);
+  endtask
+
+  // A breakpoint on the gather after a QSETB of Q0, then a step over it. A
+  // WFI beside a QSETB of Q1 is halted by a debug request, Q1's BASE is
+  // written through the debug port, and the gather after the resume must
+  // use that BASE.
+  task automatic qpp_halt_setup();
+    cas_prog prog = qpp_frame();
+    state_t first = ascending(QPP_WINDOW, 0);
+    state_t second = stride(QPP_OTHER, 0, 1024);
+    logic [31:0] q0_descriptor = {3'b101, 13'd672, 3'b010, 13'd1024};
+    logic [31:0] q1_descriptor = {3'b000, 13'd0, 3'b111, 13'd1008};
+    logic [31:0] break_at;
+    logic [31:0] wake_at;
+    logic [31:0] value;
+    int commits;
+    bit seen;
+    bit left_halt;
+    bit reached;
+    shadow_clear();
+    load_block(QPP_WINDOW, QPP_K, 16'h1900);
+    load_block(QPP_OTHER, 1024, 16'h2900);
+    shadow_block(QPP_WINDOW, QPP_K, 16'h1900);
+    shadow_block(QPP_OTHER, 1024, 16'h2900);
+    setup(prog, 0, first);
+    setup(prog, 1, second);
+    shadow[0] = first;
+    shadow[1] = second;
+    prog.one(cas_enc::vldq(1, 0));
+    shadow_gather(1, 0);
+    prog.li(4, QPP_OTHER + 32'd16);
+    prog.li(5, q0_descriptor);
+    prog.li(6, QPP_WINDOW + 32'd8);
+    prog.li(7, q1_descriptor);
+    prog.one(cas_enc::qsetb(0, 4, 5));
+    shadow_base(0, QPP_OTHER + 32'd16, q0_descriptor);
+    break_at = prog.here();
+    prog.one(cas_enc::vldq(2, 0));
+    prog.one(cas_enc::qgetp(3, 0));
+    prog.add(cas_enc::qsetb(1, 6, 7));
+    prog.add(cas_enc::wfi());
+    prog.stop();
+    wake_at = prog.here();
+    prog.one(cas_enc::vldq(4, 1));
+    prog.add(cas_enc::qgetb(8, 1));
+    prog.add(cas_enc::qgetp(5, 0));
+    prog.stop();
+    readback(prog, 0);
+    readback(prog, 1);
+    finish(prog);
+    load_tables();
+    env.load_program(prog);
+    env.host.poke(env.DBG + 32'(cas_pkg::DBG_BP_ADDR) + 32'h8, break_at);
+    env.host.poke(env.DBG + 32'(cas_pkg::DBG_BP_CTRL) + 32'h8, 32'd1);
+    env.begin_run(prog);
+
+    // Breakpoint on the gather
+    env.wait_stop(20000, left_halt);
+    cycles(8);
+    env.host.peek(env.DBG + 32'(cas_pkg::DBG_STATUS), value);
+    env.expect_equal("qpp_halt_setup: DBG_STATUS at the breakpoint", value, 32'h7);
+    env.host.peek(env.DBG + 32'(cas_pkg::DBG_PC), value);
+    env.expect_equal("qpp_halt_setup: DBG_PC at the breakpoint", value, break_at);
+    env.expect_equal("qpp_halt_setup: model at the breakpoint", env.model.pc, break_at);
+    compare_engines("qpp_halt_setup: at the breakpoint");
+    compare_shadow("qpp_halt_setup: at the breakpoint");
+    env.host.poke(env.DBG + 32'(cas_pkg::DBG_BP_CTRL) + 32'h8, 32'd0);
+
+    // One step over it
+    commits = env.sb.commits;
+    env.host.poke(env.DBG + 32'(cas_pkg::DBG_CTRL), 32'd4);
+    cycles(60);
+    env.expect_equal("qpp_halt_setup: bundles in the step", env.sb.commits - commits, 1);
+    env.host.peek(env.DBG + 32'(cas_pkg::DBG_STATUS), value);
+    env.expect_equal("qpp_halt_setup: DBG_STATUS after the step", value, 32'h5);
+    env.host.peek(env.DBG + 32'(cas_pkg::DBG_PC), value);
+    env.expect_equal("qpp_halt_setup: DBG_PC after the step", value, break_at + 32'd4);
+    shadow_gather(2, 0);
+    compare_engines("qpp_halt_setup: after the step");
+    compare_shadow("qpp_halt_setup: after the step");
+
+    // Halt in the WFI beside the QSETB of Q1
+    env.host.poke(env.DBG + 32'(cas_pkg::DBG_CTRL), 32'd2);
+    wait_waiting("qpp_halt_setup", STEP_CYCLES, seen);
+    cycles(40);
+    env.host.poke(env.DBG + 32'(cas_pkg::DBG_CTRL), 32'd1);
+    cycles(50);
+    env.expect_equal("qpp_halt_setup: halted in the WFI", env.ctl.halted, 1'b1);
+    env.host.peek(env.DBG + 32'(cas_pkg::DBG_STATUS), value);
+    env.expect_equal("qpp_halt_setup: DBG_STATUS in the WFI", value, 32'h3);
+    env.host.peek(env.DBG + 32'(cas_pkg::DBG_PC), value);
+    env.expect_equal("qpp_halt_setup: DBG_PC in the WFI", value, wake_at);
+    env.model.waiting = 0;
+    shadow_qgetp(3, 0);
+    shadow_base(1, QPP_WINDOW + 32'd8, q1_descriptor);
+    compare_engines("qpp_halt_setup: in the WFI");
+    compare_shadow("qpp_halt_setup: in the WFI");
+    qpp_write(16, QPP_WINDOW + 32'd24);
+    shadow[1].base = QPP_WINDOW + 32'd24;
+    compare_engines("qpp_halt_setup: after the BASE write");
+    compare_shadow("qpp_halt_setup: after the BASE write");
+
+    // On to the end
+    shadow_gather(4, 1);
+    shadow_qgetp(5, 0);
+    shadow_r[8] = QPP_WINDOW + 32'd24;
+    shadow_r[9] = {3'd0, q1_descriptor[28:16], 3'd0, q1_descriptor[12:0]};
+    env.host.poke(env.DBG + 32'(cas_pkg::DBG_CTRL), 32'd2);
+    env.wait_stop(100000, left_halt);
+    env.end_run(prog, 100000, left_halt, reached);
+    if (reached) begin
+      env.compare_state(32'h0, env.model.dtcm_size);
+      compare_engines("qpp_halt_setup: at the end");
+      compare_shadow("qpp_halt_setup: at the end");
+      compare_expected("qpp_halt_setup");
+    end
+    env.expect_equal("qpp_halt_setup: traps", env.sb.traps, 0);
+  endtask
+
+  // --------------------------------------------------------------------------
   // Random programs
   // --------------------------------------------------------------------------
   function void qpp_shares(int qpp_default, int vextr_default);
@@ -1324,6 +1581,8 @@ class cas_qpp_tests extends cas_fft_tests;
       "vextr_v0_mask": vextr_v0_mask();
       "qpp_skip": qpp_skip();
       "qpp_loop": qpp_loop();
+      "qpp_irq_setup": qpp_irq_setup();
+      "qpp_halt_setup": qpp_halt_setup();
       "qpp_random": qpp_random();
       "qpp_random_irq": qpp_random_irq();
       "qpp_random_mpu": qpp_random_mpu();
