@@ -837,6 +837,13 @@ class cas_qpp_tests extends cas_fft_tests;
     shadow_v[vt] = value;
   endfunction
 
+  function void shadow_qgeth(int vt, int engine);
+    logic [127:0] value = '0;
+    for (int lane_index = 0; lane_index < 8; lane_index++)
+      value[16*lane_index+:16] = 16'(shadow[engine].h[lane_index]);
+    shadow_v[vt] = value;
+  endfunction
+
   function void shadow_base(int engine, logic [31:0] base, logic [31:0] descriptor);
     shadow[engine].base = base;
     shadow[engine].k    = int'(descriptor[12:0]);
@@ -912,8 +919,9 @@ class cas_qpp_tests extends cas_fft_tests;
   // --------------------------------------------------------------------------
   // The lane is disabled by a predicate, by a predicate written in the bundle
   // before and by a tail mask, and each VEXTR shares its bundle with V1 and
-  // scalar writes. A disabled VEXTR writes nothing, so its readers and a load
-  // of the same register in the bundle before keep the old value.
+  // scalar writes. A disabled VEXTR writes nothing, so its readers see the
+  // old value and a load of the same register in the bundle before keeps its
+  // result.
   task automatic vextr_v0_mask();
     cas_prog prog = qpp_frame();
     logic [127:0] source = {
@@ -1137,12 +1145,23 @@ class cas_qpp_tests extends cas_fft_tests;
   // --------------------------------------------------------------------------
   // Gathers and scatters in hardware loops
   // --------------------------------------------------------------------------
+  // P and H of both engines, each loop overwriting the last
+  function void loop_readback(cas_prog prog);
+    prog.add(cas_enc::qgetp(12, 0));
+    prog.add(cas_enc::qgeth(13, 1));
+    prog.stop();
+    prog.add(cas_enc::qgeth(14, 0));
+    prog.add(cas_enc::qgetp(15, 1));
+    prog.stop();
+  endfunction
+
   // Five loops, all short enough for the loop buffer, each gathering through
   // one engine, storing the gathered vector at r4 and scattering through the
   // other: LOOPI of 12 trips, LOOPR of 9, an element LOOPI of 13 elements
   // (tail of 5 lanes), an element LOOPR of 5 whose count is written in the
   // bundle before the setup, so its only trip is a tail, and a LOOPI of 3
   // around an element LOOPR of 11 (tail of 3 lanes) ending on one bundle.
+  // Both engines are read back after each loop.
   task automatic qpp_loop();
     cas_prog prog = qpp_frame();
     state_t first = ascending(QPP_WINDOW, 0);
@@ -1177,6 +1196,7 @@ class cas_qpp_tests extends cas_fft_tests;
     prog.stop();
     prog.one(cas_enc::vstq(2, 1));
     prog.label("loop_plain");
+    loop_readback(prog);
     for (int trip = 0; trip < 12; trip++) begin
       logic [127:0] sum;
       shadow_gather(1, 0);
@@ -1195,6 +1215,7 @@ class cas_qpp_tests extends cas_fft_tests;
     prog.one(cas_enc::m_imm("VST", 3, 4, 1));
     prog.one(cas_enc::vstq(3, 0));
     prog.label("loop_register");
+    loop_readback(prog);
     for (int trip = 0; trip < 9; trip++) begin
       shadow_gather(3, 1);
       shadow_store(3, result);
@@ -1209,6 +1230,7 @@ class cas_qpp_tests extends cas_fft_tests;
     prog.one(cas_enc::m_imm("VST", 5, 4, 1));
     prog.one(cas_enc::vstq(5, 1));
     prog.label("loop_tail");
+    loop_readback(prog);
     for (int trip = 0; trip < 2; trip++) begin
       logic [7:0] mask = (trip == 0) ? 8'hFF : 8'h1F;
       shadow_gather(5, 0, mask);
@@ -1225,6 +1247,7 @@ class cas_qpp_tests extends cas_fft_tests;
     prog.one(cas_enc::m_imm("VST", 6, 4, 1));
     prog.one(cas_enc::vstq(6, 0));
     prog.label("loop_short");
+    loop_readback(prog);
     shadow_gather(6, 1, 8'h1F);
     shadow_store(6, result, 8'h1F);
     result += 32'd16;
@@ -1239,6 +1262,7 @@ class cas_qpp_tests extends cas_fft_tests;
     prog.one(cas_enc::m_imm("VST", 7, 4, 1));
     prog.one(cas_enc::vstq(7, 1));
     prog.label("loop_nest");
+    loop_readback(prog);
     for (int outer = 0; outer < 3; outer++) begin
       for (int trip = 0; trip < 2; trip++) begin
         logic [7:0] mask = (trip == 0) ? 8'hFF : 8'h07;
@@ -1252,6 +1276,10 @@ class cas_qpp_tests extends cas_fft_tests;
     prog.one(cas_enc::qgetp(11, 1));
     shadow_qgetp(10, 0);
     shadow_qgetp(11, 1);
+    shadow_qgetp(12, 0);
+    shadow_qgeth(13, 1);
+    shadow_qgeth(14, 0);
+    shadow_qgetp(15, 1);
     readback(prog, 0);
     readback(prog, 1);
     shadow_r[4] = result;
