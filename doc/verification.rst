@@ -582,6 +582,11 @@ top_qpp_random_2            tb            522   ``+test=qpp_random_irq +seed=522
 top_qpp_random_3            tb            523   ``+test=qpp_random_mpu +seed=523``
 top_qpp_random_4            tb            524   ``+test=qpp_random +seed=524 +qpp_share=35 +vextr_share=10``
 top_vextr_v0                tb            525   ``+test=vextr_v0 +seed=525``
+top_qpp_skip                tb            513   ``+test=qpp_skip +seed=513``
+top_qpp_loop                tb            514   ``+test=qpp_loop +seed=514``
+top_qpp_irq_setup           tb            515   ``+test=qpp_irq_setup +seed=515``
+top_qpp_halt_setup          tb            516   ``+test=qpp_halt_setup +seed=516``
+top_vextr_v0_mask           tb            526   ``+test=vextr_v0_mask +seed=526``
 top_n_qpp_flush_branch      tb/n          601   ``+test=qpp_flush_branch +seed=601``
 top_n_qpp_flush_rett        tb/n          602   ``+test=qpp_flush_rett +seed=602``
 top_n_qpp_flush_trap        tb/n          603   ``+test=qpp_flush_trap +seed=603``
@@ -597,6 +602,11 @@ top_n_qpp_mpu_reprogram     tb/n          612   ``+test=qpp_mpu_reprogram +seed=
 top_n_qpp_random_1          tb/n          621   ``+test=qpp_random +seed=621``
 top_n_qpp_random_2          tb/n          622   ``+test=qpp_random_irq +seed=622``
 top_n_vextr_v0              tb/n          625   ``+test=vextr_v0 +seed=625``
+top_n_qpp_skip              tb/n          613   ``+test=qpp_skip +seed=613``
+top_n_qpp_loop              tb/n          614   ``+test=qpp_loop +seed=614``
+top_n_qpp_irq_setup         tb/n          615   ``+test=qpp_irq_setup +seed=615``
+top_n_qpp_halt_setup        tb/n          616   ``+test=qpp_halt_setup +seed=616``
+top_n_vextr_v0_mask         tb/n          626   ``+test=vextr_v0_mask +seed=626``
 ==========================  ============  ====  =============================================================
 
 The bench ``tb/n`` is the same bench compiled with ``CAS_TB_BUILD_N`` against
@@ -1795,6 +1805,12 @@ of the engines, and a test that takes faults requires exactly the planned
 number. A faulting access is followed by a readback, so an engine that
 advanced on a fault shows as a wrong register value.
 
+The last five tests of the table (``vextr_v0_mask`` to ``qpp_halt_setup``)
+also keep their own copy of both engines, of the halfwords they gather, store
+and scatter, and of the registers they check, stepped with the update of
+section 5.5.1 as the test writes it. After the state compare the debug words,
+those registers and those halfwords are compared with this copy as well.
+
 ======================  =====================================================================
 Test                    Checks
 ======================  =====================================================================
@@ -1839,6 +1855,36 @@ qpp_mpu_reprogram       Four rounds on one engine: a gather, the region shrunk b
                         (refused gather), the region restored read-only or read-write
                         (refused or passing scatter), and the next gather, which must read
                         the next elements
+vextr_v0_mask           VEXTR in V0 of lane 6 disabled by ``p2`` beside a V1 VEXTR, a MOVI
+                        and a load, its register read in the next two bundles, and enabled
+                        by ``p4`` beside a V1 VADD and a store. A lane disabled and enabled
+                        by ``p5`` written in the bundle before, a VEXTR right after a load
+                        of its register (disabled, then enabled), and lane 6 disabled by an
+                        element loop tail of 5 lanes beside a V1 VEXTR of lane 4
+qpp_skip                Three bundles of gathers, scatters and setups skipped by each of BNE
+                        and BGE (taken, not hinted), BNE.T, J, JR and CALLR, each followed
+                        by a readback and a gather. Bodies skipped by a LOOPI and an element
+                        LOOPR of count 0. VLDQ and VSTQ with no lane enabled by a predicate
+                        written in the bundle before (PMOV and VCMPLT), also on Q1 with an
+                        odd BASE, and with the mask 0x5A. A ``pred`` field on QSETP, on QSETB
+                        naming a predicate written in the bundle before, on QGETP and on
+                        QSETH beside a VLDQ, each ILLEGAL
+qpp_loop                LOOPI of 12 trips, LOOPR of 9, element LOOPI of 13 (tail of 5 lanes),
+                        element LOOPR of 5 with its count written in the bundle before, and
+                        LOOPI of 3 around element LOOPR of 11 (tail of 3 lanes) on one end,
+                        all short enough for the loop buffer. Each trip gathers through one
+                        engine, stores the vector and scatters it through the other, and
+                        both engines are read back after each loop
+qpp_irq_setup           Line 3 held high and enabled 0 to 6 bundles before a QSETB of Q0 with
+                        a new BASE, with the gather right after it, in seven rounds. The
+                        handler sets up Q1, gathers and scatters through it and restores
+                        nothing. At least one entry must replace the gather. In an eighth
+                        round the QSETB shares its bundle with WFI, and the doorbell rung by
+                        the host must be entered with EPC at the gather
+qpp_halt_setup          A breakpoint on the gather after a QSETB of Q0 with the engines read
+                        over the debug port, a step over that gather, a HALT request during
+                        a WFI in the bundle of a QSETB of Q1 (DBG_STATUS and DBG_PC), BASE of
+                        Q1 written over the debug port, and the gather after the resume
 ======================  =====================================================================
 
 The random tests are ``qpp_random`` (``random`` with ``qpp_share`` 20 and
@@ -1893,7 +1939,8 @@ faulting access advancing its engine, all seven check tests failed, six on the
 readback after the first fault and ``qpp_check_range`` on a scatter that the
 design refused.
 
-All 32 tests of this section, ``model_selftest``, ``top_illegal`` and
+The 32 tests of this section that precede ``vextr_v0_mask`` in the table,
+``model_selftest``, ``top_illegal`` and
 ``top_n_illegal`` pass against the QPP design of both builds
 (``dv/run_tests.py --only``). In the first run ``qpp_check_mpu_denied`` and
 ``qpp_mpu_reprogram`` failed in both builds because the MPU was left on with
@@ -1903,6 +1950,34 @@ tests pass. The coverage files of the last run of the 32 tests hit all 20 bins o
 ``qpp_cg``, ``qpp_fault_cg``, ``qpp_flush_cg`` and ``vextr_v0_cg``, counted by
 a merge of those files, and ``make coverage`` of the last full run found all
 444 bins of the suite hit.
+
+The five tests from ``vextr_v0_mask`` on pass in both builds against the
+unchanged design (``make test`` with ``TESTS`` naming the ten runs). In
+``qpp_irq_setup`` every line entry of both builds came two bundles after the
+``IRQ_ENABLE`` write, so the round without a gap had its gather replaced, the
+round with a gap of one had its QSETB replaced and the other five were entered
+before the QSETB. The WFI round was entered with EPC at the gather. Their
+coverage was not merged with that of the earlier 32 tests, and
+``dv/test_times.tsv`` has no entry for them.
+
+To show that these five tests compare what they claim, four deliberate test
+bugs were put into one copy of the tree, three in the model and one in the
+test's own copy of the engines, and the five tests were run on it in build M
+(``dv/run_tests.py --root`` on the copy). The product model and tests are not
+changed. Every test failed, each on the checks of its bug, as listed below.
+
+=====  ===============================================  =====================================
+In     Deliberate test bug                              Tests that failed on it
+=====  ===============================================  =====================================
+Model  VEXTR in V0 writes ``rd`` with its lane          ``vextr_v0_mask``, on the scoreboard
+       disabled                                         and the state compare
+Model  A VLDQ or VSTQ with no enabled lane leaves its   ``qpp_skip``, on the scoreboard and
+       engine                                           the state compare
+Model  VLDQ and VSTQ ignore the tail mask               ``qpp_loop``, on the tail gathers
+Test   ``P`` advanced with the new ``H``                ``qpp_skip``, ``qpp_loop``,
+                                                        ``qpp_irq_setup`` and
+                                                        ``qpp_halt_setup``, on the test's copy
+=====  ===============================================  =====================================
 
 Eight rows of the mutant table were drawn with ``mutants/draw.py --since``
 from the lines that the QPP change added (seed 56): two from ``cas_qpp.sv``,
@@ -2471,13 +2546,28 @@ The following limits of the bench are known:
 
 * No test checks the issue cycle of an illegal QPP syllable whose ``pred``
   field names a predicate with a pending write, so mutant row M061 survives.
+  ``qpp_skip`` runs such a QSETB but checks only its trap.
 * The vector testbench checks the scalar result of VEXTR in V0 but not the
   rule that it writes nothing when its lane is disabled, which is decided
-  outside the vector ALU.
-* QPP work enters only the random tests of section 3.11, because the
-  generator leaves it out while ``qpp_share`` is 0. In those tests no branch
+  outside the vector ALU. Only ``vextr_v0_mask`` checks that rule, at the top
+  level and with lanes 0 and 6 disabled, so a fault confined to other lanes
+  would not be seen.
+* Among the random tests QPP work enters only those of section 3.11, because
+  the generator leaves it out while ``qpp_share`` is 0. In them no branch
   skips a QPP syllable and no access sits in a loop whose trips the generator
   does not know, because the generator must know the state of each engine.
+  ``qpp_skip`` and ``qpp_loop`` cover these cases with
+  fixed programs only. Each skipped shadow is three bundles of one syllable,
+  no loop count comes from a load, and no loop that holds an access is
+  interrupted, halted or stepped.
+* In ``qpp_irq_setup`` the line entries fall where the design takes them,
+  and only the round without a gap placed one between the QSETB and the
+  gather (section 3.11). A design that took entries at another distance from
+  the ``IRQ_ENABLE`` write would move that hit to another round or leave no
+  round hitting, which fails the test without a design fault. Only the WFI
+  round places the entry exactly. ``qpp_halt_setup`` writes only BASE of Q1
+  over the debug port between the QSETB and the gather, and steps over one
+  such gather only.
 * No QPP access runs in user mode or in a domain other than 0, and no random
   test halts the core through the debug port. Gathers and scatters meet DMA
   and host load only in ``dma_load``, ``arb_skewed`` and
@@ -2491,9 +2581,10 @@ The following limits of the bench are known:
 * The tail-mask refetch bin of ``qpp_flush_cg`` is sampled on the bundle that
   the refetch rule names, not on an observed refetch, because the bench does
   not see the mask that fetch gave the bundle.
-* The model, the generator's copy of the engines and the start values typed
-  into the self-test are all written from the ISA text, so a misreading
-  common to them is not caught.
+* The model, the generator's copy of the engines, the copy kept by the
+  directed tests from ``vextr_v0_mask`` on and the start values typed into
+  the self-test are all written from the ISA text, so a misreading common to
+  them is not caught.
 * The model and the DFT form of the self-test and the testbench are all
   written from the ISA text, so a misreading common to them is not caught.
 * The top-level VFFT4 tests do not measure the bank conflicts of a kernel
