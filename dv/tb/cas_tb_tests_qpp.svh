@@ -740,6 +740,812 @@ class cas_qpp_tests extends cas_fft_tests;
   endtask
 
   // --------------------------------------------------------------------------
+  // Expected state apart from the model
+  // --------------------------------------------------------------------------
+  // The corner tests keep their own copy of both engines, of the halfwords
+  // they gather and write and of the registers they check, with the update of
+  // ISA section 5.5.1 written out again. The copy is stepped in program order
+  // while the program is built, or by the bench where a debug write falls
+  // between two accesses.
+  localparam logic [31:0] QPP_RESULT = 32'h0000_3000;
+
+  state_t       shadow    [2];
+  logic [ 15:0] shadow_mem[logic [31:0]];
+  logic [ 15:0] shadow_out[logic [31:0]];
+  logic [127:0] shadow_v  [int];
+  logic [ 31:0] shadow_r  [int];
+
+  function void shadow_clear();
+    shadow_mem.delete();
+    shadow_out.delete();
+    shadow_v.delete();
+    shadow_r.delete();
+    for (int engine = 0; engine < 2; engine++) begin
+      shadow[engine].base = '0;
+      shadow[engine].k    = 0;
+      shadow[engine].e    = 0;
+      for (int lane_index = 0; lane_index < 8; lane_index++) begin
+        shadow[engine].p[lane_index] = 0;
+        shadow[engine].h[lane_index] = 0;
+      end
+    end
+  endfunction
+
+  static function state_t advance(state_t state);
+    for (int lane_index = 0; lane_index < 8; lane_index++) begin
+      int index_sum = state.p[lane_index] + state.h[lane_index];
+      int step_sum = state.h[lane_index] + state.e;
+      if (index_sum >= state.k) index_sum -= state.k;
+      if (step_sum >= state.k) step_sum -= state.k;
+      state.p[lane_index] = index_sum % 8192;
+      state.h[lane_index] = step_sum % 8192;
+    end
+    return state;
+  endfunction
+
+  static function logic [31:0] lane_word(logic [127:0] value, int lane_index);
+    return {{16{value[16*lane_index+15]}}, value[16*lane_index+:16]};
+  endfunction
+
+  function void shadow_block(logic [31:0] base, int k, int marker);
+    for (int element = 0; element < k; element++)
+      shadow_mem[base + 32'(8 * element)] = 16'(marker + element);
+  endfunction
+
+  function void shadow_gather(int vt, int engine, logic [7:0] mask = 8'hFF);
+    logic [127:0] value = shadow_v.exists(vt) ? shadow_v[vt] : '0;
+    bit known = shadow_v.exists(vt) || mask == 8'hFF;
+    for (int lane_index = 0; lane_index < 8; lane_index++) begin
+      logic [31:0] addr = shadow[engine].base + 32'(8 * shadow[engine].p[lane_index]);
+      if (!mask[lane_index]) continue;
+      if (shadow_mem.exists(addr)) value[16*lane_index+:16] = shadow_mem[addr];
+      else known = 0;
+    end
+    if (known) shadow_v[vt] = value;
+    else shadow_v.delete(vt);
+    shadow[engine] = advance(shadow[engine]);
+  endfunction
+
+  function void shadow_write(logic [31:0] addr, int vt, int lane_index);
+    if (shadow_v.exists(vt)) begin
+      shadow_mem[addr] = shadow_v[vt][16*lane_index+:16];
+      shadow_out[addr] = shadow_v[vt][16*lane_index+:16];
+    end else begin
+      shadow_mem.delete(addr);
+      shadow_out.delete(addr);
+    end
+  endfunction
+
+  function void shadow_scatter(int vt, int engine, logic [7:0] mask = 8'hFF);
+    for (int lane_index = 0; lane_index < 8; lane_index++) begin
+      if (mask[lane_index])
+        shadow_write(shadow[engine].base + 32'(8 * shadow[engine].p[lane_index]), vt, lane_index);
+    end
+    shadow[engine] = advance(shadow[engine]);
+  endfunction
+
+  // VST of eight lanes at addr
+  function void shadow_store(int vt, logic [31:0] addr, logic [7:0] mask = 8'hFF);
+    for (int lane_index = 0; lane_index < 8; lane_index++)
+      if (mask[lane_index]) shadow_write(addr + 32'(2 * lane_index), vt, lane_index);
+  endfunction
+
+  function void shadow_qgetp(int vt, int engine);
+    logic [127:0] value = '0;
+    for (int lane_index = 0; lane_index < 8; lane_index++)
+      value[16*lane_index+:16] = 16'(shadow[engine].p[lane_index]);
+    shadow_v[vt] = value;
+  endfunction
+
+  function void shadow_qgeth(int vt, int engine);
+    logic [127:0] value = '0;
+    for (int lane_index = 0; lane_index < 8; lane_index++)
+      value[16*lane_index+:16] = 16'(shadow[engine].h[lane_index]);
+    shadow_v[vt] = value;
+  endfunction
+
+  function void shadow_base(int engine, logic [31:0] base, logic [31:0] descriptor);
+    shadow[engine].base = base;
+    shadow[engine].k    = int'(descriptor[12:0]);
+    shadow[engine].e    = int'(descriptor[28:16]);
+  endfunction
+
+  // A vector constant through the table, in a slot of a setup entry's size
+  function void constant(cas_prog prog, int vd, logic [127:0] value);
+    logic [31:0] entry = QPP_TABLE + 32'(32 * table_entries);
+    for (int word = 0; word < 4; word++) table_words.push_back(value[32*word+:32]);
+    for (int word = 0; word < 4; word++) table_words.push_back(32'd0);
+    table_entries++;
+    prog.li(R_TABLE, entry);
+    prog.one(cas_enc::m_imm("VLD", vd, R_TABLE, 0));
+    shadow_v[vd] = value;
+  endfunction
+
+  // Debug words of both engines against the copy, in the layout of the
+  // Interface Specification (DBG page, CLASS 4)
+  task automatic compare_shadow(string what);
+    logic [31:0] value;
+    for (int engine = 0; engine < 2; engine++) begin
+      state_t state = shadow[engine];
+      logic [31:0] words[10];
+      words[0] = state.base;
+      words[1] = {3'd0, 13'(state.e), 3'd0, 13'(state.k)};
+      for (int pair = 0; pair < 4; pair++) begin
+        words[2+pair] = {3'd0, 13'(state.p[2*pair+1]), 3'd0, 13'(state.p[2*pair])};
+        words[6+pair] = {3'd0, 13'(state.h[2*pair+1]), 3'd0, 13'(state.h[2*pair])};
+      end
+      foreach (words[index]) begin
+        qpp_read(16 * engine + index, value);
+        env.expect_equal($sformatf("%s: Q%0d debug word %0d, test's copy", what, engine, index),
+                         value, words[index]);
+      end
+    end
+  endtask
+
+  // Registers and written halfwords against the copy, with the core halted
+  task automatic compare_expected(string what);
+    logic [31:0] value;
+    foreach (shadow_v[vd]) begin
+      for (int word = 0; word < 4; word++) begin
+        env.reg_read(1, vd, word, value);
+        env.expect_equal($sformatf("%s: v%0d word %0d, test's copy", what, vd, word), value,
+                         shadow_v[vd][32*word+:32]);
+      end
+    end
+    foreach (shadow_r[rd]) begin
+      env.reg_read(0, rd, 0, value);
+      env.expect_equal($sformatf("%s: r%0d, test's copy", what, rd), value, shadow_r[rd]);
+    end
+    foreach (shadow_out[addr]) begin
+      env.host.peek({addr[31:2], 2'b00}, value);
+      env.expect_equal($sformatf("%s: halfword %08h, test's copy", what, addr),
+                       value[16*addr[1]+:16], shadow_out[addr]);
+    end
+  endtask
+
+  // run_qpp, then the copy
+  task automatic run_corner(cas_prog prog, string what);
+    run_qpp(prog, what);
+    if (env.ctl.halted && !env.ctl.fault) begin
+      compare_shadow(what);
+      compare_expected(what);
+    end else begin
+      env.error($sformatf("%s: the core is not halted for the final compare", what));
+    end
+  endtask
+
+  // --------------------------------------------------------------------------
+  // VEXTR in V0 with its lane disabled
+  // --------------------------------------------------------------------------
+  // The lane is disabled by a predicate, by a predicate written in the bundle
+  // before and by a tail mask, and each VEXTR shares its bundle with V1 and
+  // scalar writes. A disabled VEXTR writes nothing, so its readers see the
+  // old value and a load of the same register in the bundle before keeps its
+  // result.
+  task automatic vextr_v0_mask();
+    cas_prog prog = qpp_frame();
+    logic [127:0] source = {
+      16'h0042, 16'hC350, 16'h8000, 16'h0005, 16'hFFFF, 16'h7FFF, 16'h8001, 16'h1234
+    };
+    logic [127:0] loaded = {64'd0, 32'hA5A5_0002, 32'h5A5A_0001};
+    shadow_clear();
+    constant(prog, 3, source);
+    constant(prog, 4, loaded);
+    prog.li(10, 32'h1111_2222);
+    prog.li(15, 32'h3333_4444);
+    prog.li(19, 32'h5555_6666);
+    prog.li(4, 32'h9999_0000);
+    prog.li(7, 32'h0000_4000);
+    prog.li(5, 32'hBF);
+    prog.one(cas_enc::pmov(2, 5));
+    prog.li(6, 32'h40);
+    prog.one(cas_enc::pmov(4, 6));
+
+    // Lane 6 off by p2, beside a V1 VEXTR, a MOVI and a load
+    prog.add(cas_enc::u("MOVI", 11, 77));
+    prog.add(cas_enc::m_imm("LW", 12, R_TABLE, 0));
+    prog.add(cas_enc::v0("VEXTR", 10, 3, 0, 6, 2));
+    prog.add(cas_enc::v1("VEXTR", 13, 3, 0, 1, 2));
+    prog.stop();
+    prog.one(cas_enc::r("OR", 14, 10, 10));
+    prog.one(cas_enc::r("ADD", 16, 10, 11));
+    shadow_r[10] = 32'h1111_2222;
+    shadow_r[11] = 32'd77;
+    shadow_r[12] = loaded[31:0];
+    shadow_r[13] = lane_word(source, 1);
+    shadow_r[14] = 32'h1111_2222;
+    shadow_r[16] = 32'h1111_2222 + 32'd77;
+
+    // Lane 6 on by p4, beside a V1 add and a store
+    prog.add(cas_enc::u("MOVI", 17, -5));
+    prog.add(cas_enc::v0("VEXTR", 15, 3, 0, 6, 4));
+    prog.add(cas_enc::v1("VADD", 8, 3, 3, 0, 4));
+    prog.add(cas_enc::m_imm("SW", 13, 7, 0));
+    prog.stop();
+    prog.one(cas_enc::r("OR", 18, 15, 15));
+    shadow_r[15] = lane_word(source, 6);
+    shadow_r[17] = 32'hFFFF_FFFB;
+    shadow_r[18] = lane_word(source, 6);
+    shadow_out[32'h4000] = source[31:16];
+    shadow_out[32'h4002] = 16'hFFFF;
+
+    // p5 written in the bundle before, off and then on
+    prog.one(cas_enc::u("MOVI", 8, 0));
+    prog.one(cas_enc::pmov(5, 8));
+    prog.add(cas_enc::v0("VEXTR", 19, 3, 0, 0, 5));
+    prog.add(cas_enc::u("MOVI", 2, 33));
+    prog.stop();
+    prog.one(cas_enc::r("OR", 24, 19, 19));
+    prog.one(cas_enc::pmov(5, 6));
+    prog.one(cas_enc::v0("VEXTR", 9, 3, 0, 6, 5));
+    shadow_r[19] = 32'h5555_6666;
+    shadow_r[2]  = 32'd33;
+    shadow_r[24] = 32'h5555_6666;
+    shadow_r[9]  = lane_word(source, 6);
+
+    // A load followed at once by a VEXTR of its register, off and on
+    prog.one(cas_enc::m_imm("LW", 20, R_TABLE, 1));
+    prog.one(cas_enc::v0("VEXTR", 20, 3, 0, 6, 2));
+    prog.one(cas_enc::m_imm("LW", 21, R_TABLE, 0));
+    prog.one(cas_enc::v0("VEXTR", 21, 3, 0, 2, 2));
+    prog.one(cas_enc::r("ADD", 26, 20, 21));
+    shadow_r[20] = loaded[31:0];
+    shadow_r[21] = lane_word(source, 2);
+    shadow_r[26] = loaded[31:0] + lane_word(source, 2);
+
+    // Tail of 5 lanes: lane 6 off, lane 4 on
+    prog.one(cas_enc::u("MOVI", 31, 0));
+    prog.add_ref(cas_enc::loopi(0, 1, 5, 0), "vextr_tail", FIX_END);
+    prog.stop();
+    prog.add(cas_enc::v0("VEXTR", 4, 3, 0, 6));
+    prog.add(cas_enc::v1("VEXTR", 28, 3, 0, 4));
+    prog.add(cas_enc::i("ADDI", 31, 31, 1));
+    prog.stop();
+    prog.label("vextr_tail");
+    prog.one(cas_enc::r("OR", 5, 4, 4));
+    shadow_r[4]  = 32'h9999_0000;
+    shadow_r[28] = lane_word(source, 4);
+    shadow_r[31] = 32'd1;
+    shadow_r[5]  = 32'h9999_0000;
+    run_corner(prog, "vextr_v0_mask");
+    env.expect_equal("vextr_v0_mask: traps", env.sb.traps, 0);
+  endtask
+
+  // --------------------------------------------------------------------------
+  // QPP syllables skipped
+  // --------------------------------------------------------------------------
+  // Taken branches, jumps and loops of count 0 skip bundles of QPP syllables,
+  // and accesses run with no lane enabled, on an engine whose BASE would
+  // fault as well. Setups and readbacks take no predicate, so a pred field
+  // on them is illegal (ISA sections 3 and 5.5.2). After each skip the engine
+  // is read back and gathered from, and v20 and v21, written only in skipped
+  // bundles, must keep their reset value.
+  task automatic qpp_skip();
+    cas_prog prog = qpp_frame();
+    state_t first = ascending(QPP_WINDOW, 0);
+    state_t second = ascending(QPP_OTHER, 0, 40, 3, 10);
+    string forms[$] = '{"BNE", "BNE.T", "J", "JR", "CALLR", "BGE"};
+    logic [31:0] skipped[3][$];
+    shadow_clear();
+    load_block(QPP_WINDOW, QPP_K, 16'h1300);
+    load_block(QPP_OTHER, 40, 16'h2300);
+    shadow_block(QPP_WINDOW, QPP_K, 16'h1300);
+    shadow_block(QPP_OTHER, 40, 16'h2300);
+    prog.li(10, 32'd1);
+    prog.li(11, 32'd2);
+    setup(prog, 0, first);
+    setup(prog, 1, second);
+    shadow[0] = first;
+    shadow[1] = second;
+    prog.li(4, QPP_OTHER + 32'd1);
+    prog.li(5, 32'h0007_0063);
+    constant(prog, 22, {8{16'd5000}});
+
+    // Branch shadows, three bundles each
+    skipped[0] = '{cas_enc::vldq(20, 0), cas_enc::qsetb(1, 4, 5), cas_enc::vstq(21, 0)};
+    skipped[1] = '{cas_enc::qsetp(1, 22), cas_enc::vldq(20, 1), cas_enc::qseth(0, 22)};
+    skipped[2] = '{cas_enc::vstq(21, 1), cas_enc::qsetb(0, 4, 5), cas_enc::vldq(20, 0)};
+    foreach (forms[index]) begin
+      string target = $sformatf("skip_%0d", index);
+      int engine = index % 2;
+      logic [31:0] jump_target = '0;
+      case (forms[index])
+        "JR", "CALLR": begin
+          jump_target = prog.here() + 32'd8 + 32'd4 + 32'd12;
+          prog.li(12, jump_target);
+          prog.one(cas_enc::r(forms[index], 0, 12, 0));
+        end
+        "J": prog.add_ref(cas_enc::j("J", 0), target, FIX_J);
+        "BGE": prog.add_ref(cas_enc::b("BGE", 11, 10, 0), target, FIX_B);
+        default: prog.add_ref(cas_enc::b(forms[index], 10, 11, 0), target, FIX_B);
+      endcase
+      if (forms[index] != "JR" && forms[index] != "CALLR") prog.stop();
+      foreach (skipped[index%3][word]) prog.one(skipped[index%3][word]);
+      prog.label(target);
+      if (jump_target != 0 && prog.addr_of(target) != jump_target)
+        $fatal(1, "qpp_skip: %s target %08h is not the label", forms[index], jump_target);
+      prog.add(cas_enc::qgetp(8 + index, engine));
+      prog.add(cas_enc::qgeth(28, 1 - engine));
+      prog.stop();
+      prog.one(cas_enc::vldq(14 + index, engine));
+      shadow_qgetp(8 + index, engine);
+      shadow_gather(14 + index, engine);
+    end
+
+    // Loop bodies skipped by a count of 0, by LOOPI and by an element LOOPR
+    prog.add_ref(cas_enc::loopi(0, 0, 0, 0), "skip_loopi", FIX_END);
+    prog.stop();
+    prog.one(cas_enc::vldq(20, 0));
+    prog.one(cas_enc::vstq(21, 1));
+    prog.label("skip_loopi");
+    prog.one(cas_enc::u("MOVI", 15, 0));
+    for (int index = 0; index < 3; index++) prog.one(cas_enc::i("ADDI", 13, 13, 1));
+    prog.add_ref(cas_enc::loopr(1, 1, 15, 0), "skip_loopr", FIX_END);
+    prog.stop();
+    prog.one(cas_enc::qsetb(0, 4, 5));
+    prog.one(cas_enc::vldq(20, 1));
+    prog.label("skip_loopr");
+    prog.one(cas_enc::qgetp(26, 0));
+    shadow_qgetp(26, 0);
+
+    // No lane enabled by a predicate written in the bundle before
+    constant(prog, 23, {16'h7007, 16'h6006, 16'h5005, 16'h4004, 16'h3003, 16'h2002, 16'h1001,
+                        16'h0000});
+    constant(prog, 24, {8{16'h0BAD}});
+    constant(prog, 25, {16'hE777, 16'hE666, 16'hE555, 16'hE444, 16'hE333, 16'hE222, 16'hE111,
+                        16'hE000});
+    prog.li(16, 32'd0);
+    prog.one(cas_enc::pmov(3, 16));
+    prog.one(cas_enc::vldq(23, 0, 3));
+    prog.one(cas_enc::vstq(23, 1, 3));
+    prog.one(cas_enc::v0("VCMPLT", 4, 24, 24));
+    prog.one(cas_enc::vldq(24, 1, 4));
+    shadow_gather(23, 0, 8'h00);
+    shadow_scatter(23, 1, 8'h00);
+    shadow_gather(24, 1, 8'h00);
+
+    // The same on Q1 with an odd BASE, which no check may see
+    prog.one(cas_enc::qsetb(1, 4, R_DESC));
+    prog.one(cas_enc::vldq(24, 1, 3));
+    prog.one(cas_enc::vstq(24, 1, 4));
+    prog.one(cas_enc::qsetb(1, R_BASE, R_DESC));
+    shadow[1].base = QPP_OTHER + 32'd1;
+    shadow_gather(24, 1, 8'h00);
+    shadow_scatter(24, 1, 8'h00);
+    shadow[1].base = QPP_OTHER;
+
+    // Some lanes on, then a gather over the scattered elements
+    prog.li(17, 32'h5A);
+    prog.one(cas_enc::pmov(5, 17));
+    prog.one(cas_enc::vldq(25, 0, 5));
+    prog.one(cas_enc::vstq(25, 1, 5));
+    prog.one(cas_enc::vldq(27, 1));
+    shadow_gather(25, 0, 8'h5A);
+    shadow_scatter(25, 1, 8'h5A);
+    shadow_gather(27, 1);
+
+    // A pred field on setups and readbacks, one naming a predicate written
+    // in the bundle before, and one beside a VLDQ that must not commit
+    faulting(prog, '{cas_enc::q("QSETP", 22, 0, 0, 0, 3)});
+    prog.one(cas_enc::u("MOVI", R_SKIP, 4));
+    prog.one(cas_enc::pmov(6, 17));
+    prog.one(cas_enc::q("QSETB", 0, 4, R_DESC, 1, 6));
+    prog.one(cas_enc::u("MOVI", R_SKIP, 0));
+    log_entries++;
+    faulting(prog, '{cas_enc::q("QGETP", 9, 0, 0, 1, 2)});
+    faulting(prog, '{cas_enc::q("QSETH", 22, 0, 0, 0, 7), cas_enc::vldq(20, 1)});
+    prog.one(cas_enc::vldq(18, 0));
+    shadow_gather(18, 0);
+    readback(prog, 0);
+    readback(prog, 1);
+    run_corner(prog, "qpp_skip");
+    expect_faults("qpp_skip", '{1});
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Gathers and scatters in hardware loops
+  // --------------------------------------------------------------------------
+  // P and H of both engines, each loop overwriting the last
+  function void loop_readback(cas_prog prog);
+    prog.add(cas_enc::qgetp(12, 0));
+    prog.add(cas_enc::qgeth(13, 1));
+    prog.stop();
+    prog.add(cas_enc::qgeth(14, 0));
+    prog.add(cas_enc::qgetp(15, 1));
+    prog.stop();
+  endfunction
+
+  // Five loops, all short enough for the loop buffer, each gathering through
+  // one engine, storing the gathered vector at r4 and scattering through the
+  // other: LOOPI of 12 trips, LOOPR of 9, an element LOOPI of 13 elements
+  // (tail of 5 lanes), an element LOOPR of 5 whose count is written in the
+  // bundle before the setup, so its only trip is a tail, and a LOOPI of 3
+  // around an element LOOPR of 11 (tail of 3 lanes) ending on one bundle.
+  // Both engines are read back after each loop.
+  task automatic qpp_loop();
+    cas_prog prog = qpp_frame();
+    state_t first = ascending(QPP_WINDOW, 0);
+    state_t second = stride(QPP_OTHER, 0, 1024);
+    logic [31:0] result = QPP_RESULT;
+    shadow_clear();
+    load_block(QPP_WINDOW, QPP_K, 16'h1500);
+    load_block(QPP_OTHER, 1024, 16'h2500);
+    shadow_block(QPP_WINDOW, QPP_K, 16'h1500);
+    shadow_block(QPP_OTHER, 1024, 16'h2500);
+    setup(prog, 0, first);
+    setup(prog, 1, second);
+    shadow[0] = first;
+    shadow[1] = second;
+    constant(prog, 9, {16'h0700, 16'h0600, 16'h0500, 16'h0400, 16'h0300, 16'h0200, 16'h0100,
+                       16'h8000});
+    constant(prog, 5, {8{16'h5555}});
+    constant(prog, 6, {8{16'h6666}});
+    constant(prog, 7, {8{16'h7777}});
+    prog.one(cas_enc::u("MOVI", 14, 9));
+    prog.one(cas_enc::u("MOVI", 16, 11));
+    prog.li(4, result);
+
+    // LOOPI of 12 trips, with a V1 add between the gather and the scatter
+    prog.add_ref(cas_enc::loopi(0, 0, 12, 0), "loop_plain", FIX_END);
+    prog.stop();
+    prog.add(cas_enc::vldq(1, 0));
+    prog.add(cas_enc::i("ADDI", 13, 13, 1));
+    prog.stop();
+    prog.add(cas_enc::m_imm("VST", 1, 4, 1));
+    prog.add(cas_enc::v1("VADD", 2, 1, 9));
+    prog.stop();
+    prog.one(cas_enc::vstq(2, 1));
+    prog.label("loop_plain");
+    loop_readback(prog);
+    for (int trip = 0; trip < 12; trip++) begin
+      logic [127:0] sum;
+      shadow_gather(1, 0);
+      shadow_store(1, result);
+      result += 32'd16;
+      for (int lane_index = 0; lane_index < 8; lane_index++)
+        sum[16*lane_index+:16] = shadow_v[1][16*lane_index+:16] + shadow_v[9][16*lane_index+:16];
+      shadow_v[2] = sum;
+      shadow_scatter(2, 1);
+    end
+
+    // LOOPR of 9 trips, count written well ahead
+    prog.add_ref(cas_enc::loopr(1, 0, 14, 0), "loop_register", FIX_END);
+    prog.stop();
+    prog.one(cas_enc::vldq(3, 1));
+    prog.one(cas_enc::m_imm("VST", 3, 4, 1));
+    prog.one(cas_enc::vstq(3, 0));
+    prog.label("loop_register");
+    loop_readback(prog);
+    for (int trip = 0; trip < 9; trip++) begin
+      shadow_gather(3, 1);
+      shadow_store(3, result);
+      result += 32'd16;
+      shadow_scatter(3, 0);
+    end
+
+    // Element LOOPI of 13: 8 lanes, then 5
+    prog.add_ref(cas_enc::loopi(0, 1, 13, 0), "loop_tail", FIX_END);
+    prog.stop();
+    prog.one(cas_enc::vldq(5, 0));
+    prog.one(cas_enc::m_imm("VST", 5, 4, 1));
+    prog.one(cas_enc::vstq(5, 1));
+    prog.label("loop_tail");
+    loop_readback(prog);
+    for (int trip = 0; trip < 2; trip++) begin
+      logic [7:0] mask = (trip == 0) ? 8'hFF : 8'h1F;
+      shadow_gather(5, 0, mask);
+      shadow_store(5, result, mask);
+      result += 32'd16;
+      shadow_scatter(5, 1, mask);
+    end
+
+    // Element LOOPR of 5 right after its count, a scatter ending the body
+    prog.one(cas_enc::u("MOVI", 15, 5));
+    prog.add_ref(cas_enc::loopr(0, 1, 15, 0), "loop_short", FIX_END);
+    prog.stop();
+    prog.one(cas_enc::vldq(6, 1));
+    prog.one(cas_enc::m_imm("VST", 6, 4, 1));
+    prog.one(cas_enc::vstq(6, 0));
+    prog.label("loop_short");
+    loop_readback(prog);
+    shadow_gather(6, 1, 8'h1F);
+    shadow_store(6, result, 8'h1F);
+    result += 32'd16;
+    shadow_scatter(6, 0, 8'h1F);
+
+    // LOOPI of 3 around an element LOOPR of 11, one end
+    prog.add_ref(cas_enc::loopi(0, 0, 3, 0), "loop_nest", FIX_END);
+    prog.stop();
+    prog.add_ref(cas_enc::loopr(1, 1, 16, 0), "loop_nest", FIX_END);
+    prog.stop();
+    prog.one(cas_enc::vldq(7, 0));
+    prog.one(cas_enc::m_imm("VST", 7, 4, 1));
+    prog.one(cas_enc::vstq(7, 1));
+    prog.label("loop_nest");
+    loop_readback(prog);
+    for (int outer = 0; outer < 3; outer++) begin
+      for (int trip = 0; trip < 2; trip++) begin
+        logic [7:0] mask = (trip == 0) ? 8'hFF : 8'h07;
+        shadow_gather(7, 0, mask);
+        shadow_store(7, result, mask);
+        result += 32'd16;
+        shadow_scatter(7, 1, mask);
+      end
+    end
+    prog.one(cas_enc::qgetp(10, 0));
+    prog.one(cas_enc::qgetp(11, 1));
+    shadow_qgetp(10, 0);
+    shadow_qgetp(11, 1);
+    shadow_qgetp(12, 0);
+    shadow_qgeth(13, 1);
+    shadow_qgeth(14, 0);
+    shadow_qgetp(15, 1);
+    readback(prog, 0);
+    readback(prog, 1);
+    shadow_r[4] = result;
+    shadow_r[13] = 32'd12;
+    run_corner(prog, "qpp_loop");
+    env.expect_equal("qpp_loop: traps", env.sb.traps, 0);
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Interrupt and debug halt between a QSETB and its first access
+  // --------------------------------------------------------------------------
+  // The handler logs EPC and CAUSE at r23, masks every source, clears the
+  // latched ones, and then sets up Q1 again and gathers and scatters through
+  // it. It saves and restores nothing and uses r22, r25, r28, v26 and v27.
+  localparam int QPP_LINE = 3;
+
+  function cas_prog qpp_irq_frame(state_t handler_state);
+    cas_prog prog = new();
+    logic [31:0] words[4] = '{default: 32'd0};
+    prog.add_ref(cas_enc::j("J", 0), "start", FIX_J);
+    prog.stop();
+    prog.label("handler");
+    prog.li(28, env.TRAP + 32'(cas_pkg::TRAP_EPC));
+    prog.one(cas_enc::m_imm("LW", 25, 28, 0));
+    prog.li(28, env.TRAP + 32'(cas_pkg::TRAP_CAUSE));
+    prog.one(cas_enc::m_imm("LW", 22, 28, 0));
+    prog.one(cas_enc::m_imm("SW", 25, R_LOG, 1));
+    prog.one(cas_enc::m_imm("SW", 22, R_LOG, 1));
+    prog.li(28, IRQ + 32'(cas_pkg::IRQ_ENABLE));
+    prog.one(cas_enc::u("MOVI", 25, 0));
+    prog.one(cas_enc::m_imm("SW", 25, 28, 0));
+    prog.li(28, IRQ + 32'(cas_pkg::IRQ_PENDING));
+    prog.li(25, 32'h01FF_0000);
+    prog.one(cas_enc::m_imm("SW", 25, 28, 0));
+    prog.li(25, handler_state.base);
+    prog.li(22, {3'd0, 13'(handler_state.e), 3'd0, 13'(handler_state.k)});
+    prog.one(cas_enc::qsetb(1, 25, 22));
+    prog.one(cas_enc::vldq(26, 1));
+    prog.one(cas_enc::vstq(26, 1));
+    prog.one(cas_enc::qgetp(27, 1));
+    prog.one(cas_enc::rett());
+    prog.label("start");
+    prog.li(R_ADDR, env.TRAP + 32'(cas_pkg::TRAP_TVEC));
+    prog.li(R_SCRATCH, prog.addr_of("handler"));
+    prog.one(cas_enc::m_imm("SW", R_SCRATCH, R_ADDR, 0));
+    prog.li(R_ADDR, env.TRAP + 32'(cas_pkg::TRAP_STATUS));
+    prog.one(cas_enc::u("MOVI", R_SCRATCH, 1));
+    prog.one(cas_enc::m_imm("SW", R_SCRATCH, R_ADDR, 0));
+    prog.li(R_LOG, QPP_LOG);
+    words[QPP_LINE/8][4*(QPP_LINE%8)+:4] = 4'd2;
+    words[DOORBELL/8][4*(DOORBELL%8)+:4] = 4'd2;
+    cas_gen::irq_config(prog, '0, words);
+    table_words.delete();
+    table_entries = 0;
+    log_entries   = 0;
+    return prog;
+  endfunction
+
+  // Line 3 stays high. Each round restores P and H of Q0, enables the line
+  // 0 to 6 bundles before a QSETB with a new BASE and gathers right after
+  // it, so some entries replace that gather. A last round places a WFI in
+  // the QSETB bundle and the host rings the doorbell, so the entry must
+  // replace the gather (ISA section 9.6).
+  task automatic qpp_irq_setup();
+    state_t first = ascending(QPP_WINDOW, 0);
+    state_t second = stride(QPP_OTHER, 0, 512);
+    cas_prog prog = qpp_irq_frame(second);
+    logic [31:0] targets[$];
+    logic [31:0] wake_target;
+    int hits = 0;
+    bit seen;
+    bit left_halt;
+    bit reached;
+    shadow_clear();
+    load_block(QPP_WINDOW, QPP_K + 16, 16'h1700);
+    load_block(QPP_OTHER, 512, 16'h2700);
+    shadow_block(QPP_WINDOW, QPP_K + 16, 16'h1700);
+    setup(prog, 1, second);
+    setup(prog, 0, first);
+    shadow[1] = second;
+    for (int round = 0; round < 8; round++) begin
+      logic [31:0] base = QPP_WINDOW + 32'(8 * round);
+      logic [24:0] lines = '0;
+      lines[(round < 7) ? QPP_LINE : DOORBELL] = 1'b1;
+      prog.li(R_BASE, base);
+      prog.one(cas_enc::qsetp(0, V_INDEX));
+      prog.one(cas_enc::qseth(0, V_STEP));
+      write_enable(prog, lines);
+      if (round < 7) begin
+        for (int index = 0; index < round; index++) prog.one(cas_enc::i("ADDI", 13, 13, 1));
+        prog.one(cas_enc::qsetb(0, R_BASE, R_DESC));
+        targets.push_back(prog.here());
+      end else begin
+        prog.add(cas_enc::qsetb(0, R_BASE, R_DESC));
+        prog.add(cas_enc::wfi());
+        prog.stop();
+        wake_target = prog.here();
+      end
+      prog.one(cas_enc::vldq(1 + round, 0));
+      prog.one(cas_enc::qgetp(10 + round, 0));
+      for (int index = 0; index < 16; index++) prog.one(cas_enc::i("ADDI", 14, 14, 1));
+      shadow[0]      = first;
+      shadow[0].base = base;
+      shadow_gather(1 + round, 0);
+      shadow_qgetp(10 + round, 0);
+    end
+    readback(prog, 0);
+    readback(prog, 1);
+    finish(prog);
+    env.irq_used = 1;
+    load_tables();
+    env.load_program(prog);
+    env.begin_run(prog);
+    env.set_line(QPP_LINE, 1);
+
+    // The WFI round
+    wait_waiting("qpp_irq_setup", STEP_CYCLES, seen);
+    cycles(40);
+    host_doorbell();
+    wait_entry("qpp_irq_setup", DOORBELL, 1, 500, seen);
+    if (seen) begin
+      env.expect_equal("qpp_irq_setup: EPC of the WFI wake", env.sb.irq_log[$].pc, wake_target);
+      env.expect_equal("qpp_irq_setup: entry from the WFI", env.sb.irq_log[$].wfi_wake, 1'b1);
+    end
+
+    env.wait_stop(200000, left_halt);
+    env.end_run(prog, 200000, left_halt, reached);
+    if (reached) begin
+      env.compare_state(32'h0, env.model.dtcm_size);
+      compare_engines("qpp_irq_setup");
+      for (int index = 0; index < 2 * env.sb.irq_log.size(); index++)
+        shadow[1] = advance(shadow[1]);
+      compare_shadow("qpp_irq_setup");
+      compare_expected("qpp_irq_setup");
+    end
+    env.set_line(QPP_LINE, 0);
+    foreach (env.sb.irq_log[index]) begin
+      foreach (targets[round]) if (env.sb.irq_log[index].pc == targets[round]) hits++;
+    end
+    $display("qpp_irq_setup: %0d entries, %0d replaced the gather after a QSETB, WFI wake at %08h",
+             env.sb.irq_log.size(), hits, wake_target);
+    env.expect_equal("qpp_irq_setup: entries, one a round", env.sb.irq_log.size(), 8);
+    env.expect_equal("qpp_irq_setup: line entries", entries_of(QPP_LINE), 7);
+    env.checks++;
+    if (hits == 0) env.error("qpp_irq_setup: no line entry replaced the gather after its QSETB");
+    env.expect_equal("qpp_irq_setup: faults", env.sb.traps, 0);
+  endtask
+
+  // A breakpoint on the gather after a QSETB of Q0, then a step over it. A
+  // WFI beside a QSETB of Q1 is halted by a debug request, Q1's BASE is
+  // written through the debug port, and the gather after the resume must
+  // use that BASE.
+  task automatic qpp_halt_setup();
+    cas_prog prog = qpp_frame();
+    state_t first = ascending(QPP_WINDOW, 0);
+    state_t second = stride(QPP_OTHER, 0, 1024);
+    logic [31:0] q0_descriptor = {3'b101, 13'd672, 3'b010, 13'd1024};
+    logic [31:0] q1_descriptor = {3'b000, 13'd0, 3'b111, 13'd1008};
+    logic [31:0] break_at;
+    logic [31:0] wake_at;
+    logic [31:0] value;
+    int commits;
+    bit seen;
+    bit left_halt;
+    bit reached;
+    shadow_clear();
+    load_block(QPP_WINDOW, QPP_K, 16'h1900);
+    load_block(QPP_OTHER, 1024, 16'h2900);
+    shadow_block(QPP_WINDOW, QPP_K, 16'h1900);
+    shadow_block(QPP_OTHER, 1024, 16'h2900);
+    setup(prog, 0, first);
+    setup(prog, 1, second);
+    shadow[0] = first;
+    shadow[1] = second;
+    prog.one(cas_enc::vldq(1, 0));
+    shadow_gather(1, 0);
+    prog.li(4, QPP_OTHER + 32'd16);
+    prog.li(5, q0_descriptor);
+    prog.li(6, QPP_WINDOW + 32'd8);
+    prog.li(7, q1_descriptor);
+    prog.one(cas_enc::qsetb(0, 4, 5));
+    shadow_base(0, QPP_OTHER + 32'd16, q0_descriptor);
+    break_at = prog.here();
+    prog.one(cas_enc::vldq(2, 0));
+    prog.one(cas_enc::qgetp(3, 0));
+    prog.add(cas_enc::qsetb(1, 6, 7));
+    prog.add(cas_enc::wfi());
+    prog.stop();
+    wake_at = prog.here();
+    prog.one(cas_enc::vldq(4, 1));
+    prog.add(cas_enc::qgetb(8, 1));
+    prog.add(cas_enc::qgetp(5, 0));
+    prog.stop();
+    readback(prog, 0);
+    readback(prog, 1);
+    finish(prog);
+    load_tables();
+    env.load_program(prog);
+    env.host.poke(env.DBG + 32'(cas_pkg::DBG_BP_ADDR) + 32'h8, break_at);
+    env.host.poke(env.DBG + 32'(cas_pkg::DBG_BP_CTRL) + 32'h8, 32'd1);
+    env.begin_run(prog);
+
+    // Breakpoint on the gather
+    env.wait_stop(20000, left_halt);
+    cycles(8);
+    env.host.peek(env.DBG + 32'(cas_pkg::DBG_STATUS), value);
+    env.expect_equal("qpp_halt_setup: DBG_STATUS at the breakpoint", value, 32'h7);
+    env.host.peek(env.DBG + 32'(cas_pkg::DBG_PC), value);
+    env.expect_equal("qpp_halt_setup: DBG_PC at the breakpoint", value, break_at);
+    env.expect_equal("qpp_halt_setup: model at the breakpoint", env.model.pc, break_at);
+    compare_engines("qpp_halt_setup: at the breakpoint");
+    compare_shadow("qpp_halt_setup: at the breakpoint");
+    env.host.poke(env.DBG + 32'(cas_pkg::DBG_BP_CTRL) + 32'h8, 32'd0);
+
+    // One step over it
+    commits = env.sb.commits;
+    env.host.poke(env.DBG + 32'(cas_pkg::DBG_CTRL), 32'd4);
+    cycles(60);
+    env.expect_equal("qpp_halt_setup: bundles in the step", env.sb.commits - commits, 1);
+    env.host.peek(env.DBG + 32'(cas_pkg::DBG_STATUS), value);
+    env.expect_equal("qpp_halt_setup: DBG_STATUS after the step", value, 32'h5);
+    env.host.peek(env.DBG + 32'(cas_pkg::DBG_PC), value);
+    env.expect_equal("qpp_halt_setup: DBG_PC after the step", value, break_at + 32'd4);
+    shadow_gather(2, 0);
+    compare_engines("qpp_halt_setup: after the step");
+    compare_shadow("qpp_halt_setup: after the step");
+
+    // Halt in the WFI beside the QSETB of Q1
+    env.host.poke(env.DBG + 32'(cas_pkg::DBG_CTRL), 32'd2);
+    wait_waiting("qpp_halt_setup", STEP_CYCLES, seen);
+    cycles(40);
+    env.host.poke(env.DBG + 32'(cas_pkg::DBG_CTRL), 32'd1);
+    cycles(50);
+    env.expect_equal("qpp_halt_setup: halted in the WFI", env.ctl.halted, 1'b1);
+    env.host.peek(env.DBG + 32'(cas_pkg::DBG_STATUS), value);
+    env.expect_equal("qpp_halt_setup: DBG_STATUS in the WFI", value, 32'h3);
+    env.host.peek(env.DBG + 32'(cas_pkg::DBG_PC), value);
+    env.expect_equal("qpp_halt_setup: DBG_PC in the WFI", value, wake_at);
+    env.model.waiting = 0;
+    shadow_qgetp(3, 0);
+    shadow_base(1, QPP_WINDOW + 32'd8, q1_descriptor);
+    compare_engines("qpp_halt_setup: in the WFI");
+    compare_shadow("qpp_halt_setup: in the WFI");
+    qpp_write(16, QPP_WINDOW + 32'd24);
+    shadow[1].base = QPP_WINDOW + 32'd24;
+    compare_engines("qpp_halt_setup: after the BASE write");
+    compare_shadow("qpp_halt_setup: after the BASE write");
+
+    // On to the end
+    shadow_gather(4, 1);
+    shadow_qgetp(5, 0);
+    shadow_r[8] = QPP_WINDOW + 32'd24;
+    shadow_r[9] = {3'd0, q1_descriptor[28:16], 3'd0, q1_descriptor[12:0]};
+    env.host.poke(env.DBG + 32'(cas_pkg::DBG_CTRL), 32'd2);
+    env.wait_stop(100000, left_halt);
+    env.end_run(prog, 100000, left_halt, reached);
+    if (reached) begin
+      env.compare_state(32'h0, env.model.dtcm_size);
+      compare_engines("qpp_halt_setup: at the end");
+      compare_shadow("qpp_halt_setup: at the end");
+      compare_expected("qpp_halt_setup");
+    end
+    env.expect_equal("qpp_halt_setup: traps", env.sb.traps, 0);
+  endtask
+
+  // --------------------------------------------------------------------------
   // Random programs
   // --------------------------------------------------------------------------
   function void qpp_shares(int qpp_default, int vextr_default);
@@ -800,6 +1606,11 @@ class cas_qpp_tests extends cas_fft_tests;
       "qpp_check_mpu_split": qpp_check_mpu_split();
       "qpp_check_mpu_denied": qpp_check_mpu_denied();
       "qpp_mpu_reprogram": qpp_mpu_reprogram();
+      "vextr_v0_mask": vextr_v0_mask();
+      "qpp_skip": qpp_skip();
+      "qpp_loop": qpp_loop();
+      "qpp_irq_setup": qpp_irq_setup();
+      "qpp_halt_setup": qpp_halt_setup();
       "qpp_random": qpp_random();
       "qpp_random_irq": qpp_random_irq();
       "qpp_random_mpu": qpp_random_mpu();
