@@ -9,7 +9,7 @@ import random
 import qpp
 import turbo_decode
 import turbo_fixed as fixed
-from kernel import AMODE, CLASS, field
+from syllable import Syllable
 
 # -----------------------------------------------------------------------------
 # DTCM layout (byte addresses, build M)
@@ -70,126 +70,6 @@ PERIOD = 17          # bundles of a pass body
 # -----------------------------------------------------------------------------
 # Syllables
 # -----------------------------------------------------------------------------
-OPCODE = {
-    ("S", "NOP"): 0x00, ("S", "ADDPK"): 0x10, ("S", "ADDI"): 0x18, ("S", "MOVI"): 0x20,
-    ("S", "MOVHI"): 0x21, ("S", "J"): 0x24, ("S", "LOOPI"): 0x30, ("S", "CSRR"): 0x32,
-    ("S", "PGET"): 0x3F,
-    ("LS", "LW"): 0x04, ("LS", "LD"): 0x05, ("LS", "VLD"): 0x06, ("LS", "SB"): 0x08,
-    ("LS", "SW"): 0x0A, ("LS", "SD"): 0x0B, ("LS", "VST"): 0x0C,
-    ("LS", "VLDQ"): 0x10, ("LS", "VSTQ"): 0x11, ("LS", "QSETB"): 0x12, ("LS", "QSETP"): 0x13,
-    ("LS", "QSETH"): 0x14,
-    ("V0", "VADDS"): 0x02, ("V0", "VNEG"): 0x07, ("V0", "VCMPLT"): 0x11,
-    ("V0", "VEXTR"): 0x19, ("V0", "VEXT"): 0x30,
-    ("V1", "VDILV"): 0x21, ("V1", "VEXTR"): 0x26, ("V1", "VACSF"): 0x38, ("V1", "VACSB"): 0x39,
-}
-QPP_NAMES = ("VLDQ", "VSTQ", "QSETB", "QSETP", "QSETH")
-MEMORY_NAMES = ("LW", "LD", "VLD", "SB", "SW", "SD", "VST", "VLDQ", "VSTQ")
-
-
-class Syllable:
-    def __init__(self, slot, name, **fields):
-        self.slot = slot
-        self.name = name
-        self.fields = fields
-
-    def __repr__(self):
-        return self.assembly()
-
-    def operands(self):
-        """Format name and raw fields, as the testbench encoder takes them."""
-        f = self.fields
-        name = self.name
-        if self.slot == "LS" and name in QPP_NAMES:
-            return "Q", [("t", f.get("t", 0)), ("rs1", f.get("rs1", 0)), ("rs2", f.get("rs2", 0)),
-                         ("q", f["q"]), ("pred", f.get("pred", 0))]
-        if self.slot == "LS":
-            mode = f["mode"]
-            if mode == "CIRC":
-                bits = field(f["imm"], 5, True) << 2 | 0b10
-            elif mode == "REG":
-                bits = field(f["ri"], 5) << 2
-            else:
-                bits = field(f["imm"], 7, True)
-            return "M", [("rt", f["rt"]), ("rb", f["rb"]), ("amode", AMODE[mode]),
-                         ("bits", bits), ("pred", f.get("pred", 0))]
-        if self.slot in ("V0", "V1"):
-            return "V", [("vd", f.get("vd", 0)), ("va", f.get("va", 0)), ("vb", f.get("vb", 0)),
-                         ("f4", f.get("f4", 0)), ("pred", f.get("pred", 0))]
-        if name in ("ADDPK", "NOP"):
-            return "R", [("rd", f.get("rd", 0)), ("rs1", f.get("rs1", 0)), ("rs2", f.get("rs2", 0))]
-        if name == "ADDI":
-            return "I", [("rd", f["rd"]), ("rs1", f["rs1"]), ("imm", f["imm"])]
-        if name in ("MOVI", "MOVHI"):
-            return "U", [("rd", f["rd"]), ("imm", f["imm"])]
-        if name == "LOOPI":
-            return "LI", [("loop", f["loop"]), ("elem", 0), ("count", f["count"]),
-                          ("end", f["end"])]
-        if name == "CSRR":
-            return "C", [("rd", f["rd"]), ("csr", f["csr"])]
-        if name == "PGET":
-            return "PGET", [("rd", f["rd"]), ("pa", f["pa"])]
-        if name == "J":
-            return "J", [("offset", f["offset"])]
-        raise ValueError(name)
-
-    def encode(self, stop):
-        form, values = self.operands()
-        v = dict(values)
-        word = (int(stop) << 31) | (CLASS[self.slot] << 28) | (OPCODE[(self.slot, self.name)] << 22)
-        if form == "Q":
-            word |= (field(v["t"], 5) << 17 | field(v["rs1"], 5) << 12 | field(v["rs2"], 5) << 7
-                     | field(v["q"], 1) << 6 | field(v["pred"], 3))
-        elif form == "M":
-            word |= (field(v["rt"], 5) << 17 | field(v["rb"], 5) << 12 | v["amode"] << 10
-                     | field(v["bits"], 7) << 3 | field(v["pred"], 3))
-        elif form == "V":
-            word |= (field(v["vd"], 5) << 17 | field(v["va"], 5) << 12 | field(v["vb"], 5) << 7
-                     | field(v["f4"], 4) << 3 | field(v["pred"], 3))
-        elif form == "R":
-            word |= field(v["rd"], 5) << 17 | field(v["rs1"], 5) << 12 | field(v["rs2"], 5) << 7
-        elif form == "I":
-            word |= field(v["rd"], 5) << 17 | field(v["rs1"], 5) << 12 | field(v["imm"], 12, True)
-        elif form == "U":
-            signed = self.name == "MOVI"
-            word |= field(v["rd"], 5) << 17 | field(v["imm"], 17, signed)
-        elif form == "LI":
-            word |= field(v["loop"], 1) << 21 | field(v["count"], 10) << 10 | field(v["end"], 10)
-        elif form == "C":
-            word |= field(v["rd"], 5) << 17 | field(v["csr"], 12)
-        elif form == "PGET":
-            word |= field(v["rd"], 5) << 17 | field(v["pa"], 3) << 12
-        elif form == "J":
-            word |= field(v["offset"], 22, True)
-        return word
-
-    def line(self, stop):
-        """Listing line: class, name, format fields and the encoded word."""
-        form, values = self.operands()
-        text = " ".join(f"{key}={value}" for key, value in values)
-        return f"{self.slot} {self.name} {form} {text} word={self.encode(stop):08x}"
-
-    def assembly(self):
-        f = self.fields
-        if self.slot == "LS" and self.name in QPP_NAMES:
-            if self.name == "QSETB":
-                return f"QSETB q{f['q']}, r{f['rs1']}, r{f['rs2']}"
-            return f"{self.name} v{f['t']}, q{f['q']}"
-        if self.slot == "LS":
-            data = f"v{f['rt']}" if self.name in ("VLD", "VST") else f"r{f['rt']}"
-            step = {"IMM": f"+{f.get('imm')}", "REG": f"+r{f.get('ri')}",
-                    "CIRC": f"circ {f.get('imm')}"}[f["mode"]]
-            return f"{self.name} {data}, [r{f['rb']}] {step}"
-        if self.name == "VEXT":
-            return f"VEXT v{f['vd']}[{f['pred']}], v{f['va']}, v{f['vb']}, r{16 + f['f4']}"
-        if self.name == "VEXTR":
-            return f"VEXTR r{f['vd']}, v{f['va']}[{f['f4']}] ({self.slot})"
-        if self.name in ("VACSF", "VACSB"):
-            return f"{self.name} v{f['vd']}, v{f['va']}, r{f['vb']}"
-        if self.slot in ("V0", "V1"):
-            return f"{self.name} v{f['vd']}, v{f['va']}, v{f['vb']}, {f.get('f4', 0)}"
-        args = ", ".join(f"{key} {value}" for key, value in f.items())
-        return f"{self.name} {args}"
-
 
 def li(register, value):
     """Bundles that load a 32-bit constant."""

@@ -1,13 +1,13 @@
 # =============================================================================
 # kernel.py : turbo half-iteration program, layout and bundle executor
 # =============================================================================
-"""The half-iteration kernel as a table of bundles, its DTCM layout, its
-syllable encoding and an executor of the operations it uses."""
+"""The half-iteration kernel as a table of bundles and its DTCM layout."""
 
 import numpy as np
 
 import qpp
 import turbo_fixed as fixed
+from syllable import Syllable
 
 # -----------------------------------------------------------------------------
 # DTCM layout (byte addresses)
@@ -56,96 +56,6 @@ V_EXTRINSIC = 24
 V_BOUNDARY = 25
 
 CSR_CYCLE = 0x001
-
-# -----------------------------------------------------------------------------
-# Encoding
-# -----------------------------------------------------------------------------
-CLASS = {"S": 0, "LS": 1, "V0": 2, "V1": 3}
-OPCODE = {
-    ("S", "ADDPK"): 0x10, ("S", "ADDM"): 0x14, ("S", "ADDI"): 0x18, ("S", "MOVI"): 0x20,
-    ("S", "LOOPI"): 0x30, ("S", "CSRR"): 0x32, ("S", "J"): 0x24,
-    ("LS", "LH"): 0x02, ("LS", "LD"): 0x05, ("LS", "VLD"): 0x06, ("LS", "SW"): 0x0A,
-    ("LS", "SD"): 0x0B, ("LS", "VST"): 0x0C,
-    ("V1", "VACSF"): 0x38, ("V1", "VACSB"): 0x39, ("V0", "VEXT"): 0x30,
-}
-AMODE = {"IMM": 0, "REG": 1, "CIRC": 2}
-
-
-def field(value, width, signed=False):
-    low, high = (-(1 << (width - 1)), (1 << (width - 1)) - 1) if signed else (0, (1 << width) - 1)
-    assert low <= value <= high, f"{value} does not fit {width} bits"
-    return value & ((1 << width) - 1)
-
-
-class Syllable:
-    def __init__(self, slot, name, **fields):
-        self.slot = slot
-        self.name = name
-        self.fields = fields
-
-    def __repr__(self):
-        args = ", ".join(f"{key}={value}" for key, value in self.fields.items())
-        return f"{self.name}({args})"
-
-    def assembly(self):
-        f = self.fields
-        if self.slot == "LS":
-            data = f"v{f['rt']}" if self.name in ("VLD", "VST") else f"r{f['rt']}"
-            if f["mode"] == "IMM":
-                step = f"+{f['imm']}" if f["imm"] >= 0 else str(f["imm"])
-            elif f["mode"] == "REG":
-                step = f"+r{f['ri']}"
-            else:
-                step = f"circ +r{f['ri']}"
-            return f"{self.name} {data}, [r{f['rb']}] {step}"
-        if self.slot in ("V0", "V1"):
-            scalar = f"r{16 + f['f4']}" if self.name == "VEXT" else f"r{f['vb']}"
-            if self.name == "VEXT":
-                return (f"VEXT v{f['vd']}[{f['pred']}], v{f['va']}, v{f['vb']}, {scalar}")
-            return f"{self.name} v{f['vd']}, v{f['va']}, {scalar}"
-        if self.name in ("ADDPK", "ADDM"):
-            return f"{self.name} r{f['rd']}, r{f['rs1']}, r{f['rs2']}"
-        if self.name == "LOOPI":
-            return f"LOOPI {f['loop']}, count {f['count']}, end +{f['end']}"
-        if self.name == "MOVI":
-            return f"MOVI r{f['rd']}, {f['imm']:#x}"
-        if self.name == "CSRR":
-            return f"CSRR r{f['rd']}, CYCLE"
-        if self.name == "J":
-            return f"J {f['offset']}"
-        return repr(self)
-
-    def encode(self, stop):
-        f = self.fields
-        word = (int(stop) << 31) | (CLASS[self.slot] << 28) | (OPCODE[(self.slot, self.name)] << 22)
-        if self.name in ("ADDPK", "ADDM"):
-            word |= field(f["rd"], 5) << 17 | field(f["rs1"], 5) << 12 | field(f["rs2"], 5) << 7
-        elif self.name == "ADDI":
-            word |= field(f["rd"], 5) << 17 | field(f["rs1"], 5) << 12 | field(f["imm"], 12, True)
-        elif self.name == "MOVI":
-            word |= field(f["rd"], 5) << 17 | field(f["imm"], 17, True)
-        elif self.name == "LOOPI":
-            word |= (field(f["loop"], 1) << 21 | field(f["count"], 10) << 10
-                     | field(f["end"], 10))
-        elif self.name == "CSRR":
-            word |= field(f["rd"], 5) << 17 | field(f["csr"], 12)
-        elif self.name == "J":
-            word |= field(f["offset"], 22, True)
-        elif self.slot == "LS":
-            mode = f["mode"]
-            if mode == "IMM":
-                bits = field(f["imm"], 7, True)
-            elif mode == "REG":
-                bits = field(f["ri"], 5) << 2
-            else:
-                bits = field(f["ri"], 5) << 2
-            word |= (field(f["rt"], 5) << 17 | field(f["rb"], 5) << 12
-                     | AMODE[mode] << 10 | bits << 3)
-        else:
-            word |= (field(f["vd"], 5) << 17 | field(f["va"], 5) << 12 | field(f["vb"], 5) << 7
-                     | field(f.get("f4", 0), 4) << 3 | field(f.get("pred", 0), 3))
-        return word
-
 
 # -----------------------------------------------------------------------------
 # Pass schedule
