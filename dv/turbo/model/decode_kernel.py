@@ -6,6 +6,7 @@ pass schedule, the program as bundles of syllables and the DTCM image."""
 
 import random
 
+import kernel_sim
 import qpp
 import turbo_decode
 import turbo_fixed as fixed
@@ -16,7 +17,6 @@ from syllable import Syllable
 # -----------------------------------------------------------------------------
 MAX_SIZE = 6144
 TIME_BASE = 0x0100      # CYCLE before and after each half-iteration
-PARAM_BASE = (0x0140, 0x0180)      # register values of a half-iteration
 START_BASE = 0x01C0     # metrics of a trellis end in state 0
 TAIL_BASE = 0x01D0      # {Lp, Ls} of the three tail steps, encoder 1 then 2
 BITS_BASE = 0x0200      # decoded bits, bit k in byte k / 8, bit k mod 8
@@ -63,6 +63,9 @@ V_BOUNDARY = 25
 V_GATHER = 26
 V_LANES = 27         # P row of the next window
 V_STEPS = 28         # H row of the next window
+V_ROW_STEPS = 29     # H row of the gather engine at setup
+V_ROW_LANES = 30     # P row of the gather engine at setup
+V_START = 31         # metrics of state 0
 
 CSR_CYCLE = 0x001
 PERIOD = 17          # bundles of a pass body
@@ -80,6 +83,12 @@ def li(register, value):
     if (signed & 0xFFFFFFFF) != value:
         bundles.append([Syllable("S", "MOVHI", rd=register, imm=value >> 16)])
     return bundles
+
+
+def located(syllable, address, size):
+    """Syllable with the bytes it accesses recorded for the bank check."""
+    syllable.address = (address, size)
+    return syllable
 
 
 def circ(name, rt, rb, imm):
@@ -104,6 +113,11 @@ EXTRACT_TIMES = (-3, -1, 0, 2, 4, 6, 8, 10)
 # scatter and the gather take the whole DTCM, and the scatter's halfword
 # writes hold every bank for a second cycle.
 CLOSED_SLOTS = (0, 1, 10)
+
+# Every pass of a one-pass window is the first of its window, whose backward
+# steps 0 and 1 take their operands from the forward registers, so the
+# kernel leaves out the loads of their records
+REGISTER_STEPS = (("LDB", 0), ("VLDA", 0), ("VLDA", 1))
 
 STREAM_POINTER = {"LDP": R_INPUT, "SDP": R_PAIR_STORE, "LDB": R_PAIR_LOAD,
                   "VSTA": R_ALPHA_STORE, "VLDA": R_ALPHA_LOAD}
@@ -228,6 +242,9 @@ class DecodeKernel:
         self.f1, self.f2 = turbo_decode.coefficients(size)
         self.ring_bytes = 2 * self.passes * RECORD_BYTES
         self.times = times
+        self.full_times = times
+        if times is not None and self.passes == 1:
+            self.times = {op: time for op, time in times.items() if op not in REGISTER_STEPS}
         self.layout = layout
         assert size <= MAX_SIZE and size % 8 == 0
 
@@ -381,38 +398,68 @@ class DecodeKernel:
             return circ("LD", R_BACKWARD + 2 * index, R_PAIR_LOAD, steps[(name, index)])
         raise ValueError(name)
 
-    def body(self, peeled, stages=(-1, 0, 1)):
-        """Bundles of one pass body: PERIOD bundles, and for the first pass
-        of a window the window-change work and three more bundles."""
-        bundles = [[] for _ in range(PERIOD)]
-        for time, slot, name, index in self.all_ops():
-            stage, position = divmod(time, PERIOD)
-            if stage not in stages:
-                continue
-            own = peeled and stage == 0
-            if own and name == "VSTA" and index == 7:
-                continue
-            bundles[position].append(self.syllable(name, index, own))
-        if not peeled:
-            return bundles
+    def body(self, peeled, decoder):
+        """Bundles of one loop pass: PERIOD bundles, and for the first pass of
+        a window the bundles that follow it."""
+        ops = self.tagged_body(peeled, True, decoder)
+        length = max([time + 1 for time, s in ops if s.extra] + [PERIOD])
+        bundles = [[] for _ in range(length)]
+        for time, syllable in ops:
+            bundles[time if syllable.extra else time % PERIOD].append(syllable)
+        return bundles
 
-        # Window change. The scatter of the pass before has issued in bundle
-        # 0, so engine Q1 is set for this window's backward pass, from rows
-        # loaded one window ahead. QSETP makes no DTCM request, so it may sit
-        # in the bundle after the scatter.
-        pair_reset = self.pair_reset()
-        bundles[pair_reset[0]].append(pair_reset[1])
-        bundles[1].append(Syllable("LS", "QSETP", t=V_LANES, q=1))
-        bundles[GATHER_TIME % PERIOD].append(Syllable("LS", "QSETH", t=V_STEPS, q=1))
-        store_slot = self.times[("VSTA", 7)] % PERIOD
-        bundles[store_slot].append(imm("VST", V_BETA + 7, R_BOUNDARY, 3 * BOUNDARY_STRIDE // 16))
-        extra = [
-            [circ("VST", V_ALPHA + 6, R_ALPHA_STORE, self.stream_increments()[("VSTA", 7)]),
-             imm("VLD", V_STEPS, R_TABLE, ROW_BYTES // 16)],
-            [imm("VLD", V_LANES, R_TABLE_LANES, ROW_BYTES // 16),
-             imm("VLD", V_BOUNDARY, R_BOUNDARY, -2 * BOUNDARY_STRIDE // 16)],
-        ]
-        return bundles + extra
+    def steps_vary(self, decoder):
+        """True when every window change must set H of the scatter engine,
+        because E moves H along a walk or the rows differ."""
+        rows = [tuple(int(x) for x in steps) for steps, _ in self.engine_rows(decoder)[1:]]
+        return self.step_value(decoder) != 0 or len(set(rows)) > 1
+
+    def window_change(self, decoder):
+        """(time, syllable, kind, name, extra) of the window-change work of
+        the first pass of a window. The scatter of the pass before has
+        issued in bundle 0, so Q1 is set for this window's backward pass from
+        rows loaded one phase ahead. QSETP makes no DTCM request, so it may
+        sit in the bundle after the scatter. The boundary store takes the
+        slot of the last alpha store, which moves."""
+        store = self.times[("VSTA", 7)]
+        single = self.passes == 1
+        boundary = (3 if not single else 4) * BOUNDARY_STRIDE // 16
+        reset_time, reset = self.pair_reset()
+        ops = [(reset_time, reset, "F", "ADDI", False),
+               (1, Syllable("LS", "QSETP", t=V_LANES, q=1), "B", "QSETP", False),
+               (store, imm("VST", V_BETA + 7, R_BOUNDARY, boundary), "B", "VSTB", False)]
+        alpha = circ("VST", V_ALPHA + 6, R_ALPHA_STORE, self.stream_increments()[("VSTA", 7)])
+        lanes = imm("VLD", V_LANES, R_TABLE_LANES, ROW_BYTES // 16)
+        steps = imm("VLD", V_STEPS, R_TABLE, ROW_BYTES // 16)
+        vary = self.steps_vary(decoder)
+        if vary:
+            ops.append((GATHER_TIME % PERIOD, Syllable("LS", "QSETH", t=V_STEPS, q=1), "B",
+                        "QSETH", False))
+        if single:
+            # The slots of the loads left out of a one-pass window take the
+            # boundary and P row loads, so that they land before the next
+            # pass reads them, and the last alpha store
+            free = sorted(self.all_times(REGISTER_STEPS))
+            assert max(time for (name, _), time in self.times.items() if name == "VSTA") < free[2]
+            ops += [(free[0], imm("VLD", V_BOUNDARY, R_BOUNDARY, -3 * BOUNDARY_STRIDE // 16),
+                     "N", "VLDB", False),
+                    (free[1], lanes, "N", "ROWP", False),
+                    (free[2], alpha, "F", "VSTA", False)]
+            if vary:
+                ops.append((PERIOD, steps, "N", "ROWH", True))
+        else:
+            ops += [(PERIOD, alpha, "F", "VSTA", True),
+                    (PERIOD + 1, lanes, "N", "ROWP", True),
+                    (PERIOD + 1, imm("VLD", V_BOUNDARY, R_BOUNDARY, -2 * BOUNDARY_STRIDE // 16),
+                     "N", "VLDB", True)]
+            if vary:
+                ops.append((PERIOD, steps, "N", "ROWH", True))
+        return ops
+
+    def all_times(self, names):
+        """Bundles of the pass whose load-store slots the named operations of
+        the full timetable take."""
+        return [self.full_times[op] % PERIOD for op in names]
 
     def pair_reset(self):
         """Scalar syllable that points the pair stores at the record of this
@@ -428,10 +475,10 @@ class DecodeKernel:
 
     # --- parameter block -------------------------------------------------------------
     def parameters(self, decoder):
-        """(register, value) of the parameter block of a half-iteration, in
-        word order. The stage -1 loads of the first pass read the records of
-        window -1 (the backward recursion of phase 0), in the second ring half."""
-        gather_base, scatter_base = self.engine_bases(decoder)
+        """{register: value} of the pointers that the setup of a half-iteration
+        sets with MOVI. The ring descriptors are set once. The backward
+        pointers address the first loads of phase 1, which issue in the last
+        pass of phase 0."""
         descriptor = self.ring_bytes << 16 | (RING_BASE & 0xFFFF)
         first_alpha = self.stream_order("VSTA")[0][1]
         first_load = self.stream_order("VLDA")[0][1]
@@ -441,24 +488,15 @@ class DecodeKernel:
         def in_ring(address):
             return RING_BASE + (address - RING_BASE) % self.ring_bytes
 
-        return [
-            (R_ALPHA_STORE, RING_BASE + self.record(0, 0) + self.layout.alpha[first_alpha]),
-            (R_ALPHA_STORE + 1, descriptor),
-            (R_ALPHA_LOAD, in_ring(self.stream_address("VLDA", first_load, 0, 0))),
-            (R_ALPHA_LOAD + 1, descriptor),
-            (R_PAIR_LOAD, in_ring(self.stream_address("LDB", first_pair, 0, 0))),
-            (R_PAIR_LOAD + 1, descriptor),
-            (R_PAIR_STORE, 0),
-            (R_BOUNDARY, BOUNDARY_BASE[decoder] + 2 * BOUNDARY_STRIDE),
-            (R_TABLE, TABLE_BASE[decoder]),
-            (R_INPUT, self.stream_address("LDP", first_input, 0, 0, decoder)),
-            (R_SCRATCH, gather_base),
-            (R_SCRATCH + 1, self.step_value(decoder) << 16 | self.size),
-            (R_SCRATCH + 2, scatter_base),
-            (R_TABLE_LANES, TABLE_BASE[decoder] + 16),
-            (R_FORWARD[6], START_BASE),
-            (R_FORWARD[7], 0),
-        ]
+        return {
+            R_ALPHA_STORE: RING_BASE + self.record(0, 0) + self.layout.alpha[first_alpha],
+            R_ALPHA_STORE + 1: descriptor,
+            R_ALPHA_LOAD: in_ring(self.stream_address("VLDA", first_load, 1, 0)),
+            R_ALPHA_LOAD + 1: descriptor,
+            R_PAIR_LOAD: in_ring(self.stream_address("LDB", first_pair, 1, 0)),
+            R_PAIR_LOAD + 1: descriptor,
+            R_INPUT: self.stream_address("LDP", first_input, 0, 0, decoder),
+        }
 
     # --- engine start values ----------------------------------------------------------
     def engine_rows(self, decoder):
@@ -492,60 +530,330 @@ class DecodeKernel:
             return SLOT_BASE + SLOT_EXTRINSIC2, SLOT_BASE + SLOT_EXTRINSIC1
         return SLOT_BASE + SLOT_EXTRINSIC1, SLOT_BASE + SLOT_EXTRINSIC2
 
-    # --- program --------------------------------------------------------------------
-    def half_iteration(self, half):
-        """Bundles of one half-iteration, with its CYCLE stamps."""
+    # --- passes outside the phase loop ------------------------------------------------
+    def tagged_body(self, peeled, displace, decoder):
+        """Syllables of one pass as (time, syllable), timed from the start of
+        the pass they serve as in all_ops(). Each syllable is tagged with its
+        kind, forward (F), backward (B) or a load for the next phase (N), and
+        whether it sits in a bundle after the pass (extra). Without displace
+        the last alpha store keeps its slot and no boundary store is made."""
+        kinds = {"VACSF": "F", "ADDPK": "F", "VEXTR": "F", "VLDQ": "F", "LDP": "F",
+                 "SDP": "F", "VSTA": "F", "VACSB": "B", "VEXT": "B", "VSTQ": "B",
+                 "VLDA": "B", "LDB": "B"}
+        ops = []
+
+        def put(time, syllable, kind, name, index=None, extra=False):
+            syllable.kind = kind
+            syllable.op = (name, index)
+            syllable.extra = extra
+            ops.append((time, syllable))
+
+        for time, slot, name, index in self.all_ops():
+            own = peeled and 0 <= time < PERIOD
+            if own and displace and name == "VSTA" and index == 7:
+                continue
+            put(time, self.syllable(name, index, own), kinds[name], name, index)
+        if not peeled:
+            return ops
+        for time, syllable, kind, name, extra in self.window_change(decoder):
+            if not displace and name in ("VSTB", "VSTA"):
+                continue
+            put(time, syllable, kind, name, 7 if name == "VSTA" else None, extra)
+        return ops
+
+    def served_ops(self, phase, pass_index, decoder):
+        """Syllables that serve one pass of phase 0 or phase n, with their
+        times. Phase 0 has no backward window, and phase n no forward window
+        and no next phase, so that work is left out. Phase 0 starts the
+        forward recursion from the metrics of state 0 in their own register,
+        and phase n steps its boundary store to the entry of the final store."""
+        last = self.windows
+        peeled = pass_index == 0
+        ops = []
+        for time, syllable in self.tagged_body(peeled, phase != 0, decoder):
+            if syllable.kind in ("B", "N") and phase == 0:
+                continue
+            if syllable.kind in ("F", "N") and phase == last:
+                continue
+            if phase == last and peeled and time < 0:
+                continue
+            if phase == 0 and peeled and syllable.op == ("VACSF", 0):
+                syllable.fields["va"] = V_START
+            if phase == 0 and peeled and syllable.op == ("VSTA", 0):
+                syllable.fields["rt"] = V_START
+            if phase == last and peeled and syllable.op == ("VSTB", None):
+                syllable.fields["imm"] = BOUNDARY_STRIDE // 16
+            self.locate(syllable, phase * self.passes + pass_index, decoder)
+            ops.append((time, syllable))
+        return ops
+
+    def locate(self, syllable, served, decoder):
+        """Records the bytes that an access of the streams touches, for the
+        bank check of the compaction, from the pass it serves in its
+        half-iteration."""
+        name, index = syllable.op
+        if name == "VSTB":
+            syllable.address = (BOUNDARY_BASE[decoder] + served // self.passes * BOUNDARY_STRIDE, 16)
+        if name not in STREAM_POINTER:
+            return
+        window, pass_index = divmod(served, self.passes)
+        address = self.stream_address(name, index, window, pass_index, decoder)
+        if name != "LDP":
+            address = RING_BASE + (address - RING_BASE) % self.ring_bytes
+        syllable.address = (address, 16 if name in ("VSTA", "VLDA") else 8)
+
+    def edge_ops(self, stage, served, decoder):
+        """Syllables of a loop pass that issue in the pass before it (stage -1)
+        or in the pass after it (stage 1)."""
+        ops = [(time, syllable) for time, syllable in self.tagged_body(False, True, decoder)
+               if (time < 0 if stage < 0 else time >= PERIOD)]
+        for _, syllable in ops:
+            self.locate(syllable, served, decoder)
+        return ops
+
+    def element(self, decoder, step):
+        """Element of the block at a step of a decoder's order."""
+        if decoder == 0:
+            return step
+        return (self.f1 * step + self.f2 * step * step) % self.size
+
+    def scattered_lanes(self, decoder):
+        """{step of the first gather: lane of v24} for the a-priori values of
+        the first pass of a half-iteration of decoder that the last scatter of
+        the half-iteration before writes. That scatter issues after the
+        gather, so VEXTR takes these values from v24 instead."""
+        other = 1 - decoder
+        last = self.size - self.window
+        scattered = {self.element(other, last + lane): lane for lane in range(PASS_STEPS)}
+        lanes = {}
+        for step in range(PASS_STEPS):
+            element = self.element(decoder, step)
+            if element in scattered:
+                lanes[step] = scattered[element]
+        return lanes
+
+    # --- setup of a half-iteration -------------------------------------------------------
+    def setup(self, half):
+        """Setup syllables of a half-iteration in two groups. The first points
+        the forward recursion at its decoder and sets the gather engine from
+        row 0. The second sets the boundary, row and ring pointers and the
+        scatter engine's base for phase 1."""
         decoder = half % 2
-        time_address = TIME_BASE + 8 * half
-        stamp, address = R_BACKWARD + 2, R_BACKWARD + 3
-        low, high = R_BACKWARD, R_BACKWARD + 1
-        bundles = [
-            [Syllable("S", "CSRR", rd=stamp, csr=CSR_CYCLE)],
-            [Syllable("S", "MOVI", rd=address, imm=time_address)],
-            [Syllable("S", "MOVI", rd=low, imm=PARAM_BASE[decoder]),
-             imm("SW", stamp, address, 0)],
-            [Syllable("S", "MOVI", rd=high, imm=PARAM_BASE[decoder] + 8)],
-        ]
+        values = self.parameters(decoder)
+        gather_base, scatter_base = self.engine_bases(decoder)
+        table = TABLE_BASE[decoder]
+        forward, backward = [], []
 
-        # Registers from the parameter block, two pairs a bundle
-        pairs = [pair for pair, _ in self.parameters(decoder)[::2]]
-        for position in range(0, len(pairs), 2):
-            bundles.append([imm("LD", pairs[position], low, 2),
-                            imm("LD", pairs[position + 1], high, 2)])
+        def constant(group, register, value):
+            for bundle in li(register, value):
+                group += bundle
 
-        # Engines: Q0 from row 0 and Q1 from row 1, while row 2 waits in the
-        # row registers for the first window change
-        rows = ROW_BYTES // 16
-        bundles += [
-            [Syllable("LS", "QSETB", rs1=R_SCRATCH, rs2=R_SCRATCH + 1, q=0),
-             Syllable("LS", "QSETB", rs1=R_SCRATCH + 2, rs2=R_SCRATCH + 1, q=1)],
-            [imm("VLD", V_LOADED + 1, R_TABLE, rows), imm("VLD", V_LOADED + 2, R_TABLE_LANES, rows)],
-            [imm("VLD", V_STEPS, R_TABLE, rows), imm("VLD", V_LANES, R_TABLE_LANES, rows)],
-            [imm("VLD", V_ALPHA + 7, R_FORWARD[6], 0),
-             imm("VLD", V_BOUNDARY, R_BOUNDARY, -2 * BOUNDARY_STRIDE // 16)],
-            [Syllable("LS", "QSETH", t=V_LOADED + 1, q=0), Syllable("LS", "QSETH", t=V_STEPS, q=1)],
-            [Syllable("LS", "QSETP", t=V_LOADED + 2, q=0), Syllable("LS", "QSETP", t=V_LANES, q=1)],
-        ]
+        constant(forward, R_PAIR_STORE, table)
+        forward += [located(imm("VLD", V_ROW_STEPS, R_PAIR_STORE, 1), table, 16),
+                    located(imm("VLD", V_ROW_LANES, R_PAIR_STORE, 0), table + 16, 16)]
+        constant(forward, R_SCRATCH, gather_base)
+        constant(forward, R_SCRATCH + 1, self.step_value(decoder) << 16 | self.size)
+        forward += [Syllable("LS", "QSETB", rs1=R_SCRATCH, rs2=R_SCRATCH + 1, q=0),
+                    Syllable("LS", "QSETH", t=V_ROW_STEPS, q=0),
+                    Syllable("LS", "QSETP", t=V_ROW_LANES, q=0)]
+        constant(forward, R_INPUT, values[R_INPUT])
+        constant(forward, R_ALPHA_STORE, values[R_ALPHA_STORE])
+        if half == 0:
+            # The first loop pass scatters stale values through Q1 before
+            # phase 1 sets it, so Q1 starts with valid lanes
+            forward += [Syllable("LS", "QSETH", t=V_ROW_STEPS, q=1),
+                        Syllable("LS", "QSETP", t=V_ROW_LANES, q=1)]
 
-        # Stage -1 of the first pass, then the loops
-        prologue = [bundle for bundle in self.body(False, stages=(-1,)) if bundle]
-        bundles += prologue
-        peeled = self.body(True)
-        inner = self.body(False) if self.passes > 1 else []
-        loop_start = len(bundles) + 1
-        bundles.append([None])
-        bundles += peeled
+        # The loop's first boundary access is the store of entry 1, or with
+        # one-pass windows the load of entry 4
+        entry = 4 if self.passes == 1 else 1
+        constant(backward, R_BOUNDARY, BOUNDARY_BASE[decoder] + 3 * BOUNDARY_STRIDE)
+        backward.append(located(imm("VLD", V_BOUNDARY, R_BOUNDARY,
+                                    (entry - 3) * BOUNDARY_STRIDE // 16),
+                                BOUNDARY_BASE[decoder] + 3 * BOUNDARY_STRIDE, 16))
+        constant(backward, R_TABLE, table + 2 * ROW_BYTES)
+        constant(backward, R_TABLE_LANES, table + 2 * ROW_BYTES + 16)
+        backward += [located(imm("VLD", V_STEPS, R_TABLE, ROW_BYTES // 16),
+                             table + 2 * ROW_BYTES, 16),
+                     located(imm("VLD", V_LANES, R_TABLE_LANES, ROW_BYTES // 16),
+                             table + 2 * ROW_BYTES + 16, 16)]
+        constant(backward, R_SCRATCH + 2, scatter_base)
+        backward.append(Syllable("LS", "QSETB", rs1=R_SCRATCH + 2, rs2=R_SCRATCH + 1, q=1))
+        if not self.steps_vary(decoder):
+            backward.append(Syllable("LS", "QSETH", t=V_STEPS, q=1))
+        constant(backward, R_ALPHA_LOAD, values[R_ALPHA_LOAD])
+        constant(backward, R_PAIR_LOAD, values[R_PAIR_LOAD])
+        return forward, backward
+
+    # --- straight-line regions -----------------------------------------------------------
+    def region(self, half, prefix=()):
+        """Bundles from phase n of half-iteration half - 1, or from the given
+        prefix at the start of the decode, to the end of phase 0 of half, with
+        the setup of half and the CYCLE stamp between the two moved into free
+        slots."""
+        passes = self.passes
+        decoder = half % 2
+        timed = []
+        first = PERIOD
+        if half > 0:
+            other = 1 - decoder
+            timed += [(time - PERIOD, s)
+                      for time, s in self.edge_ops(1, self.windows * passes - 1, other)]
+            for pass_index in range(passes):
+                start = PERIOD * pass_index
+                timed += [(start + time, s)
+                          for time, s in self.served_ops(self.windows, pass_index, other)]
+            first = PERIOD * passes
+        for pass_index in range(passes):
+            start = first + PERIOD * pass_index
+            ops = self.served_ops(0, pass_index, decoder)
+
+            # The first gather issues before the last scatter of the
+            # half-iteration before, so the values of that scatter come from v24
+            if half > 0 and pass_index == 0:
+                lanes = self.scattered_lanes(decoder)
+                for _, syllable in ops:
+                    if syllable.name == "VEXTR" and syllable.op[1] in lanes:
+                        syllable.fields["va"] = V_EXTRINSIC
+                        syllable.fields["f4"] = lanes[syllable.op[1]]
+            timed += [(start + time, s) for time, s in ops]
+        end = first + PERIOD * passes
+        timed += [(end + time, s) for time, s in self.edge_ops(-1, passes, decoder)]
+        bundles = [[] for _ in range(end)]
+        for time, syllable in timed:
+            assert 0 <= time < end, f"{syllable} at {time}"
+            bundles[time].append(syllable)
+
+        # Setup and stamp syllables, each with the bundle it must precede and
+        # the bundle above which it may not move. The setup of the first
+        # half-iteration stays below its CYCLE read
+        stamp, address = R_BACKWARD + 4, R_BACKWARD + 5
+        forward, backward = self.setup(half)
+        forward_start = min(time for time, s in self.served_ops(0, 0, decoder) if time < 0)
+        backward_start = min(time for time, s in self.edge_ops(-1, passes, decoder)
+                             if s.kind == "B")
+        gather = bundles[first + forward_start]
+        backward_anchor = bundles[end + backward_start]
+        moves = []
+        if half == 0:
+            cycle = [Syllable("S", "CSRR", rd=stamp, csr=CSR_CYCLE)]
+            bundles = [list(bundle) for bundle in prefix] + [cycle] + bundles
+            moves += [(cycle, s, None) for s in self.constants()]
+            moves.append((cycle, Syllable("S", "MOVI", rd=address, imm=TIME_BASE), None))
+            floor = cycle
+            moves.append((backward_anchor,
+                          located(imm("SW", stamp, address, 0), TIME_BASE, 4), floor))
+        else:
+            # The stamp between the two half-iterations follows the last
+            # scatter of the half-iteration before and is stored in both words
+            floor = None
+            scatter = bundles[PERIOD * passes + 3]
+            final = located(imm("VST", V_BETA + 7, R_BOUNDARY, 0),
+                            BOUNDARY_BASE[other] + (self.windows + 1) * BOUNDARY_STRIDE, 16)
+            time_address = TIME_BASE + 8 * half - 4
+            moves += [self.boundary_pointer(bundles, other),
+                      (scatter, Syllable("S", "CSRR", rd=stamp, csr=CSR_CYCLE), None),
+                      (scatter, Syllable("S", "MOVI", rd=address, imm=time_address), None),
+                      (backward_anchor, final, None)]
+        moves += [(gather, s, floor) for s in forward]
+        moves += [(backward_anchor, s, floor) for s in backward]
+        if half > 0:
+            moves += [(backward_anchor, located(imm("SW", stamp, address, 1), time_address, 4),
+                       None),
+                      (backward_anchor, located(imm("SW", stamp, address, 0), time_address + 4,
+                                                4), None)]
+        return compact(bundles, moves)
+
+    def constants(self):
+        """Registers that hold the same value in every half-iteration: the
+        ring descriptors and the metrics of state 0."""
+        values = self.parameters(0)
+        syllables = []
+        for bundle in li(R_ALPHA_STORE + 1, values[R_ALPHA_STORE + 1]):
+            syllables += bundle
+        syllables += [Syllable("S", "ADDI", rd=R_ALPHA_LOAD + 1, rs1=R_ALPHA_STORE + 1, imm=0),
+                      Syllable("S", "ADDI", rd=R_PAIR_LOAD + 1, rs1=R_ALPHA_STORE + 1, imm=0),
+                      Syllable("S", "MOVI", rd=R_TABLE_LANES, imm=START_BASE)]
+        return syllables + [located(imm("VLD", V_START, R_TABLE_LANES, 0), START_BASE, 16)]
+
+    def final_region(self):
+        """Phase n of the last half-iteration, its last scatter and boundary
+        store, and the CYCLE stamp after it."""
+        decoder = (turbo_decode.HALF_ITERATIONS - 1) % 2
+        passes = self.passes
+        timed = [(time - PERIOD, s)
+                 for time, s in self.edge_ops(1, self.windows * passes - 1, decoder)]
+        for pass_index in range(passes):
+            start = PERIOD * pass_index
+            timed += [(start + time, s)
+                      for time, s in self.served_ops(self.windows, pass_index, decoder)]
+        end = PERIOD * passes + 1
+        bundles = [[] for _ in range(end)]
+        for time, syllable in timed:
+            bundles[time].append(syllable)
+        stamp, address = R_BACKWARD + 4, R_BACKWARD + 5
+        time_address = TIME_BASE + 8 * (turbo_decode.HALF_ITERATIONS - 1) + 4
+        bundles += [[Syllable("S", "MOVI", rd=address, imm=time_address)],
+                    [imm("VST", V_BETA + 7, R_BOUNDARY, 0)],
+                    [Syllable("S", "CSRR", rd=stamp, csr=CSR_CYCLE)],
+                    [imm("SW", stamp, address, 0)]]
+        return compact(bundles, [self.boundary_pointer(bundles, decoder)])
+
+    def boundary_pointer(self, bundles, decoder):
+        """Move of the MOVI that points phase n's boundary store at entry n,
+        since phase n loads no boundary metrics for a next phase."""
+        store = next(bundle for bundle in bundles
+                     if any(s.name == "VST" and getattr(s, "op", None) == ("VSTB", None)
+                            for s in bundle))
+        value = BOUNDARY_BASE[decoder] + self.windows * BOUNDARY_STRIDE
+        return store, Syllable("S", "MOVI", rd=R_BOUNDARY, imm=value), None
+
+    # --- program -----------------------------------------------------------------------
+    def phase_loop(self, decoder):
+        """Outer LOOPI bundle and the loop body of phases 1 to n - 1, with the
+        loop setups and the bundle that ends both loops."""
+        peeled = self.body(True, decoder)
+        inner = self.body(False, decoder) if self.passes > 1 else []
+        outer = Syllable("S", "LOOPI", loop=0, count=self.windows - 1, end=0)
+        loops = [(outer, peeled[-1] if not inner else inner[-1])]
         if inner:
-            bundles[-1].append(None)
-            bundles += inner
-        loop_end = len(bundles)
-        epilogue = [bundle for bundle in self.body(False, stages=(1,)) if bundle]
-        epilogue.append([imm("VST", V_BETA + 7, R_BOUNDARY, 0)])
-        bundles += epilogue
-        bundles.append([Syllable("S", "CSRR", rd=stamp, csr=CSR_CYCLE)])
-        bundles.append([Syllable("S", "MOVI", rd=address, imm=time_address + 4)])
-        bundles.append([imm("SW", stamp, address, 0)])
-        return bundles, loop_start, loop_end, loop_start + len(peeled)
+            setup = Syllable("S", "LOOPI", loop=1, count=self.passes - 1, end=0)
+            peeled[-1].append(setup)
+            loops.append((setup, inner[-1]))
+        return [[outer]] + peeled + inner, loops
+
+    def program(self):
+        """All bundles, with loop setups resolved, ending at the self-jump."""
+        bundles = []
+        loops = []
+        for half in range(turbo_decode.HALF_ITERATIONS):
+            bundles += self.region(half, self.tail_metrics() if half == 0 else ())
+            body, body_loops = self.phase_loop(half % 2)
+            bundles += body
+            loops += body_loops
+        bundles += self.final_region()
+        setup, body = self.decisions()
+        bundles += setup
+        decisions = Syllable("S", "LOOPI", loop=0, count=self.size // 8, end=0)
+        bundles.append([decisions])
+        loops.append((decisions, body[-1]))
+        bundles += body
+        bundles.append([Syllable("S", "J", offset=0)])
+        self.labels = {"end": len(bundles) - 1}
+
+        # Each loop ends after its last body bundle
+        addresses = bundle_addresses(bundles)
+        place = {id(bundle): index for index, bundle in enumerate(bundles)}
+        where = {id(s): index for index, bundle in enumerate(bundles) for s in bundle}
+        for setup_syllable, last_bundle in loops:
+            end_index = place[id(last_bundle)] + 1
+            setup_index = where[id(setup_syllable)]
+            setup_syllable.fields["end"] = (addresses[end_index] - addresses[setup_index]) // 4
+        for bundle in bundles:
+            assert bundle, "empty bundle"
+            scalar = [s for s in bundle if s.slot == "S"]
+            assert len(scalar) <= 1, f"two scalar syllables: {bundle}"
+        return bundles
 
     def tail_metrics(self):
         """Backward metrics at step K of both decoders from their tail steps."""
@@ -589,41 +897,6 @@ class DecodeKernel:
         ]
         return bundles, body
 
-    def program(self):
-        """All bundles, with loop setups resolved, ending at the self-jump."""
-        bundles = self.tail_metrics()
-        loops = []
-        for half in range(turbo_decode.HALF_ITERATIONS):
-            offset = len(bundles)
-            half_bundles, start, end, inner_start = self.half_iteration(half)
-            bundles += half_bundles
-            loops.append((offset + start - 1, 0, self.windows + 1, offset + end))
-            if self.passes > 1:
-                loops.append((offset + inner_start - 1, 1, self.passes - 1, offset + end))
-        setup, body = self.decisions()
-        bundles += setup
-        bundles.append([None])
-        loops.append((len(bundles) - 1, 0, self.size // 8, len(bundles) + len(body)))
-        bundles += body
-        bundles.append([Syllable("S", "J", offset=0)])
-        self.labels = {"end": len(bundles) - 1}
-
-        # Loop setups go in the bundle before each body, whose placeholder
-        # holds the scalar slot
-        for setup_index, loop, count, end_index in loops:
-            bundle = bundles[setup_index]
-            position = bundle.index(None)
-            bundle[position] = Syllable("S", "LOOPI", loop=loop, count=count, end=0)
-        addresses = bundle_addresses(bundles)
-        for setup_index, loop, count, end_index in loops:
-            syllable = [s for s in bundles[setup_index] if s.name == "LOOPI"][0]
-            syllable.fields["end"] = (addresses[end_index] - addresses[setup_index]) // 4
-        for bundle in bundles:
-            assert bundle and None not in bundle, "empty bundle"
-            scalar = [s for s in bundle if s.slot == "S"]
-            assert len(scalar) <= 1, f"two scalar syllables: {bundle}"
-        return bundles
-
     def words(self, bundles):
         out = []
         for bundle in bundles:
@@ -660,9 +933,6 @@ class DecodeKernel:
 
         size = self.size
         clear(TIME_BASE, TIME_BASE + 64)
-        for decoder in (0, 1):
-            for word, (_, value) in enumerate(self.parameters(decoder)):
-                image[PARAM_BASE[decoder] + 4 * word] = value & 0xFFFFFFFF
         put_vector(START_BASE, fixed.start_metrics(1)[0])
         for decoder in (0, 1):
             for step in range(3):
@@ -727,7 +997,6 @@ class DecodeKernel:
                  ("slots", SLOT_BASE, SLOT_BASE + 8 * self.size)]
         for decoder in (0, 1):
             areas += [
-                (f"parameters {decoder + 1}", PARAM_BASE[decoder], PARAM_BASE[decoder] + 64),
                 (f"boundary {decoder + 1}", BOUNDARY_BASE[decoder],
                  BOUNDARY_BASE[decoder] + (windows + 4) * BOUNDARY_STRIDE),
                 (f"table {decoder + 1}", TABLE_BASE[decoder],
@@ -745,6 +1014,115 @@ def bundle_addresses(bundles):
         address += 4 * len(bundle)
     return addresses
 
+
+# -----------------------------------------------------------------------------
+# Compaction of straight-line code
+# -----------------------------------------------------------------------------
+# Setup syllables are moved up from the bundle they must precede into the
+# earliest bundle that their operands, the slot rules and the ordering of
+# the engines allow. Loads of the setup read only the tables, the boundary
+# arrays and the metrics of state 0, which no moved-over store writes.
+LATENCY = {"S": 1, "V0": 2, "V1": 2, "LOAD": 4}
+LOADS = ("LH", "LW", "LD", "VLD", "VLDQ")
+ACCESSES = ("LH", "LW", "LD", "VLD", "SB", "SW", "SD", "VST")
+SLOT_LIMIT = {"S": 1, "LS": 2, "V0": 1, "V1": 1}
+
+
+def usage(syllable):
+    """(registers read, {register written: latency}) of a syllable. Engines
+    count as registers q0 and q1, and a scatter as a write of 'scatter',
+    which the CYCLE read of a stamp may not move above."""
+    reads = set(kernel_sim.Machine.sources(None, syllable))
+    writes = {}
+    f = syllable.fields
+    name = syllable.name
+    if syllable.slot == "LS" and name in ("VLDQ", "VSTQ", "QSETB", "QSETP", "QSETH"):
+        reads.add(("q", f["q"]))
+        writes[("q", f["q"])] = 1
+        if name == "VLDQ":
+            writes[("v", f["t"])] = LATENCY["LOAD"]
+        if name == "VSTQ":
+            writes[("scatter", 0)] = 0
+    elif syllable.slot == "LS":
+        if name in ("LH", "LW", "LD"):
+            writes[("r", f["rt"])] = LATENCY["LOAD"]
+        if name == "LD":
+            writes[("r", f["rt"] + 1)] = LATENCY["LOAD"]
+        if name == "VLD":
+            writes[("v", f["rt"])] = LATENCY["LOAD"]
+        writes[("r", f["rb"])] = 1
+    elif name in ("ADDPK", "ADDM", "ADDI", "MOVI", "MOVHI", "CSRR", "PGET"):
+        writes[("r", f["rd"])] = 1
+        if name == "CSRR":
+            reads.add(("scatter", 0))
+    elif name == "VEXTR":
+        writes[("r", f["vd"])] = LATENCY[syllable.slot]
+    elif syllable.slot in ("V0", "V1"):
+        writes[("v", f["vd"])] = LATENCY[syllable.slot]
+    return reads, writes
+
+
+def fits(bundle, before, syllable):
+    """True when syllable may join bundle under the bundle rules, without a
+    DTCM access in the bundle after a scatter and without sharing a bank
+    with another access of the bundle."""
+    if sum(s.slot == syllable.slot for s in bundle) >= SLOT_LIMIT[syllable.slot]:
+        return False
+    qpp_access = any(s.name in ("VLDQ", "VSTQ") for s in bundle)
+    if syllable.name in ACCESSES and qpp_access:
+        return False
+    if syllable.name in ACCESSES and before is not None and \
+            any(s.name == "VSTQ" for s in before):
+        return False
+    if syllable.name.startswith("QSET") and any(
+            s.slot == "LS" and s.name in ("VLDQ", "VSTQ", "QSETB", "QSETP", "QSETH")
+            and s.fields["q"] == syllable.fields["q"] for s in bundle):
+        return False
+    if syllable.name in ACCESSES:
+        banks = banks_of(*syllable.address)
+        for other in bundle:
+            if other.name not in ACCESSES:
+                continue
+            if not hasattr(other, "address") or banks & banks_of(*other.address):
+                return False
+    _, writes = usage(syllable)
+    for other in bundle:
+        if set(usage(other)[1]) & set(writes):
+            return False
+    return True
+
+
+def compact(bundles, moves):
+    """Places each (anchor, syllable, floor) of moves, in order, in the
+    earliest bundle before the anchor bundle that its dependencies allow and
+    that is not above the floor bundle, or in a new bundle just before the
+    anchor. Returns the bundles without the empty ones."""
+    bundles = list(bundles)
+    for anchor, syllable, floor in moves:
+        index = next(position for position, bundle in enumerate(bundles) if bundle is anchor)
+        earliest = 0
+        if floor is not None:
+            earliest = next(position for position, bundle in enumerate(bundles)
+                            if bundle is floor) + 1
+        reads, writes = usage(syllable)
+        for position in range(index):
+            for other in bundles[position]:
+                other_reads, other_writes = usage(other)
+                for register, latency in other_writes.items():
+                    if register in reads:
+                        earliest = max(earliest, position + latency)
+                    if register in writes:
+                        earliest = max(earliest, position + max(1, latency - writes[register] + 1))
+                if set(writes) & other_reads:
+                    earliest = max(earliest, position)
+        for position in range(earliest, index):
+            before = bundles[position - 1] if position > 0 else None
+            if fits(bundles[position], before, syllable):
+                bundles[position].append(syllable)
+                break
+        else:
+            bundles.insert(index, [syllable])
+    return [bundle for bundle in bundles if bundle]
 
 # -----------------------------------------------------------------------------
 # Schedule search

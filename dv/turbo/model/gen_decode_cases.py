@@ -133,8 +133,10 @@ def check_on_executor(size, name):
     machine.run(bundles, decode_kernel.bundle_addresses(bundles), max_bundles=4_000_000)
     wrong = [address for address, value in words.items()
              if machine.read(address, 4) != value & 0xFFFFFFFF]
-    stamps = machine.stamps
-    halves = [stamps[2 * half + 1] - stamps[2 * half] for half in range(len(stamps) // 2)]
+    stamps = [machine.read(decode_kernel.TIME_BASE + 4 * index, 4)
+              for index in range(2 * turbo_decode.HALF_ITERATIONS)]
+    halves = [stamps[2 * half + 1] - stamps[2 * half]
+              for half in range(turbo_decode.HALF_ITERATIONS)]
     return wrong, machine, halves
 
 
