@@ -449,11 +449,11 @@ class DecodeKernel:
                 ops.append((PERIOD, steps, "N", "ROWH", True))
         else:
             ops += [(PERIOD, alpha, "F", "VSTA", True),
-                    (PERIOD + 1, lanes, "N", "ROWP", True),
+                    (PERIOD, lanes, "N", "ROWP", True),
                     (PERIOD + 1, imm("VLD", V_BOUNDARY, R_BOUNDARY, -2 * BOUNDARY_STRIDE // 16),
                      "N", "VLDB", True)]
             if vary:
-                ops.append((PERIOD, steps, "N", "ROWH", True))
+                ops.append((PERIOD + 1, steps, "N", "ROWH", True))
         return ops
 
     def all_times(self, names):
@@ -1127,16 +1127,57 @@ def compact(bundles, moves):
 # -----------------------------------------------------------------------------
 # Schedule search
 # -----------------------------------------------------------------------------
-LAYOUT_SEED = 5
+# The record layout is the one of the conflict-free layouts drawn by
+# layout_search() whose consecutive bundles share the fewest banks. A bank
+# that two bundles in a row use is a bank that a waiting host beat, which
+# the arbiter serves next, takes from the second of them.
+SIZES = (40, 1008, 1024, 6144)
+LAYOUT_SEED = 11
+RECORD_LAYOUT = ((0, 32, 64, 160, 112, 176, 80, 48), (24, 16, 96, 144))
 
 
-def plan(sizes=(40, 1008, 1024, 6144), tries=4000):
-    """First timetable and record layout with no bank conflict and fitting
-    increments at every size."""
-    rng = random.Random(LAYOUT_SEED)
-    for times in solve_times():
-        for layout in layout_candidates(rng, tries):
-            kernels = [DecodeKernel(size, times, layout) for size in sizes]
-            if all(k.increments_fit() and not k.bank_conflicts() for k in kernels):
-                return times, layout
-    raise RuntimeError("no conflict-free schedule")
+def fitting(times, layout, sizes=SIZES):
+    kernels = [DecodeKernel(size, times, layout) for size in sizes]
+    return all(k.increments_fit() and not k.bank_conflicts() for k in kernels)
+
+
+def plan():
+    """First timetable and the record layout, which must have no bank
+    conflict and fitting increments at every size."""
+    times = solve_times(1)[0]
+    layout = Layout(*RECORD_LAYOUT)
+    if not fitting(times, layout):
+        raise RuntimeError("the record layout has a bank conflict or an unfit increment")
+    return times, layout
+
+
+def shared_banks(kernel):
+    """Banks that consecutive bundles of two passes of the body share, the
+    scatter, the bundle after it and the gather counting as all eight."""
+    closed = {0, 1, GATHER_TIME % PERIOD}
+    sequence = []
+    for issue in (2 * kernel.passes + 2, 2 * kernel.passes + 3):
+        for slot in range(PERIOD):
+            banks = set(range(8)) if slot in closed else set()
+            for (name, index), time in kernel.times.items():
+                if time % PERIOD == slot and slot not in closed:
+                    window, pass_index = divmod(issue - time // PERIOD, kernel.passes)
+                    size = 16 if name in ("VSTA", "VLDA") else 8
+                    banks |= banks_of(kernel.stream_address(name, index, window, pass_index),
+                                      size)
+            sequence.append(banks)
+    return sum(len(sequence[i] & sequence[(i + 1) % len(sequence)])
+               for i in range(len(sequence)))
+
+
+def layout_search(tries=60000):
+    """Conflict-free record layouts of the first timetable, drawn from
+    LAYOUT_SEED, as (shared banks at K = 1,024, alpha offsets, pair offsets),
+    fewest shared banks first."""
+    times = solve_times(1)[0]
+    found = set()
+    for layout in layout_candidates(random.Random(LAYOUT_SEED), tries):
+        if (layout.alpha, layout.pair) not in found and fitting(times, layout):
+            found.add((shared_banks(DecodeKernel(1024, times, layout)), layout.alpha,
+                       layout.pair))
+    return sorted(found)
