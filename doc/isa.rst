@@ -1703,7 +1703,6 @@ Address       Bytes       Contents
 ============  ==========  ==================================================================
 ``0x00100``   64          CYCLE before and after half-iteration *h*, at ``0x100 + 8h`` and
                           ``0x104 + 8h``
-``0x00140``   128         Parameter blocks of decoder 1 and decoder 2, 16 words each
 ``0x001C0``   16          Metrics of state 0, the forward start
 ``0x001D0``   24          ``{Lp, Ls}`` of the three tail steps of encoder 1, then encoder 2
 ``0x00200``   768         Decoded bits, bit *k* in bit ``k mod 8`` of byte ``k / 8``
@@ -1717,19 +1716,16 @@ Address       Bytes       Contents
 ``0x13200``   49,152      Element slots
 ============  ==========  ==================================================================
 
-A half-iteration starts by loading the sixteen words of its decoder's
-parameter block into ``r0`` to ``r9`` and ``r18`` to ``r23``, in that order.
-They hold the pointers and ring descriptors of the register table below, the
-gather BASE, the QSETB word ``{E, K}``, the scatter BASE, the P row pointer,
-the address of the start metrics and a zero. The bases of the boundary arrays
-and engine tables are chosen so that the window-change accesses of section
-10.5.4 meet no bank conflict.
+The pointers of a half-iteration are constants of the program, set with MOVI
+and MOVHI (section 10.5.5). The ring descriptors and the metrics of state 0
+in ``v31`` are set once, before the first half-iteration. The bases of the
+boundary arrays and engine tables are chosen so that the window-change
+accesses of section 10.5.4 meet no bank conflict.
 
 Entry ``w + 3`` of a boundary array holds the start metrics of window *w*
 (16 bytes, the other 16 unused). Entry ``n + 2`` holds the tail metrics,
-which the kernel computes before the first half-iteration. Entries 0 to 2
-take the metrics of the phases that have no window to start, and entry
-``n + 3`` is read and never used.
+which the kernel computes before the first half-iteration. Entries 1 and 2
+take metrics that start no window, and entries 0 and ``n + 3`` are not used.
 
 10.5.2 Phases and records
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1737,11 +1733,13 @@ take the metrics of the phases that have no window to start, and entry
 A half-iteration runs ``n + 1`` phases of *P* = *W* / 8 passes. Phase *t*
 runs the forward recursion of window *t* and the backward recursion of window
 ``t - 1``, so the backward recursion reads forward metrics one window old.
-Phase 0 has no backward window and phase *n* no forward window, and both run
-the full pass body anyway. The backward recursion of phase 0 works on stale
-records and its scatter writes into the slots of the last window, which phase
-*n* overwrites before any read. The forward recursion of phase *n* reads the
-zero tail of the input array and gathers at valid interleaver indices, and its
+Phases 1 to ``n - 1`` run in a hardware loop on the full pass body. Phase 0
+has no backward window and phase *n* no forward window, so both run outside
+the loop without that recursion. The loop still issues the work that its
+first and last pass do for the passes next to them. The first pass scatters
+stale values through Q1 into slots that the same half-iteration writes
+later, and the last pass gathers and loads input for phase *n* at valid
+interleaver indices and in the zero tail of the input array, and these
 results are not used.
 
 The forward recursion stores, for each pass, a 192-byte record of the eight
@@ -1754,14 +1752,17 @@ record are listed below, with forward steps *i* = 0 to 7 of the pass.
 ============================================  ==================================
 Data                                          Offsets by step or pair
 ============================================  ==================================
-Forward metrics entering step *i* (16 bytes)  64, 0, 160, 32, 144, 80, 112, 96
-``{Lp, Lsa}`` of steps ``2j`` and ``2j + 1``  24, 16, 128, 176
+Forward metrics entering step *i* (16 bytes)  0, 32, 64, 160, 112, 176, 80, 48
+``{Lp, Lsa}`` of steps ``2j`` and ``2j + 1``  24, 16, 96, 144
 (8 bytes)
 ============================================  ==================================
 
 The offsets place the two accesses of every bundle of the pass body in
 different banks, and a record is three bank rows long, so every pass meets
-the same banks. The alpha stores, the alpha loads and the pair loads use the
+the same banks. Of the offsets that do so, the kernel uses those whose
+consecutive bundles share the fewest banks. A host beat that waits for a
+bank is served in the next cycle before the core, so a bank that two bundles
+in a row use can delay the second. The alpha stores, the alpha loads and the pair loads use the
 CIRC mode over the whole ring, whose length is ``2 P * 192`` bytes. The
 forward and the backward pointers then run through the ring without any
 jump, because the backward recursion reads its windows top down in the same
@@ -1776,10 +1777,11 @@ Engine Q0 walks the forward steps up from step 0 over the whole
 half-iteration and is set once. Engine Q1 walks each backward window down by
 eight steps a pass and is set again at the start of every phase, from a
 table of engine rows. A row is 32 bytes: the eight H values at offset 0 and
-the eight P values at offset 16, one halfword a lane. Row 0 starts Q0. Row
-``1 + t`` starts Q1 for phase *t*, whose backward window is ``t - 1``, or the
-last window for *t* = 0. Row ``n + 2`` is read by the last phase and not
-used.
+the eight P values at offset 16, one halfword a lane. Row 0 starts Q0, and
+row ``1 + t`` starts Q1 for phase *t*, whose backward window is ``t - 1``.
+Rows 1 and ``n + 2`` are not used. Where E = 0 every row holds the same H and
+a walk does not change it, so H of Q1 is set once a half-iteration. Only
+decoder 2 at *K* = 1,008 sets it at every window change.
 
 Each walk uses a sequence of section 5.5.4, as listed below. The descending
 stride walk of decoder 1, which section 5.5.4 does not list, has
@@ -1848,7 +1850,10 @@ bundles, which hold at most seven of one parity. Second, the halfword writes
 of VSTQ hold every bank for a second cycle (Cascais-DSP Interface
 Specification, section 8), so the bundle after the scatter carries no DTCM
 access. The 28 other accesses then need the 14 bundles that are neither the
-scatter, the bundle after it, nor the gather.
+scatter, the bundle after it, nor the gather. A 16-bundle pass would have
+to place two accesses in the bundle after the scatter, which wait a cycle
+for the held banks, so these operations take 17 cycles a pass in any
+schedule.
 
 The first pass of each phase differs from the body as follows:
 
@@ -1856,17 +1861,23 @@ The first pass of each phase differs from the body as follows:
   ``b0`` and ``b1`` take ``{Lp, Lsa}`` and forward metrics from the registers
   of ``f7`` and ``f6`` of the pass before (``r23``, ``r22``, ``v6``, ``v5``),
   because that pass stores them only in bundles 11 to 14. The loads of their
-  records still issue and are not used.
+  records still issue and are not used, except where *P* = 1 (*K* = 40).
+  There every pass is the first of its window, and the kernel leaves those
+  loads out.
 * Bundle 0 sets the pair store pointer (ADDI), after the scatter of the pass
   before has issued.
 * Bundle 1 holds QSETP of Q1. A setup makes no DTCM request, so it may sit in
   the bundle after the scatter.
-* Bundle 10 holds QSETH of Q1 beside the VLDQ on Q0.
+* Where H of Q1 changes (section 10.5.3), bundle 10 holds QSETH of Q1 beside
+  the VLDQ on Q0.
 * Bundle 14 stores ``v15``, the final backward metrics of the phase before,
   to its boundary entry, in place of ``VST a f7``.
 * Two bundles follow bundle 16. The first holds ``VST a f7`` and the load of
-  the next phase's H row, and the second the loads of its P row and boundary
-  metrics, with the LOOPI of the remaining passes.
+  the next phase's P row, and the second the loads of its boundary metrics
+  and, where H changes, its H row, with the LOOPI of the remaining passes.
+  Where *P* = 1 the pass keeps 17 bundles. The boundary and P row loads take
+  the two slots of bundle 13 and ``VST a f7`` the slot of bundle 15 that the
+  left-out loads leave free.
 
 Q1 is therefore set from rows loaded one phase earlier. The registers of the
 kernel are listed below.
@@ -1890,32 +1901,50 @@ Register                              Use
 ``v16`` to ``v23``                    Forward metrics loaded for ``b0`` to ``b7``
 ``v24`` to ``v28``                    Extrinsic values, boundary metrics, gathered a-priori values,
                                       P row, H row
+``v29`` to ``v31``                    H and P rows of Q0 at setup, metrics of state 0
 ====================================  =================================================================
 
-The setup of a half-iteration also uses ``r24`` to ``r27`` for the parameter
-pointers and the CYCLE stamps. VEXT names its scalar register as ``r16`` to
+The setup of a half-iteration also uses ``r6`` to address row 0, and ``r28``
+and ``r29`` for the CYCLE stamp. VEXT names its scalar register as ``r16`` to
 ``r31``, which is why the ``{Lp, Lsa}`` of ``f6``, ``f7`` and of every
 backward step sit there.
 
 10.5.5 Cycles
 ~~~~~~~~~~~~~
 
-A phase takes ``17 P + 2`` bundles and a half-iteration ``(n + 1)(17 P + 2)``
-bundles plus about 30 cycles of parameter loads, engine setup, the first
-pass's early loads and the last scatter. With no DTCM wait this gives the cycles a
-bit of each half-iteration listed below, which are the same for both
-decoders. The 2.5 cycles a bit of the requirements is met at every
-size but *K* = 40, where the one phase without a partner window and the setup
-weigh on five windows of eight steps.
+A phase in the loop takes ``17 P + 2`` bundles, or 17 where *P* = 1, and
+phase 0 and phase *n* take ``17 P`` bundles each. The setup of a
+half-iteration issues in free slots of phase *n* of the half-iteration
+before. The forward pointers and Q0 are set there, and the backward pointers
+and the base of Q1 in phase 0, after the last scatter before them. The first
+gather of a half-iteration issues in phase *n* of the one before, ahead of
+that half-iteration's last scatter. Where the two share an element (at
+*K* = 40 in the half-iterations of decoder 1), VEXTR takes the value from
+``v24`` instead of the gathered register. A half-iteration after the first
+therefore takes ``(n - 1)(17 P + 2) + 34 P + 1`` cycles with no DTCM wait,
+the last cycle being the LOOPI of the phase loop. The first half-iteration
+also waits for its own setup, about 20 cycles.
 
-========  ====  ===  ========================  ============
-*K*       *W*   *n*  Bundles of the phases     Cycles a bit
-========  ====  ===  ========================  ============
-40        8     5    114                       3.850
-1,008     24    42   2,279                     2.291
-1,024     32    32   2,310                     2.285
-6,144     32    192  13,510                    2.204
-========  ====  ===  ========================  ============
+The kernel reads CYCLE once between two half-iterations, after the last
+scatter of the first, and stores the value as the end of one and the start
+of the other. The cycles a bit of each half-iteration with no DTCM wait are
+listed below.
+
+========  ====  ===  ======================  ==============  ===============
+*K*       *W*   *n*  Cycles after the first  Cycles a bit    First, cycles
+                     (decoder 1, decoder 2)                  a bit
+========  ====  ===  ======================  ==============  ===============
+40        8     5    103, 104                2.575, 2.600    3.075
+1,008     24    42   2,276                   2.258           2.278
+1,024     32    32   2,307                   2.253           2.272
+6,144     32    192  13,507                  2.198           2.202
+========  ====  ===  ======================  ==============  ===============
+
+The 2.5 cycles a bit of the requirements is met at every size but *K* = 40.
+There a half-iteration runs six passes for five windows of eight steps, so
+it takes 102 cycles at least, 2.55 cycles a bit. Phase 0 cannot overlap
+phase *n* of the half-iteration before, because its first steps need
+extrinsic values that the last two phases before it compute.
 
 The figures in the table come from the bundle executor of the model, which
 issues the program with the latencies of section 10.1, a cycle for two

@@ -1965,11 +1965,15 @@ reach the end bundle within 400,000 cycles, on the cycle watchdog of
 the ISA model. With ``+load`` the host load of section 1.4 runs beside each
 block, into chunks at ``0x6D40``, which the kernel layout leaves free.
 
-The cycles of a half-iteration are the difference of the two CYCLE reads that
-the kernel stores around it, so they include the pointer and engine setup and
-the DTCM waits. The bench prints them for every half-iteration and the mean
-and worst for the first (decoder 1) and the second (decoder 2)
-half-iteration of each test.
+The cycles of a half-iteration are the difference of the two CYCLE values
+that the kernel stores for it. Between two half-iterations the kernel reads
+CYCLE once and stores the value as the end of one and the start of the
+other, so the half-iterations together cover the decode from the first read
+to the last. The cycles include the DTCM waits and the setup of the next
+half-iteration, which issues in the last phase of the one before
+(Instruction Set, section 10.5.5). The bench prints them for every
+half-iteration and the mean and worst for the first (decoder 1) and the
+second (decoder 2) half-iteration of each test.
 
 3.12.1 Fixed-point model
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2038,30 +2042,34 @@ hide an update of H before P or a dropped E shared by the model and the
 design.
 
 The figures below were measured by ``make test`` in the tests named, as the
-mean cycles a bit over the half-iterations of each decoder and every block of
-the test. With no other DTCM requester every half-iteration of a size took
-the same number of cycles (2,339 at *K* = 1,024), at most one cycle a
-half-iteration below the estimate of the Instruction Set, section 10.5.5.
-Every extrinsic value, boundary metric and decoded bit matched the
-fixed-point model at all four sizes, the clean blocks decoded to their sent
-bits, and the state compare with the ISA model passed. Under the host load
-the longest wait of LS0, LS1 and the host was 2 cycles.
+mean and the worst cycles a bit over the half-iterations of each decoder and
+every block of the test. With no other DTCM requester every half-iteration
+took the cycles that the bundle executor gives in the Instruction Set,
+section 10.5.5 (2,307 after the first and 2,327 for the first at
+*K* = 1,024). Every extrinsic value, boundary metric and decoded bit matched
+the fixed-point model at all four sizes, the clean blocks decoded to their
+sent bits, and the state compare with the ISA model passed. Under the host
+load the longest wait of LS0, LS1 and the host was 2 cycles, and the host
+completed 441 write and 439 read bursts in 24,704 cycles.
 
-=========================  ========  =================  ==================
-Test                       *K*       First half (D1)    Second half (D2)
-=========================  ========  =================  ==================
-turbo_decode_k40           40        3.825              3.825
-turbo_decode_k1008         1,008     2.290              2.290
-turbo_decode_k1024         1,024     2.284              2.284
-turbo_decode_k6144         6,144     2.204              2.204
-turbo_decode_load          1,024     2.862              2.864
-=========================  ========  =================  ==================
+=========================  ========  ====================  ====================
+Test                       *K*       First half (D1),      Second half (D2),
+                                     mean and worst        mean and worst
+=========================  ========  ====================  ====================
+turbo_decode_k40           40        2.700, 3.075          2.600, 2.600
+turbo_decode_k1008         1,008     2.263, 2.278          2.258, 2.259
+turbo_decode_k1024         1,024     2.258, 2.272          2.253, 2.254
+turbo_decode_k6144         6,144     2.199, 2.202          2.198, 2.199
+turbo_decode_load          1,024     2.720, 2.733          2.716, 2.718
+=========================  ========  ====================  ====================
 
 The target of 2.5 cycles a bit is missed at *K* = 40 and under the host load,
-and both tests are listed as known failures. At *K* = 40 the sixth phase and
-the setup weigh on five windows of eight steps. Under the host load nearly
-every bundle of a pass accesses the DTCM and the gather and scatter take all
-eight banks, so host beats delay about 4.4 of the 17 bundles of a pass.
+and both tests are listed as known failures. At *K* = 40 a half-iteration
+runs six passes for five windows of eight steps, which is 2.55 cycles a bit
+at least, and the first half-iteration also waits for its own setup. Under
+the host load nearly every bundle of a pass accesses the DTCM and the gather
+and scatter take all eight banks, so host beats delay about 3.6 of the 17
+bundles of a pass.
 
 3.12.3 Limits
 ~~~~~~~~~~~~~
@@ -2077,17 +2085,27 @@ The following limits of the decode tests are known:
   *K* = 1,024.
 * The engines are compared with the ISA model only through the addresses of
   the accesses, because the state compare does not read the engines back.
-* The first phase of every half-iteration scatters values computed from
-  stale records into the slots of the last window, and the last phase
-  overwrites them. The tests check only the final slot contents.
+* The first loop pass of every half-iteration scatters stale values into
+  slots that the same half-iteration writes later. The tests check only the
+  final slot contents.
+* The first gather of a half-iteration issues before the last scatter of the
+  one before, and VEXTR takes the shared values from ``v24``. Only
+  *K* = 40 has such shared values, in the half-iterations of decoder 1, so a
+  wrong lane there is caught only at that size.
+* The program builder is checked with the first timetable of its search
+  only. With other timetables that the search returns, the bundle executor
+  differs from the model, so the builder is not general in the timetable.
+* The record layout is ranked by the banks that consecutive bundles of the
+  body share, a count that stands in for the waits under host load. Only the
+  chosen layout and the one it replaced were measured under load.
 * Only the final extrinsic values of each decoder are compared word by word.
   An error in an earlier half-iteration is seen through the values it
   propagates to.
 * The systematic values in the interleaved order of decoder 2 are written to
   its input array with the block, so the kernel gathers only a-priori values
   and never the channel values.
-* The check ``turbo_decode_model`` takes about two minutes, most of it in the
-  bundle executor at *K* = 6,144.
+* The check ``turbo_decode_model`` takes two to five minutes, most of it in
+  the bundle executor at *K* = 6,144.
 
 
 3.13 VFFT4 and VVACS behind a DTCM refusal
