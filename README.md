@@ -133,8 +133,8 @@ the customer's targets.
 | Figure | Target | Measured | Make target (test) |
 |---|---|---|---|
 | Turbo half-iteration, K = 1,024 | at most 2.5 cycles a bit | 2.473 cycles a bit, extrinsics bit-exact with the fixed-point model | `test` (`turbo_kernel_nominal`, `turbo_kernel_saturated`) |
-| Whole turbo decode, 8 half-iterations with the QPP gather and scatter (build M) | at most 2.5 cycles a bit in each half-iteration | 2.290 (K = 1,008), 2.284 (K = 1,024) and 2.204 (K = 6,144) cycles a bit in both half-iterations; 3.825 at K = 40 (missed, see Known issues); every extrinsic and decoded bit bit-exact with the fixed-point model, clean blocks decoded to their sent bits | `test` (`turbo_decode_k40`, `turbo_decode_k1008`, `turbo_decode_k1024`, `turbo_decode_k6144`) |
-| Whole turbo decode under host load on the DTCM, K = 1,024 | at most 2.5 cycles a bit | 2.855 to 2.865 cycles a bit over the eight half-iterations (missed, see Known issues), every wait within 2 cycles | `test` (`turbo_decode_load`) |
+| Whole turbo decode, 8 half-iterations with the QPP gather and scatter (build M) | at most 2.5 cycles a bit in each half-iteration | at most 2.278 (K = 1,008), 2.272 (K = 1,024) and 2.202 (K = 6,144) cycles a bit in any half-iteration; 3.075 in the first half-iteration at K = 40 and 2.575 to 2.600 in the others (missed, see Known issues); every extrinsic and decoded bit bit-exact with the fixed-point model, clean blocks decoded to their sent bits | `test` (`turbo_decode_k40`, `turbo_decode_k1008`, `turbo_decode_k1024`, `turbo_decode_k6144`) |
+| Whole turbo decode under host load on the DTCM, K = 1,024 | at most 2.5 cycles a bit | 2.716 to 2.733 cycles a bit over the eight half-iterations (missed, see Known issues), every wait within 2 cycles | `test` (`turbo_decode_load`) |
 | Loop overhead, nested inner loops of 1, 8 and 64 bundles with a masked tail | 0 cycles | 0, 0 and 0 cycles | `test` (`top_loop_overhead`) |
 | Loop overhead, LOOPI with 0 to 300 trips and bodies of 1 to 64 bundles, single and nested, plain, element and tail, two runs each | 0 cycles | 0 in 1,438 of 1,440 runs, 1 in 2 (both builds) | `test` (`top_loop_sweep_strict`, `top_n_loop_sweep_strict`) |
 | Loop overhead, LOOPR whose count is written at or beyond the distance of ISA section 7.1 | 0 cycles | 0, except 1 cycle on the first run of a count of 0 whose END is a line away (9 of 1,152 runs) | `test` (`top_loop_sweep_strict`, `top_n_loop_sweep_strict`) |
@@ -201,17 +201,18 @@ in build M and -154.7 ps in build N, from the EX1 register of decode) and at
 the engines' working copies (-103.7 ps and -61.3 ps). The request, gather
 select and MPU window logic have no endpoint among the 2,000 worst. Before
 the QPP address generator the two builds mapped to 237,564 and 232,126 cells
-at -258 ps and -508 ps (+54 ps and +6 ps by the estimate), and `make
-equiv-synth` proved those netlists equal to their RTL in 1,378 s (build M)
-and 654 s (build N). It has not been run on the present RTL.
+at -258 ps and -508 ps (+54 ps and +6 ps by the estimate). `make
+equiv-synth` proved the present netlists equal to their RTL in 1,564 s
+(build M) and 6,087 s (build N), on a loaded machine. A first run for build
+M ended undecided when the machine ran out of memory and one of its
+workers was stopped.
 
 `make gate-test` runs the top-level test `smoke` on each build's synthesized
 netlist, once for each SRAM fill seed of `GATE_SEEDS` (1, 2 and 3 by
 default), and `make gate-reset` finds `host_irq`, `halted`, `fault`,
 `fault_addr`, `fault_synd` and every valid and ready of the host port and the
 system master known after a reset from X. Both passed in both builds on the
-netlists of the RTL before the QPP address generator, `make gate-test` with
-all three fill seeds, and neither has been run on the present RTL. In
+netlists of the present RTL, `make gate-test` with all three fill seeds. In
 `make gate-test` the SRAM models start with random words, as SRAM does at
 power-up, because the fetch unit scans a whole two-line ITCM window for a
 loop of no trips, and unwritten words past the program carried X into the
@@ -243,34 +244,29 @@ pin is past its maximum slew, capacitance or fan-out at either corner unless
 libraries' own (a slew of 320 ps at the standard cells and 227 ps at the
 SRAM macros), and no library sets a fan-out limit. No violation is waived.
 `make equiv` proves the routed netlist equal to the RTL from any
-power-up state. The results on the RTL before the QPP address generator are
-listed below. The present RTL has not been laid out.
+power-up state. The results on the present RTL, with the QPP address
+generator, are listed below. Both builds were laid out at once on a loaded
+machine, in 1 h 29 min (M) and 1 h 27 min (N).
 
-| Build | Cells after routing | Area (um2) | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) | Unrouted nets | DRC violations | Layout | Equivalence |
-|---|---|---|---|---|---|---|---|---|---|---|
-| M | 326,232 | 118,195 | +264.1 | +85.6 | +398.8 | +11.0 | 0 | 0 | passed | proved (1,287 s) |
-| N | 348,541 | 119,433 | +211.0 | +86.9 | +398.3 | +15.4 | 0 | 0 | passed | proved (1,206 s) |
+| Build | Cells after routing | Area (um2) | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) | Slew, capacitance and fan-out pins | Unrouted nets | DRC violations | Layout | Equivalence |
+|---|---|---|---|---|---|---|---|---|---|---|---|
+| M | 344,310 | 120,370 | +284.0 | +88.6 | +416.5 | +5.5 | 0 | 0 | 0 | passed | proved (3,618 s) |
+| N | 372,481 | 122,384 | +273.3 | +104.2 | +421.9 | +18.7 | 0 | 0 | 0 | passed | proved (3,594 s) |
 
 Cells after routing count the hold and port buffers but no filler or tap
 cells, and the area includes the SRAM macros. The worst setup path of build M
-runs from `rst_n` to `s_axi_arready`, through the port budgets alone. Build
-N's runs from the ITCM macro select through the align stage to the fetch
-line's loop registers.
+runs from `rst_n` to `s_axi_bvalid`, through the port budgets alone, and its
+worst path between registers, in the scalar multiplier, meets the clock by
+323.4 ps. Build N's runs from the align stage through the loop evaluation to
+the fetch line's loop registers. The worst hold path of both builds ends at
+the write data of a DTCM bank macro at BC.
 
-The layouts in the table were made before the check judged slew and
-capacitance, and their final reports hold 83 (M) and 92 (N) pins past the
-slew limit, up to 102 ps over it in build N. Those of build N sat on
-nets between the two ITCM columns and the logic east of them, which global
-routing took round detours of up to 250 um where the crossing beside the
-inner column was full, and many were on buffers that the setup and hold
-repair after global routing had added. With the ITCM macros 12 um apart and
-the repeated repair, build N on the RTL before QPP left no pin past a slew,
-capacitance or fan-out limit at either corner and passed the layout check
-(the flow of `make pnr FLOW_BUILD=n`, run on these settings in a work folder
-of its own before they were committed), with setup
-+273.5 ps (WC) and +433.2 ps (BC), hold +72.5 ps (WC) and +15.8 ps (BC),
-347,537 cells, no unrouted net and no DRC violation. Build M has not been
-laid out with these settings.
+The layouts of the RTL before the QPP address generator, made before the
+check judged slew and capacitance, held 83 (M) and 92 (N) pins past the slew
+limit in their final reports, on nets between the two ITCM columns and the
+logic east of them that global routing took round detours of up to 250 um.
+The spacing of the ITCM columns and the repeated repair on the global routes
+cleared them.
 
 Earlier layouts of this work are listed for the record. Before the align stage
 and the fetch queue were arranged for their long paths (Cascais-DSP
@@ -300,22 +296,21 @@ The known issues are listed below, one line each with its reason.
 - At synthesis, timed with ideal clocks and wires by fan-out, the fetch
   unit's paths through the loop evaluation to the fetch line's loop
   registers miss the clock by up to 418.8 ps in build M and 321.7 ps in
-  build N, and the AGU pointer of EX2 by 209.6 ps (M). The layouts of the
-  RTL before the QPP address generator met the clock after repair. A further
+  build N, and the AGU pointer of EX2 by 209.6 ps (M). The layouts of both
+  builds meet the clock after repair. A further
   restructuring of the fetch decisions (worked out for both values of a
   pending loop count, or a registered reload select in the line fetcher)
   was not tried.
 - In both layouts the DTCM bank write data meets hold at the BC corner by
-  only 11.0 ps (M) and 15.4 ps (N), after hold repair margins of 30 ps and
+  only 5.5 ps (M) and 18.7 ps (N), after hold repair margins of 30 ps and
   50 ps, because detailed routing takes 20 to 33 ps of hold slack at those
   macro inputs.
-- The layouts in the table fail the present layout check, on 83 (M) and
-  92 (N) pins past the slew limit. Build N passes it with the present flow
-  settings on the RTL before QPP, and build M has not been laid out with
-  them.
-- The present RTL, with the QPP address generator, has not been laid out,
-  and `make pnr`, `make equiv`, `make equiv-synth`, `make gate-test` and
-  `make gate-reset` have not been run on it. Only `make synth` has.
+- The load-store unit decodes the readback syllables from the opcode again
+  for its EX4 path, beside the engines' own decode, and each engine stores
+  its window's last byte, formed at QSETB behind the operand bypass, where
+  forming it from BASE and K in the access's EX1 would take an adder off
+  that path. Neither was changed, so the layouts and proofs above hold for
+  the RTL as it stands.
 - The loop overhead target is missed by one cycle in the first-run cases of
   a count of 0 listed above, so `top_loop_sweep_strict` and
   `top_n_loop_sweep_strict` and five grid tests of the fetch bench are known
@@ -355,14 +350,19 @@ The known issues are listed below, one line each with its reason.
   is neither killed nor waived, so it stays out of `make mutants-ci`. It can
   change only the issue cycle of a QPP syllable whose `pred` field names a
   predicate with a write pending, and no test checks that cycle.
-- The whole turbo decode misses the 2.5 cycles a bit at K = 40 (3.825),
-  because its five windows of eight steps carry the pipeline fill and about
-  30 cycles of setup, and under the saturating host load at K = 1,024 (up to
-  2.865),
+- The whole turbo decode misses the 2.5 cycles a bit at K = 40 (3.075 in the
+  first half-iteration, which waits for its own setup, and up to 2.600 in the
+  others, because five windows of eight steps run in six phases of a 17-bundle
+  pass), and under the saturating host load at K = 1,024 (up to 2.733),
   because nearly every bundle of a pass accesses the DTCM and the gather and
   scatter take all eight banks. `turbo_decode_k40` and `turbo_decode_load`
-  are known failures. The pass takes 17 bundles for eight steps against the
-  16 of the plan, for the reasons given in ISA section 10.5.
+  are known failures, after two attempts at each. The pass takes 17 bundles
+  for eight steps against the 16 of the plan, because the bundle after the
+  scatter cannot take its two accesses while the scatter holds all eight
+  banks (ISA section 10.5.4).
+- The decode kernel's program builder works only with the first timetable
+  its search returns, and the host-load layout was chosen by a bank-sharing
+  score of which only the chosen and the previous layout were run under load.
 - The decode kernel runs with no interrupt, DMA transfer or debug halt, under
   host load only at K = 1,024, with the channel values of the second decoder
   laid out in interleaved order beforehand, so it gathers only a-priori
