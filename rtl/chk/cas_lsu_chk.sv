@@ -45,6 +45,9 @@ module cas_lsu_chk
     input logic       [            1:0][     LANES-1:0]            ex2_mask,
     input logic       [            1:0]                            dtcm,
     input bank_req_t  [            1:0]                            slot_req,
+    input logic       [            1:0]                            lookup_valid,
+    input logic       [            1:0][    ADDR_W-1:0]            lookup_first,
+    input logic       [            1:0][    ADDR_W-1:0]            lookup_last,
     input logic       [            1:0]                            window,
     input logic       [            1:0]                            qpp_ex2,
     input qpp_state_t [QPP_ENGINES-1:0]                            qpp_working,
@@ -63,7 +66,8 @@ module cas_lsu_chk
       .rst   (rst)
   );
 
-  localparam int COUNT_W = 32;
+  localparam int COUNT_W        = 32;
+  localparam int ELEMENT_BYTES  = 8;
 
   // --------------------------------------------------------------------------
   // Commit rules
@@ -190,15 +194,64 @@ module cas_lsu_chk
     ))
     else $error("slot %0d QPP request puts two lanes on one bank", slot);
 
-    a_window_only_qpp :
-    assert property (@(posedge clk) disable iff (rst) window[slot] |-> qpp_access[slot])
-    else $error("slot %0d asked for the window form outside a QPP access", slot);
-
     a_load_data_returned :
     assert property (@(posedge clk) disable iff (rst)
         ex4_valid[slot] && !ex4_info[slot].ctrl && !ex4_info[slot].readback |->
         rvalid[(slot == 1 && ex4_port0) ? 0 : slot])
     else $error("slot %0d writes back a load without read data", slot);
+
+    // ------------------------------------------------------------------------
+    // Engine seen by the QPP syllable in EX2
+    // ------------------------------------------------------------------------
+    // Every older bundle has committed while a syllable is in EX2, and no other
+    // syllable of its bundle names the same engine, so the committed copy is the
+    // state the syllable must use.
+    // verilator lint_off UNUSEDSIGNAL
+    // The stored window end is left out, because the checks form their own
+    qpp_state_t                            engine;
+    // verilator lint_on UNUSEDSIGNAL
+    logic                                  access;
+    logic                                  request;
+    logic [ WINDOW_W-1:0]                  window_last;
+
+    assign engine = qpp_committed[ex2_op[slot][QPP_ENGINE_BIT]];
+    assign access = ex2_valid[slot] && qpp_access[slot];
+
+    // A committed access with an enabled lane must have made its request
+    assign request = access && |ex2_mask[slot] && (dtcm[slot] || ex2_commit);
+
+    assign window_last = WINDOW_W'(engine.base) + WINDOW_W'(engine.k) * WINDOW_W'(ELEMENT_BYTES) -
+        WINDOW_W'(ELEMENT_BYTES - 1);
+
+    // ------------------------------------------------------------------------
+    // Window lookup
+    // ------------------------------------------------------------------------
+    a_qpp_window_range :
+    assert property (@(posedge clk) disable iff (rst)
+        request |-> lookup_valid[slot] && window[slot] && lookup_first[slot] == engine.base &&
+        {1'b0, lookup_last[slot]} == window_last)
+    else
+      $error(
+          "slot %0d QPP lookup %h..%h (valid %b, window %b), engine window %h..%h",
+          slot,
+          lookup_first[slot],
+          lookup_last[slot],
+          lookup_valid[slot],
+          window[slot],
+          engine.base,
+          window_last
+      );
+
+    c_qpp_window_range :
+    cover property (@(posedge clk) disable iff (rst) request);
+
+    a_window_form :
+    assert property (@(posedge clk) disable iff (rst) lookup_valid[slot] |-> window[slot] == access)
+    else $error("slot %0d lookup window form %b for a QPP access %b", slot, window[slot], access);
+
+    c_window_form_ordinary :
+    cover property (@(posedge clk) disable iff (rst) lookup_valid[slot] && !access);
+
   end
 
 endmodule
