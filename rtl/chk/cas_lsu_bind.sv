@@ -42,6 +42,7 @@ bind cas_lsu cas_lsu_chk #(
     .ex2_mask      (ex2_mask),
     .dtcm          (dtcm),
     .slot_req      (slot_req),
+    .slot_rows     (slot_rows),
     .lookup_valid  ({mpu_ls1.valid, mpu_ls0.valid}),
     .lookup_first  ({mpu_ls1.addr_first, mpu_ls0.addr_first}),
     .lookup_last   ({mpu_ls1.addr_last, mpu_ls0.addr_last}),

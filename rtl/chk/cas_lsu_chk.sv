@@ -45,6 +45,7 @@ module cas_lsu_chk
     input logic       [            1:0][     LANES-1:0]            ex2_mask,
     input logic       [            1:0]                            dtcm,
     input bank_req_t  [            1:0]                            slot_req,
+    input logic       [            1:0][DTCM_BANKS-1:0][ROW_W-1:0] slot_rows,
     input logic       [            1:0]                            lookup_valid,
     input logic       [            1:0][    ADDR_W-1:0]            lookup_first,
     input logic       [            1:0][    ADDR_W-1:0]            lookup_last,
@@ -68,6 +69,8 @@ module cas_lsu_chk
 
   localparam int COUNT_W        = 32;
   localparam int ELEMENT_BYTES  = 8;
+  localparam int BANK_LSB       = 3;
+  localparam int ROW_LSB        = BANK_LSB + BANK_W;
 
   // --------------------------------------------------------------------------
   // Commit rules
@@ -206,6 +209,7 @@ module cas_lsu_chk
     // Every older bundle has committed while a syllable is in EX2, and no other
     // syllable of its bundle names the same engine, so the committed copy is the
     // state the syllable must use.
+    logic [          5:0]                  opcode;
     // verilator lint_off UNUSEDSIGNAL
     // The stored window end is left out, because the checks form their own
     qpp_state_t                            engine;
@@ -213,7 +217,12 @@ module cas_lsu_chk
     logic                                  access;
     logic                                  request;
     logic [ WINDOW_W-1:0]                  window_last;
+    logic [DTCM_BANKS-1:0]                 lane_banks;
+    logic [DTCM_BANKS-1:0][     ROW_W-1:0] lane_rows;
+    logic [DTCM_BANKS-1:0][WORD_BYTES-1:0] lane_bytes;
+    logic                                  lanes_placed;
 
+    assign opcode = ex2_op[slot][OPC_LSB+:6];
     assign engine = qpp_committed[ex2_op[slot][QPP_ENGINE_BIT]];
     assign access = ex2_valid[slot] && qpp_access[slot];
 
@@ -222,6 +231,34 @@ module cas_lsu_chk
 
     assign window_last = WINDOW_W'(engine.base) + WINDOW_W'(engine.k) * WINDOW_W'(ELEMENT_BYTES) -
         WINDOW_W'(ELEMENT_BYTES - 1);
+
+    // ------------------------------------------------------------------------
+    // Place of each enabled lane
+    // ------------------------------------------------------------------------
+    always_comb begin
+      lanes_placed = 1'b1;
+      lane_banks   = '0;
+      lane_rows    = '0;
+      lane_bytes   = '0;
+      for (int lane = 0; lane < LANES; lane++) begin
+        logic [ADDR_W-1:0] address;
+        logic [BANK_W-1:0] bank;
+        address = engine.base + ADDR_W'(engine.p[lane]) * ADDR_W'(ELEMENT_BYTES);
+        bank    = address[BANK_LSB+:BANK_W];
+        if (ex2_mask[slot][lane]) begin
+          lanes_placed &= address[ADDR_W-1:ROW_LSB+ROW_W] == '0;
+          lane_banks[bank] = 1'b1;
+          lane_rows[bank]  = address[ROW_LSB+:ROW_W];
+          lane_bytes[bank] = WORD_BYTES'(2'b11) << address[BANK_LSB-1:0];
+        end
+      end
+
+      for (int bank = 0; bank < DTCM_BANKS; bank++) begin
+        if (lane_banks[bank] && slot_rows[slot][bank] != lane_rows[bank]) begin
+          lanes_placed = 1'b0;
+        end
+      end
+    end
 
     // ------------------------------------------------------------------------
     // Window lookup
@@ -252,6 +289,39 @@ module cas_lsu_chk
     c_window_form_ordinary :
     cover property (@(posedge clk) disable iff (rst) lookup_valid[slot] && !access);
 
+    // ------------------------------------------------------------------------
+    // Access with no enabled lane
+    // ------------------------------------------------------------------------
+    a_qpp_no_lane_quiet :
+    assert property (@(posedge clk) disable iff (rst)
+        access && !(|ex2_mask[slot]) |-> !dtcm[slot] && !lookup_valid[slot] && !ex2[slot].fault)
+    else $error("slot %0d QPP access with no enabled lane requested or faulted", slot);
+
+    c_qpp_no_lane :
+    cover property (@(posedge clk) disable iff (rst) access && !(|ex2_mask[slot]));
+
+    // ------------------------------------------------------------------------
+    // Banks, rows and byte enables of the lanes
+    // ------------------------------------------------------------------------
+    a_qpp_lane_places :
+    assert property (@(posedge clk) disable iff (rst)
+        request |-> slot_req[slot].sel == lane_banks && lanes_placed)
+    else
+      $error(
+          "slot %0d QPP request on banks %b, lanes on banks %b, rows %s",
+          slot,
+          slot_req[slot].sel,
+          lane_banks,
+          lanes_placed ? "right" : "wrong or outside the DTCM"
+      );
+
+    a_qpp_byte_enables :
+    assert property (@(posedge clk) disable iff (rst)
+        request |-> slot_req[slot].be == (opcode == LS_VSTQ ? lane_bytes : '0))
+    else $error("slot %0d QPP byte enables %h, lanes give %h", slot, slot_req[slot].be, lane_bytes);
+
+    c_qpp_scatter :
+    cover property (@(posedge clk) disable iff (rst) request && opcode == LS_VSTQ);
   end
 
 endmodule
