@@ -43,6 +43,7 @@ bind cas_lsu cas_lsu_chk #(
     .dtcm          (dtcm),
     .slot_req      (slot_req),
     .slot_rows     (slot_rows),
+    .wb            (wb),
     .lookup_valid  ({mpu_ls1.valid, mpu_ls0.valid}),
     .lookup_first  ({mpu_ls1.addr_first, mpu_ls0.addr_first}),
     .lookup_last   ({mpu_ls1.addr_last, mpu_ls0.addr_last}),

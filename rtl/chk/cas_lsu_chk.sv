@@ -46,6 +46,7 @@ module cas_lsu_chk
     input logic       [            1:0]                            dtcm,
     input bank_req_t  [            1:0]                            slot_req,
     input logic       [            1:0][DTCM_BANKS-1:0][ROW_W-1:0] slot_rows,
+    input ls_wb_t     [            1:0]                            wb,
     input logic       [            1:0]                            lookup_valid,
     input logic       [            1:0][    ADDR_W-1:0]            lookup_first,
     input logic       [            1:0][    ADDR_W-1:0]            lookup_last,
@@ -71,6 +72,15 @@ module cas_lsu_chk
   localparam int ELEMENT_BYTES  = 8;
   localparam int BANK_LSB       = 3;
   localparam int ROW_LSB        = BANK_LSB + BANK_W;
+  localparam int PAIR_W         = 64;
+  localparam int READBACK_DEPTH = 4;
+  localparam int POINTER_W      = $clog2(READBACK_DEPTH) + 1;
+
+  typedef struct packed {
+    logic            pair;
+    logic [4:0]      rd;
+    logic [VLEN-1:0] value;
+  } readback_t;
 
   // --------------------------------------------------------------------------
   // Commit rules
@@ -322,6 +332,87 @@ module cas_lsu_chk
 
     c_qpp_scatter :
     cover property (@(posedge clk) disable iff (rst) request && opcode == LS_VSTQ);
+
+    // ------------------------------------------------------------------------
+    // Readback values
+    // ------------------------------------------------------------------------
+    // The expected value is taken at commit and compared at write-back. A
+    // readback waits in EX3 or the skid register until then, so three are
+    // outstanding at most.
+    readback_t [READBACK_DEPTH-1:0] readback_q;
+    readback_t                      readback_new;
+    readback_t                      readback_head;
+    logic      [     POINTER_W-1:0] head_q;
+    logic      [     POINTER_W-1:0] tail_q;
+    logic      [     POINTER_W-1:0] readback_count;
+    logic                           readback_ex2;
+    logic                           readback_push;
+    logic                           readback_pop;
+
+    assign readback_ex2   = ex2_valid[slot] && opcode inside {LS_QGETB, LS_QGETP, LS_QGETH};
+    assign readback_push  = ex2_commit && readback_ex2;
+    assign readback_pop   = ex4_valid[slot] && ex4_info[slot].readback;
+    assign readback_count = tail_q - head_q;
+    assign readback_head  = readback_q[head_q[POINTER_W-2:0]];
+
+    always_comb begin
+      readback_new      = '0;
+      readback_new.pair = opcode == LS_QGETB;
+      readback_new.rd   = ex2_op[slot][RT_LSB+:5];
+      for (int lane = 0; lane < LANES; lane++) begin
+        case (opcode)
+          LS_QGETP: readback_new.value[lane*LANE_W+:LANE_W] = LANE_W'(engine.p[lane]);
+          LS_QGETH: readback_new.value[lane*LANE_W+:LANE_W] = LANE_W'(engine.h[lane]);
+          default:  ;
+        endcase
+      end
+      if (opcode == LS_QGETB) begin
+        readback_new.value[PAIR_W-1:0] = {3'b000, engine.e, 3'b000, engine.k, engine.base};
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (rst) begin
+        head_q <= '0;
+        tail_q <= '0;
+      end else begin
+        if (readback_pop && readback_count != '0) begin
+          head_q <= head_q + 1'b1;
+        end
+        if (readback_push) begin
+          readback_q[tail_q[POINTER_W-2:0]] <= readback_new;
+          tail_q <= tail_q + 1'b1;
+        end
+      end
+    end
+
+    a_qpp_readback_value :
+    assert property (@(posedge clk) disable iff (rst)
+        readback_pop |-> readback_count != '0 && wb[slot].rd == readback_head.rd &&
+        wb[slot].pair == readback_head.pair && wb[slot].vec == !readback_head.pair &&
+        (readback_head.pair ? wb[slot].data[PAIR_W-1:0] == readback_head.value[PAIR_W-1:0] :
+                              wb[slot].data == readback_head.value))
+    else
+      $error(
+          "slot %0d readback wrote %h to %0d, committed engine gives %h to %0d",
+          slot,
+          wb[slot].data,
+          wb[slot].rd,
+          readback_head.value,
+          readback_head.rd
+      );
+
+    a_qpp_readback_none_lost :
+    assert property (@(posedge clk) disable iff (rst)
+        readback_count != '0 |-> (ex3_wait[slot] || skid_wait[slot] || ex4_valid[slot]) &&
+        !(readback_push && readback_count == POINTER_W'(READBACK_DEPTH)))
+    else $error("slot %0d holds %0d committed readbacks not written back", slot, readback_count);
+
+    c_qpp_readback_pair :
+    cover property (@(posedge clk) disable iff (rst) readback_pop && readback_head.pair);
+
+    c_qpp_readback_vector :
+    cover property (@(posedge clk) disable iff (rst) readback_pop && !readback_head.pair);
   end
 
 endmodule
