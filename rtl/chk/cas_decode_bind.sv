@@ -27,6 +27,7 @@ bind cas_pipe cas_decode_chk u_cas_decode_chk (
     .dbg_class (dbg_reg.cls),
     .dbg_index (dbg_reg.idx),
     .dbg_access(dbg_access),
+    .v0_pred   (p_opnd[SLOT_V0][0]),
     .s_write   (s_write),
     .v_write   (v_write)
 );

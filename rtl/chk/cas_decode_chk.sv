@@ -43,6 +43,7 @@ module cas_decode_chk
     input logic      [       2:0]              dbg_class,
     input logic      [       4:0]              dbg_index,
     input logic                                dbg_access,
+    input logic      [ LANES-1:0]              v0_pred,
     /* verilator lint_off UNUSEDSIGNAL */
     input sw_port_t  [SW_PORTS-1:0]            s_write,
     input vw_port_t  [VW_PORTS-1:0]            v_write
@@ -432,5 +433,48 @@ module cas_decode_chk
       !v_write[VW_V0].we && !v_write[VW_V0_HI].we &&
       (!s_write[SW_V0].we || (ex2_commit && s_write[SW_V0].addr == ex2.slot[SLOT_V0].sw_addr)))
   else $error("VEXTR in V0 at %h wrote more than its scalar destination", ex2.pc);
+
+  // --------------------------------------------------------------------------
+  // VEXTR in V0, selected lane
+  // --------------------------------------------------------------------------
+  // The lane named by f4 is enabled when both the predicate named by the pred
+  // field and the tail mask of the bundle have it set. The bit is taken as the
+  // syllable leaves EX1, after the bypass, and judged at commit.
+  localparam int LANE_FIELD_W = 3;
+
+  logic [LANE_FIELD_W-1:0] ex1_extr_lane;
+  logic                    ex1_extr_enabled;
+  logic                    extr_enabled_q;
+
+  assign ex1_extr_lane    = ex1_f4[LANE_FIELD_W-1:0];
+  assign ex1_extr_enabled = v0_pred[ex1_extr_lane] && ex1.tail[ex1_extr_lane];
+
+  always_ff @(posedge clk) begin
+    if (ex1_adv) begin
+      extr_enabled_q <= ex1_extr_enabled;
+    end
+  end
+
+  a_extr_reads_pred :
+  assert property (@(posedge clk) disable iff (rst)
+      ex1_extr |-> ex1.slot[SLOT_V0].pr_en[0] && ex1.slot[SLOT_V0].pr_addr[0] == ex1_group)
+  else $error("VEXTR in V0 at %h does not read the predicate of its pred field", ex1.pc);
+
+  a_extr_lane_off :
+  assert property (@(posedge clk) disable iff (rst)
+      ex2_extr && ex2_commit && !extr_enabled_q |-> !s_write[SW_V0].we)
+  else $error("VEXTR in V0 at %h wrote its scalar from a disabled lane", ex2.pc);
+
+  a_extr_lane_on :
+  assert property (@(posedge clk) disable iff (rst)
+      ex2_extr && ex2_commit && extr_enabled_q |->
+      s_write[SW_V0].we && s_write[SW_V0].addr == ex2.slot[SLOT_V0].op[VD_LSB+:REG_FIELD_W])
+  else $error("VEXTR in V0 at %h did not write its scalar from an enabled lane", ex2.pc);
+
+  c_extr_lane_off :
+  cover property (@(posedge clk) disable iff (rst) ex2_extr && ex2_commit && !extr_enabled_q);
+
+  c_extr_lane_on :
+  cover property (@(posedge clk) disable iff (rst) ex2_extr && ex2_commit && extr_enabled_q);
 
 endmodule
