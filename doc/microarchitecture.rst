@@ -342,6 +342,9 @@ VEXTR in V0 (OP 0x19) goes to the vector ALU, which forms
 ``sext(va[f4[2:0]])`` beside its reductions. The result is written through the
 V0 scalar port at the commit edge, as for VVACS, and the write is dropped when
 lane ``f4[2:0]`` is disabled.
+``cas_decode_chk`` takes the mask bit of that lane from the predicate operand
+and the tail mask as the syllable leaves EX1, and asserts at commit that the
+scalar is written exactly when the bit is set.
 
 3 Fetch
 =======
@@ -595,9 +598,13 @@ Port               Dir    Bits   Function
 
 ``dbg_qpp_rdata`` is combinational from the index. ``cas_lsu_chk`` asserts
 that no committed bundle holds two QPP accesses, that the banks of a QPP
-request are distinct, that the window form is asked only by a QPP access, and
-that the working copies equal the committed copies whenever no QPP syllable is
-in EX1 or EX2 and no flush is asserted.
+request are distinct, and that the working copies equal the committed copies
+whenever no QPP syllable is in EX1 or EX2 and no flush is asserted. It also
+judges each VLDQ, VSTQ and readback in EX2 against the committed copy of its
+engine, which is exact there. The checks cover the window lookup and its form,
+the bank, row and byte enables of each lane, the access with no enabled lane
+and the value each readback writes back. They are listed in the Cascais-DSP
+Top-Level Verification, section 1.6.1.
 
 4.1.3 Timing and state
 ~~~~~~~~~~~~~~~~~~~~~~

@@ -274,6 +274,121 @@ the vector unit bench binds them to its own first cycle instead. The RAM
 wrappers have no reset either, and their address check cannot fail at the
 power-of-two depths the design uses.
 
+1.6.1 QPP and VEXTR checks
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The QPP checks of ``cas_lsu_chk`` judge each VLDQ, VSTQ and readback in EX2
+against the committed copy of the engine that its ``q`` field names. While a
+syllable is in EX2 every older bundle has committed, and bundle rule 8 keeps
+the other load-store syllable of its bundle off that engine, so the committed
+copy holds the state that the syllable must use. The lane mask is the one the
+LSU registered for EX2. A request in the table is a VLDQ or VSTQ with an
+enabled lane that asks for the DTCM or commits. The expected window end, lane
+addresses, banks, rows, byte enables and readback values are formed in the
+checker from the rules of the Instruction Set, section 5.5.
+
+The assertions are listed below with the cover properties that show their
+antecedents reached.
+
+==============================  ==========================================  ==========================
+Assertion                       Rule                                        Cover
+==============================  ==========================================  ==========================
+``a_qpp_window_range``          The MPU lookup of a request is valid and    ``c_qpp_window_range``
+                                in the window form, from BASE to
+                                BASE + 8K - 7 formed in 33 bits
+``a_window_form``               A valid lookup of a load-store slot is in   ``c_window_form_ordinary``,
+                                the window form exactly when the slot       ``c_qpp_window_range``
+                                holds VLDQ or VSTQ
+``a_qpp_no_lane_quiet``         A VLDQ or VSTQ with no enabled lane makes   ``c_qpp_no_lane``
+                                no DTCM request and no lookup, and raises
+                                no fault
+``a_qpp_lane_places``           A request selects exactly the banks of its  ``c_qpp_window_range``
+                                enabled lanes, each at the row of the
+                                lane's own address BASE + 8 P[j], and
+                                every such address lies in the DTCM
+``a_qpp_byte_enables``          A VSTQ enables the two bytes of each        ``c_qpp_scatter``
+                                enabled lane's halfword on that lane's
+                                bank and no other byte. A VLDQ enables
+                                none
+``a_qpp_readback_value``        A readback writes back, to the register of  ``c_qpp_readback_pair``,
+                                its ``rd`` or ``vt`` field, BASE and the    ``c_qpp_readback_vector``
+                                E and K word as a scalar pair (QGETB) or
+                                the zero-extended P or H lanes as a vector
+                                (QGETP, QGETH), as the committed copy held
+                                them at its commit
+``a_qpp_readback_none_lost``    A committed readback stays in EX3, the      ``c_qpp_readback_pair``,
+                                skid register or EX4 until it is written    ``c_qpp_readback_vector``
+                                back
+``a_extr_reads_pred``           VEXTR in V0 reads the predicate named by    ``c_extr_lane_on``,
+                                its ``pred`` field                          ``c_extr_lane_off``
+``a_extr_lane_off``             A committed VEXTR in V0 whose lane          ``c_extr_lane_off``
+                                ``f4[2:0]`` is disabled writes no scalar
+``a_extr_lane_on``              A committed VEXTR in V0 whose lane is       ``c_extr_lane_on``
+                                enabled writes the scalar named by its
+                                ``vd`` field
+==============================  ==========================================  ==========================
+
+The last three are in ``cas_decode_chk``. The mask bit of the selected lane
+is the predicate operand ANDed with the tail mask of the bundle, taken as the
+syllable leaves EX1 and judged at commit. A readback's expected value is
+taken at its commit and compared at its write-back, with up to four readbacks
+outstanding in each slot. The older QPP assertions remain: no committed
+bundle holds two QPP accesses, the banks of a QPP request are as many as its
+enabled lanes, and the working copies equal the committed copies whenever no
+QPP syllable is in EX1 or EX2 and no flush is asserted.
+
+Each new assertion was made to fail by a deliberate test bug, a one-line
+change in a copy of ``rtl/`` outside the repository, built and run with
+``dv/run_tests.py --root`` on the copy. These are test bugs, never an option
+of the design. Each bug, the test it was run with and the assertion that
+stopped that test are listed below.
+
+==============================  ==========================================  =====================
+Assertion                       Deliberate test bug in the copy             Test
+==============================  ==========================================  =====================
+``a_qpp_window_range``          The window end is formed as BASE + 8K - 15  ``lsu_random_m``
+``a_qpp_window_range``          The LS0 lookup is not valid for VLDQ and    ``lsu_random_m``
+                                VSTQ
+``a_window_form``               The LS1 window form follows the vector      ``lsu_random_m``
+                                kind, so VLD asks for it
+``a_qpp_no_lane_quiet``         An access with no enabled lane stays        ``lsu_random_m``
+                                active
+``a_qpp_lane_places``           The row of every lane is taken from BASE    ``lsu_random_m``
+``a_qpp_byte_enables``          The halfword offset is taken from BASE[2]   ``lsu_random_m``
+                                alone
+``a_qpp_byte_enables``          The bank of every lane is P[j] mod 8,       ``lsu_random_m``
+                                without BASE
+``a_qpp_readback_value``        QGETH returns the advanced H of the last    ``lsu_random_m``
+                                access through EX1
+``a_qpp_readback_none_lost``    A readback makes no EX3 entry               ``lsu_random_m``
+``a_extr_lane_off``             The lane bit of VEXTR in V0 is taken from   ``decode_qpp_random``
+                                the tail mask alone
+``a_extr_lane_on``              Lane 7 of VEXTR in V0 is taken as           ``decode_qpp_random``
+                                disabled
+``a_extr_reads_pred``           VEXTR in V0 is decoded without its          ``decode_qpp_random``
+                                predicate read
+==============================  ==========================================  =====================
+
+With the bank of every lane taken from P[j] alone, ``a_qpp_byte_enables``
+stopped the test first, on a scatter. Its message shows enables on banks other
+than those of the lanes, which ``a_qpp_lane_places`` judges too, but the
+simulation stops at the first failure. The row bug was added to make
+``a_qpp_lane_places`` fail alone.
+
+On the unchanged RTL, ``make test`` with ``TESTS`` naming the tests below
+passed 47 tests, and ``turbo_decode_k40`` failed on its known cycle count
+(section 3.12.2) with no assertion failing. Every cover of the table was reached
+in that run.
+
+* Every directed and random test of section 3.11 in both builds, with
+  ``top_qpp_scatter_traffic`` and ``top_n_qpp_scatter_traffic``
+* ``turbo_decode_k40``, ``top_dma_load`` and ``top_n_dma_load``
+* ``lsu_random_m``, ``lsu_random_m_s2``, ``lsu_random_n``,
+  ``lsu_trap_domain`` and ``lsu_n_trap_domain``, whose programs all hold the
+  QPP phase of the LSU bench
+* ``decode_qpp``, ``decode_n_qpp``, ``decode_qpp_random``,
+  ``decode_n_qpp_random``, ``decode_qpp_debug`` and ``decode_qpp_mbz``
+
 2 Running
 =========
 
@@ -2473,7 +2588,20 @@ The following limits of the bench are known:
   field names a predicate with a pending write, so mutant row M061 survives.
 * The vector testbench checks the scalar result of VEXTR in V0 but not the
   rule that it writes nothing when its lane is disabled, which is decided
-  outside the vector ALU.
+  outside the vector ALU. ``cas_decode_chk`` asserts that rule in the decode
+  and top-level benches (section 1.6.1).
+* The QPP checks of section 1.6.1 take the lane mask from the LSU's EX2
+  register and the engine state from its committed copy. A wrong mask from
+  the issue stage, or a committed copy that advanced wrongly, is seen only by
+  the scoreboard through the registers, the readbacks and the debug words.
+* The VEXTR checks take the predicate operand after the bypass and the tail
+  mask that fetch gave the bundle, so a wrong predicate value or tail mask is
+  not caught by them.
+* The byte enables, banks and rows of a QPP request are judged in EX2. Their
+  transfer to the DTCM port is covered by ``a_request_stable`` and
+  ``a_nothing_dropped`` only.
+* The coverage data merges the two slots of each per-slot cover, so it does
+  not show that slot 1 reached ``c_qpp_no_lane`` or ``c_qpp_scatter``.
 * QPP work enters only the random tests of section 3.11, because the
   generator leaves it out while ``qpp_share`` is 0. In those tests no branch
   skips a QPP syllable and no access sits in a loop whose trips the generator
