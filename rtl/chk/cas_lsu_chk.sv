@@ -45,6 +45,11 @@ module cas_lsu_chk
     input logic       [            1:0][     LANES-1:0]            ex2_mask,
     input logic       [            1:0]                            dtcm,
     input bank_req_t  [            1:0]                            slot_req,
+    input logic       [            1:0][DTCM_BANKS-1:0][ROW_W-1:0] slot_rows,
+    input ls_wb_t     [            1:0]                            wb,
+    input logic       [            1:0]                            lookup_valid,
+    input logic       [            1:0][    ADDR_W-1:0]            lookup_first,
+    input logic       [            1:0][    ADDR_W-1:0]            lookup_last,
     input logic       [            1:0]                            window,
     input logic       [            1:0]                            qpp_ex2,
     input qpp_state_t [QPP_ENGINES-1:0]                            qpp_working,
@@ -63,7 +68,19 @@ module cas_lsu_chk
       .rst   (rst)
   );
 
-  localparam int COUNT_W = 32;
+  localparam int COUNT_W        = 32;
+  localparam int ELEMENT_BYTES  = 8;
+  localparam int BANK_LSB       = 3;
+  localparam int ROW_LSB        = BANK_LSB + BANK_W;
+  localparam int PAIR_W         = 64;
+  localparam int READBACK_DEPTH = 4;
+  localparam int POINTER_W      = $clog2(READBACK_DEPTH) + 1;
+
+  typedef struct packed {
+    logic            pair;
+    logic [4:0]      rd;
+    logic [VLEN-1:0] value;
+  } readback_t;
 
   // --------------------------------------------------------------------------
   // Commit rules
@@ -190,15 +207,212 @@ module cas_lsu_chk
     ))
     else $error("slot %0d QPP request puts two lanes on one bank", slot);
 
-    a_window_only_qpp :
-    assert property (@(posedge clk) disable iff (rst) window[slot] |-> qpp_access[slot])
-    else $error("slot %0d asked for the window form outside a QPP access", slot);
-
     a_load_data_returned :
     assert property (@(posedge clk) disable iff (rst)
         ex4_valid[slot] && !ex4_info[slot].ctrl && !ex4_info[slot].readback |->
         rvalid[(slot == 1 && ex4_port0) ? 0 : slot])
     else $error("slot %0d writes back a load without read data", slot);
+
+    // ------------------------------------------------------------------------
+    // Engine seen by the QPP syllable in EX2
+    // ------------------------------------------------------------------------
+    // Every older bundle has committed while a syllable is in EX2, and no other
+    // syllable of its bundle names the same engine, so the committed copy is the
+    // state the syllable must use.
+    logic [          5:0]                  opcode;
+    // verilator lint_off UNUSEDSIGNAL
+    // The stored window end is left out, because the checks form their own
+    qpp_state_t                            engine;
+    // verilator lint_on UNUSEDSIGNAL
+    logic                                  access;
+    logic                                  request;
+    logic [ WINDOW_W-1:0]                  window_last;
+    logic [DTCM_BANKS-1:0]                 lane_banks;
+    logic [DTCM_BANKS-1:0][     ROW_W-1:0] lane_rows;
+    logic [DTCM_BANKS-1:0][WORD_BYTES-1:0] lane_bytes;
+    logic                                  lanes_placed;
+
+    assign opcode = ex2_op[slot][OPC_LSB+:6];
+    assign engine = qpp_committed[ex2_op[slot][QPP_ENGINE_BIT]];
+    assign access = ex2_valid[slot] && qpp_access[slot];
+
+    // A committed access with an enabled lane must have made its request
+    assign request = access && |ex2_mask[slot] && (dtcm[slot] || ex2_commit);
+
+    assign window_last = WINDOW_W'(engine.base) + WINDOW_W'(engine.k) * WINDOW_W'(ELEMENT_BYTES) -
+        WINDOW_W'(ELEMENT_BYTES - 1);
+
+    // ------------------------------------------------------------------------
+    // Place of each enabled lane
+    // ------------------------------------------------------------------------
+    always_comb begin
+      lanes_placed = 1'b1;
+      lane_banks   = '0;
+      lane_rows    = '0;
+      lane_bytes   = '0;
+      for (int lane = 0; lane < LANES; lane++) begin
+        logic [ADDR_W-1:0] address;
+        logic [BANK_W-1:0] bank;
+        address = engine.base + ADDR_W'(engine.p[lane]) * ADDR_W'(ELEMENT_BYTES);
+        bank    = address[BANK_LSB+:BANK_W];
+        if (ex2_mask[slot][lane]) begin
+          lanes_placed &= address[ADDR_W-1:ROW_LSB+ROW_W] == '0;
+          lane_banks[bank] = 1'b1;
+          lane_rows[bank]  = address[ROW_LSB+:ROW_W];
+          lane_bytes[bank] = WORD_BYTES'(2'b11) << address[BANK_LSB-1:0];
+        end
+      end
+
+      for (int bank = 0; bank < DTCM_BANKS; bank++) begin
+        if (lane_banks[bank] && slot_rows[slot][bank] != lane_rows[bank]) begin
+          lanes_placed = 1'b0;
+        end
+      end
+    end
+
+    // ------------------------------------------------------------------------
+    // Window lookup
+    // ------------------------------------------------------------------------
+    a_qpp_window_range :
+    assert property (@(posedge clk) disable iff (rst)
+        request |-> lookup_valid[slot] && window[slot] && lookup_first[slot] == engine.base &&
+        {1'b0, lookup_last[slot]} == window_last)
+    else
+      $error(
+          "slot %0d QPP lookup %h..%h (valid %b, window %b), engine window %h..%h",
+          slot,
+          lookup_first[slot],
+          lookup_last[slot],
+          lookup_valid[slot],
+          window[slot],
+          engine.base,
+          window_last
+      );
+
+    c_qpp_window_range :
+    cover property (@(posedge clk) disable iff (rst) request);
+
+    a_window_form :
+    assert property (@(posedge clk) disable iff (rst) lookup_valid[slot] |-> window[slot] == access)
+    else $error("slot %0d lookup window form %b for a QPP access %b", slot, window[slot], access);
+
+    c_window_form_ordinary :
+    cover property (@(posedge clk) disable iff (rst) lookup_valid[slot] && !access);
+
+    // ------------------------------------------------------------------------
+    // Access with no enabled lane
+    // ------------------------------------------------------------------------
+    a_qpp_no_lane_quiet :
+    assert property (@(posedge clk) disable iff (rst)
+        access && !(|ex2_mask[slot]) |-> !dtcm[slot] && !lookup_valid[slot] && !ex2[slot].fault)
+    else $error("slot %0d QPP access with no enabled lane requested or faulted", slot);
+
+    c_qpp_no_lane :
+    cover property (@(posedge clk) disable iff (rst) access && !(|ex2_mask[slot]));
+
+    // ------------------------------------------------------------------------
+    // Banks, rows and byte enables of the lanes
+    // ------------------------------------------------------------------------
+    a_qpp_lane_places :
+    assert property (@(posedge clk) disable iff (rst)
+        request |-> slot_req[slot].sel == lane_banks && lanes_placed)
+    else
+      $error(
+          "slot %0d QPP request on banks %b, lanes on banks %b, rows %s",
+          slot,
+          slot_req[slot].sel,
+          lane_banks,
+          lanes_placed ? "right" : "wrong or outside the DTCM"
+      );
+
+    a_qpp_byte_enables :
+    assert property (@(posedge clk) disable iff (rst)
+        request |-> slot_req[slot].be == (opcode == LS_VSTQ ? lane_bytes : '0))
+    else $error("slot %0d QPP byte enables %h, lanes give %h", slot, slot_req[slot].be, lane_bytes);
+
+    c_qpp_scatter :
+    cover property (@(posedge clk) disable iff (rst) request && opcode == LS_VSTQ);
+
+    // ------------------------------------------------------------------------
+    // Readback values
+    // ------------------------------------------------------------------------
+    // The expected value is taken at commit and compared at write-back. A
+    // readback waits in EX3 or the skid register until then, so three are
+    // outstanding at most.
+    readback_t [READBACK_DEPTH-1:0] readback_q;
+    readback_t                      readback_new;
+    readback_t                      readback_head;
+    logic      [     POINTER_W-1:0] head_q;
+    logic      [     POINTER_W-1:0] tail_q;
+    logic      [     POINTER_W-1:0] readback_count;
+    logic                           readback_ex2;
+    logic                           readback_push;
+    logic                           readback_pop;
+
+    assign readback_ex2   = ex2_valid[slot] && opcode inside {LS_QGETB, LS_QGETP, LS_QGETH};
+    assign readback_push  = ex2_commit && readback_ex2;
+    assign readback_pop   = ex4_valid[slot] && ex4_info[slot].readback;
+    assign readback_count = tail_q - head_q;
+    assign readback_head  = readback_q[head_q[POINTER_W-2:0]];
+
+    always_comb begin
+      readback_new      = '0;
+      readback_new.pair = opcode == LS_QGETB;
+      readback_new.rd   = ex2_op[slot][RT_LSB+:5];
+      for (int lane = 0; lane < LANES; lane++) begin
+        case (opcode)
+          LS_QGETP: readback_new.value[lane*LANE_W+:LANE_W] = LANE_W'(engine.p[lane]);
+          LS_QGETH: readback_new.value[lane*LANE_W+:LANE_W] = LANE_W'(engine.h[lane]);
+          default:  ;
+        endcase
+      end
+      if (opcode == LS_QGETB) begin
+        readback_new.value[PAIR_W-1:0] = {3'b000, engine.e, 3'b000, engine.k, engine.base};
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (rst) begin
+        head_q <= '0;
+        tail_q <= '0;
+      end else begin
+        if (readback_pop && readback_count != '0) begin
+          head_q <= head_q + 1'b1;
+        end
+        if (readback_push) begin
+          readback_q[tail_q[POINTER_W-2:0]] <= readback_new;
+          tail_q <= tail_q + 1'b1;
+        end
+      end
+    end
+
+    a_qpp_readback_value :
+    assert property (@(posedge clk) disable iff (rst)
+        readback_pop |-> readback_count != '0 && wb[slot].rd == readback_head.rd &&
+        wb[slot].pair == readback_head.pair && wb[slot].vec == !readback_head.pair &&
+        (readback_head.pair ? wb[slot].data[PAIR_W-1:0] == readback_head.value[PAIR_W-1:0] :
+                              wb[slot].data == readback_head.value))
+    else
+      $error(
+          "slot %0d readback wrote %h to %0d, committed engine gives %h to %0d",
+          slot,
+          wb[slot].data,
+          wb[slot].rd,
+          readback_head.value,
+          readback_head.rd
+      );
+
+    a_qpp_readback_none_lost :
+    assert property (@(posedge clk) disable iff (rst)
+        readback_count != '0 |-> (ex3_wait[slot] || skid_wait[slot] || ex4_valid[slot]) &&
+        !(readback_push && readback_count == POINTER_W'(READBACK_DEPTH)))
+    else $error("slot %0d holds %0d committed readbacks not written back", slot, readback_count);
+
+    c_qpp_readback_pair :
+    cover property (@(posedge clk) disable iff (rst) readback_pop && readback_head.pair);
+
+    c_qpp_readback_vector :
+    cover property (@(posedge clk) disable iff (rst) readback_pop && !readback_head.pair);
   end
 
 endmodule
