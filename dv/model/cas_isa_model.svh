@@ -74,6 +74,11 @@ class cas_commit;
   bit                     qpp_replaced;
   bit                     vextr_v0;
 
+  // QPP syllables passed over by a taken branch (bit 0 an access, bit 1 a
+  // setup, bit 2 a readback), and the active loops whose body holds the pc
+  bit              [ 2:0] qpp_skipped;
+  int                     loop_depth;
+
   function string describe();
     string text;
     text = $sformatf("pc %08h next %08h commit %0d trap %0d cause %0d", pc, next_pc, commit, trap,
@@ -869,6 +874,21 @@ class cas_isa_model;
     return 0;
   endfunction
 
+  // QPP syllables from a branch's fall-through up to its forward target
+  function logic [2:0] qpp_passed_over(logic [31:0] from, logic [31:0] to);
+    logic [2:0] kinds = '0;
+    for (logic [31:0] addr = from; addr < to && addr - from < 32'd1024; addr += 4) begin
+      logic [31:0] word;
+      if (!in_itcm(addr)) break;
+      word = itcm[(addr-cas_pkg::ITCM_BASE)>>2];
+      if (word[30:28] != 3'd1 || word[27:25] != 3'b010) continue;
+      if (word[24:22] < 3'd2) kinds[0] = 1;
+      else if (word[24:22] < 3'd5) kinds[1] = 1;
+      else kinds[2] = 1;
+    end
+    return kinds;
+  endfunction
+
   // Entry in place of the bundle at pc, or of the next bundle after a WFI
   function cas_commit interrupt(int source);
     cas_commit rec = new();
@@ -1053,6 +1073,9 @@ class cas_isa_model;
     tmask         = tail_mask(pc);
     rec.tail_mask = tmask;
     rec.in_loop   = (tmask != 8'hFF);
+    for (int loop = 0; loop < 2; loop++) begin
+      if (loop_active[loop] && loop_start[loop] <= pc && pc < loop_end[loop]) rec.loop_depth++;
+    end
     return execute(rec, syl, count, tmask, fallthrough);
   endfunction
 
@@ -1322,7 +1345,8 @@ class cas_isa_model;
         rec.irq_pop = 1;
       end
     end else if (taken) begin
-      pc = target;
+      pc              = target;
+      rec.qpp_skipped = qpp_passed_over(fallthrough, target);
     end else if (setup) begin
       loop_start[setup_loop]  = fallthrough;
       loop_end[setup_loop]    = setup_end;
