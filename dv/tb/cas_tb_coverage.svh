@@ -106,6 +106,10 @@ class cas_coverage;
   localparam int FLUSH_INTERRUPT = 6;
   localparam int FLUSH_FAULT = 7;
 
+  localparam int SKIP_ACCESS = 0;
+  localparam int SKIP_SETUP = 1;
+  localparam int SKIP_READBACK = 2;
+
   bit qpp_e_nonzero;
   bit qpp_h_varies;
   bit qpp_no_lane;
@@ -113,6 +117,11 @@ class cas_coverage;
   int qpp_flush;
   bit vextr_v0;
   bit after_element_loopr;
+  int qpp_skip_kind;
+  bit qpp_skip_predicted;
+  int qpp_loop_depth;
+  bit qpp_loop_tail;
+  bit qpp_loop_back;
 
   // The simulator does not take ignored values out of an array bin, so the
   // array bins below list the reachable values and the ignore bins only name
@@ -317,6 +326,25 @@ class cas_coverage;
     }
   endgroup
 
+  // A taken forward branch over a QPP syllable, by the kind of syllable and
+  // by whether fetch predicted the branch
+  covergroup qpp_skip_cg;
+    cp_kind: coverpoint qpp_skip_kind {
+      bins access = {SKIP_ACCESS};
+      bins setup = {SKIP_SETUP};
+      bins readback = {SKIP_READBACK};
+    }
+    cp_predicted: coverpoint qpp_skip_predicted {bins mispredicted = {0}; bins predicted = {1};}
+    x_kind_predicted: cross cp_kind, cp_predicted;
+  endgroup
+
+  // A committed VLDQ or VSTQ inside the body of an active hardware loop
+  covergroup qpp_loop_cg;
+    cp_depth: coverpoint qpp_loop_depth {bins one = {1}; bins nested = {2};}
+    cp_tail: coverpoint qpp_loop_tail {bins full = {0}; bins masked = {1};}
+    cp_loop_back: coverpoint qpp_loop_back {bins body = {0}; bins loop_back = {1};}
+  endgroup
+
   covergroup vextr_v0_cg;
     cp_vextr_v0: coverpoint vextr_v0 {bins committed = {1};}
   endgroup
@@ -345,6 +373,8 @@ class cas_coverage;
     qpp_cg           = new();
     qpp_fault_cg     = new();
     qpp_flush_cg     = new();
+    qpp_skip_cg      = new();
+    qpp_loop_cg      = new();
     vextr_v0_cg      = new();
     foreach (scalar_written[index]) begin
       scalar_written[index] = -1000;
@@ -495,6 +525,20 @@ class cas_coverage;
     if (rec.commit && rec.vextr_v0) begin
       vextr_v0 = 1;
       vextr_v0_cg.sample();
+    end
+    if (rec.commit && rec.qpp_skipped != 0) begin
+      qpp_skip_predicted = !mispredicted(rec);
+      for (int kind = SKIP_ACCESS; kind <= SKIP_READBACK; kind++) begin
+        if (!rec.qpp_skipped[kind]) continue;
+        qpp_skip_kind = kind;
+        qpp_skip_cg.sample();
+      end
+    end
+    if (rec.commit && rec.qpp_access && rec.loop_depth > 0) begin
+      qpp_loop_depth = rec.loop_depth;
+      qpp_loop_tail  = (rec.tail_mask != 8'hFF);
+      qpp_loop_back  = rec.loop_back;
+      qpp_loop_cg.sample();
     end
     if (rec.qpp_replaced) sample_qpp_flush(FLUSH_INTERRUPT);
     if (rec.qpp) begin
