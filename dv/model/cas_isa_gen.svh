@@ -49,8 +49,11 @@ class cas_gen;
   int                 fft_share                   = 4;
   int                 fft_edge_share              = 2;
 
-  // QPP blocks and VEXTR in V0 stay out of the stream while these are 0
+  // QPP blocks in the body, QPP bundles in loop bodies while qpp_share is
+  // above 0, and VEXTR in slot V0. QPP work and VEXTR in V0 stay out of the
+  // stream while qpp_share and vextr_v0_share are 0.
   int                 qpp_share                   = 0;
+  int                 qpp_body_share              = 10;
   int                 vextr_v0_share              = 0;
 
   // MPU enabled by the prologue with regions that grant every access made
@@ -58,6 +61,7 @@ class cas_gen;
 
   int                 pointer_uses  [        32];
   int                 planned_traps;
+  int                 shadow_traps;
   int                 multiplier;
   int                 labels;
   int                 s_history     [         $];
@@ -629,7 +633,8 @@ class cas_gen;
     bundle_done();
   endfunction
 
-  // Forward branch labels are placed after a bundle count
+  // Forward branch labels are placed after a bundle count. The engines seen
+  // at the branch meet those of the fall-through path at its label.
   function void bundle_done();
     for (int index = pending_label.size() - 1; index >= 0; index--) begin
       pending_count[index]--;
@@ -637,16 +642,22 @@ class cas_gen;
     for (int index = pending_label.size() - 1; index >= 0; index--) begin
       if (pending_count[index] <= 0) begin
         prog.label($sformatf("fwd_%0d", pending_label[index]));
+        qpp_merge(pending_view[index]);
         pending_label.delete(index);
         pending_count.delete(index);
+        pending_view.delete(index);
       end
     end
   endfunction
 
   function void flush_labels();
-    foreach (pending_label[index]) prog.label($sformatf("fwd_%0d", pending_label[index]));
+    foreach (pending_label[index]) begin
+      prog.label($sformatf("fwd_%0d", pending_label[index]));
+      qpp_merge(pending_view[index]);
+    end
     pending_label.delete();
     pending_count.delete();
+    pending_view.delete();
   endfunction
 
   function void branch_bundle();
@@ -669,6 +680,7 @@ class cas_gen;
     id = labels;
     pending_label.push_back(id);
     pending_count.push_back(range(1, 3) + 1);
+    pending_view.push_back(qpp_here());
     if (chance(15)) begin
       random_bundle(1, cas_enc::j("J", 0), $sformatf("fwd_%0d", id), FIX_J);
     end else begin
@@ -701,11 +713,16 @@ class cas_gen;
         void'(loop_nested(shared_end ? end_label : ""));
         if (shared_end) break;
       end else begin
-        random_bundle();
+        body_bundle();
       end
     end
     prog.label(end_label);
     multiplier = saved_multiplier;
+  endfunction
+
+  function void body_bundle();
+    if (qpp_share > 0 && chance(qpp_body_share)) qpp_quiet_bundle(1);
+    else random_bundle();
   endfunction
 
   function string loop_nested(string end_label);
@@ -717,7 +734,7 @@ class cas_gen;
     if (element) count = range(0, 20);
     random_bundle(1, cas_enc::loopi(1, element, count, 0), label, FIX_END);
     multiplier = multiplier * (element ? (count + 7) / 8 + 1 : count + 1);
-    for (int index = 0; index < body; index++) random_bundle();
+    for (int index = 0; index < body; index++) body_bundle();
     if (end_label == "") prog.label(label);
     multiplier = saved_multiplier;
     return label;
@@ -852,11 +869,15 @@ class cas_gen;
   // --------------------------------------------------------------------------
   // QPP engines
   // --------------------------------------------------------------------------
-  // The generator follows both engines exactly and knows the outcome of every
-  // access it places, so a faulting access is announced through r27 like any
-  // planned fault. Accesses stay out of branch shadows and out of loops other
-  // than their own, whose trips are known. A random predicate is used only
-  // where no mask could change the outcome.
+  // The generator follows both engines along the path it writes and knows
+  // the outcome of every access it places, so a faulting access is announced
+  // through r27 like any planned fault. Where paths meet at a branch label,
+  // or an access runs in a loop body, an engine may stop being followed
+  // field by field. It is then kept SURE, when every access passes whatever
+  // its mask and however often it runs, or LOST. A LOST engine takes only
+  // readbacks, accesses with no enabled lane and setups, and a full setup
+  // makes it known again. A random predicate is used only where no mask
+  // could change the outcome.
   //
   // Start values come from a table in the data area at QPP_TABLE, which no
   // generated store reaches. Windows lie in areas that the program leaves
@@ -879,7 +900,26 @@ class cas_gen;
     int f2;
   } qpp_code_t;
 
+  typedef enum int {
+    QPP_EXACT,
+    QPP_SURE,
+    QPP_LOST
+  } qpp_known_e;
+
+  // What is known of both engines at one point of the program. The family
+  // bit marks P and H taken from a start sequence and since moved only by
+  // accesses, which keeps every lane below K and the residues apart.
+  typedef struct {
+    qpp_state_t engine[2];
+    qpp_known_e known [2];
+    bit         family[2];
+  } qpp_view_t;
+
   qpp_state_t         qpp_engine    [2];
+  qpp_known_e         qpp_known     [2];
+  bit                 qpp_family    [2];
+  qpp_view_t          pending_view  [$];
+  int                 skip_depth;
   int                 qpp_table_used;
   bit                 mpu_enabled;
   logic        [31:0] mpu_first     [16];
@@ -887,9 +927,12 @@ class cas_gen;
   bit                 mpu_on_region [16];
   logic        [ 2:0] mpu_sup       [16];
 
-  // Outcome counts of the placed accesses
+  // Outcome counts of the placed accesses, QPP bundles placed in a branch
+  // shadow and accesses placed in loop bodies
   int                 qpp_accesses;
   int                 qpp_faults    [int];
+  int                 qpp_shadowed;
+  int                 qpp_looped;
 
   function void qpp_start();
     foreach (qpp_engine[engine]) begin
@@ -900,6 +943,8 @@ class cas_gen;
         qpp_engine[engine].p[lane_index] = 0;
         qpp_engine[engine].h[lane_index] = 0;
       end
+      qpp_known[engine]  = QPP_EXACT;
+      qpp_family[engine] = 0;
     end
     qpp_table_used = 0;
   endfunction
@@ -922,16 +967,23 @@ class cas_gen;
     return int'((result < 0) ? result + k : result);
   endfunction
 
-  // Free area for a window of 8K bytes, or 0 when none is large enough
-  function logic [31:0] qpp_window(int k);
-    logic [31:0] starts[$] = '{32'h8000, 32'hC000};
-    logic [31:0] sizes[$] = '{32'h2000, 32'h2000};
-    int span = 8 * k - 6;
-    int picks[$];
+  // Areas that hold windows, first byte and size
+  function void qpp_areas(output logic [31:0] starts[$], output logic [31:0] sizes[$]);
+    starts = '{32'h8000, 32'hC000};
+    sizes  = '{32'h2000, 32'h2000};
     if (build_m) begin
       starts.push_back(32'h1_0000);
       sizes.push_back(32'h1_0000);
     end
+  endfunction
+
+  // Free area for a window of 8K bytes, or 0 when none is large enough
+  function logic [31:0] qpp_window(int k);
+    logic [31:0] starts[$];
+    logic [31:0] sizes[$];
+    int span = 8 * k - 6;
+    int picks[$];
+    qpp_areas(starts, sizes);
     foreach (starts[index]) if (int'(sizes[index]) >= span) picks.push_back(index);
     if (picks.size() == 0) return '0;
     begin
@@ -1014,8 +1066,7 @@ class cas_gen;
   endfunction
 
   // Cause of an access with the given lane mask, 0 when it passes
-  function int qpp_outcome(int engine, logic [7:0] mask, bit store);
-    qpp_state_t state = qpp_engine[engine];
+  function int qpp_state_outcome(qpp_state_t state, logic [7:0] mask, bit store);
     logic [7:0] residues = '0;
     longint last = longint'(state.base) + 8 * longint'(state.k) - 7;
     logic [31:0] top = build_m ? cas_pkg::DTCM_SIZE_M : cas_pkg::DTCM_SIZE_N;
@@ -1031,6 +1082,10 @@ class cas_gen;
     return 0;
   endfunction
 
+  function int qpp_outcome(int engine, logic [7:0] mask, bit store);
+    return qpp_state_outcome(qpp_engine[engine], mask, store);
+  endfunction
+
   function void qpp_advance(int engine, int times);
     for (int count = 0; count < times; count++) begin
       for (int lane_index = 0; lane_index < 8; lane_index++) begin
@@ -1043,6 +1098,59 @@ class cas_gen;
     end
   endfunction
 
+  // --------------------------------------------------------------------------
+  // Engines on more than one path
+  // --------------------------------------------------------------------------
+  function qpp_view_t qpp_here();
+    qpp_view_t view;
+    foreach (view.known[engine]) begin
+      view.engine[engine] = qpp_engine[engine];
+      view.known[engine]  = qpp_known[engine];
+      view.family[engine] = qpp_family[engine];
+    end
+    return view;
+  endfunction
+
+  // Every access to the engine passes, with any mask and any number of times
+  function bit qpp_view_sure(qpp_view_t view, int engine);
+    case (view.known[engine])
+      QPP_SURE: return 1;
+      QPP_EXACT:
+      return view.family[engine] && qpp_state_outcome(view.engine[engine], 8'hFF, 0) == 0 &&
+          qpp_state_outcome(view.engine[engine], 8'hFF, 1) == 0;
+      default: return 0;
+    endcase
+  endfunction
+
+  function bit qpp_sure(int engine);
+    return qpp_view_sure(qpp_here(), engine);
+  endfunction
+
+  static function bit qpp_same(qpp_state_t first, qpp_state_t second);
+    if (first.base != second.base || first.k != second.k || first.e != second.e) return 0;
+    foreach (first.p[lane_index]) begin
+      if (first.p[lane_index] != second.p[lane_index]) return 0;
+      if (first.h[lane_index] != second.h[lane_index]) return 0;
+    end
+    return 1;
+  endfunction
+
+  // The engines of another path that reaches the current point
+  function void qpp_merge(qpp_view_t other);
+    qpp_view_t here = qpp_here();
+    for (int engine = 0; engine < 2; engine++) begin
+      if (here.known[engine] == QPP_EXACT && other.known[engine] == QPP_EXACT &&
+          here.family[engine] == other.family[engine] &&
+          qpp_same(here.engine[engine], other.engine[engine]))
+        continue;
+      qpp_known[engine] = (qpp_view_sure(here, engine) && qpp_view_sure(other, engine)) ?
+          QPP_SURE : QPP_LOST;
+    end
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // QPP bundles
+  // --------------------------------------------------------------------------
   // One bundle of QPP syllables and random V0, V1 and scalar syllables. The
   // registers in reserved stay untouched by the random syllables.
   function void qpp_bundle(logic [31:0] qpp_words[$], logic [31:0] sreserved,
@@ -1090,10 +1198,16 @@ class cas_gen;
       else prog.add(syllables[index]);
     end
     prog.stop();
+    if (in_shadow()) qpp_shadowed++;
+  endfunction
+
+  // Inside the shadow of a forward branch whose label is not placed yet
+  function bit in_shadow();
+    return pending_label.size() > 0 || skip_depth > 0;
   endfunction
 
   // Table entry, vector loads and the three setups in a random order
-  function void qpp_setup(int engine, qpp_state_t state);
+  function void qpp_setup(int engine, qpp_state_t state, bit family);
     logic [31:0] table_addr = QPP_TABLE + 32'(32 * qpp_table_used);
     int index_reg = range(0, 31);
     int step_reg = (index_reg + range(1, 31)) % 32;
@@ -1142,6 +1256,8 @@ class cas_gen;
       qpp_bundle(words, sreserved, vreserved);
     end
     qpp_engine[engine] = state;
+    qpp_known[engine]  = QPP_EXACT;
+    qpp_family[engine] = family;
   endfunction
 
   // Vector destinations avoid the registers in reserved, which hold start
@@ -1156,56 +1272,115 @@ class cas_gen;
     endcase
   endfunction
 
+  function void qpp_count(int cause);
+    qpp_accesses++;
+    qpp_faults[cause] = qpp_faults.exists(cause) ? qpp_faults[cause] + 1 : 1;
+  endfunction
+
   // One gather or scatter. A known mask is set through p7 when the outcome
-  // depends on it.
+  // depends on it, and a LOST engine gets a mask of 0, which passes. A fault
+  // or TRAP in the shadow of a branch is taken only when the branch falls
+  // through, so it is counted apart from the planned traps.
   function void qpp_access(int engine);
     bit store = chance(40);
-    int cause = qpp_outcome(engine, 8'hFF, store);
+    bit sure = qpp_sure(engine);
+    bit lost = (qpp_known[engine] == QPP_LOST);
+    bit shadow = in_shadow();
+    int cause = (sure || lost) ? 0 : qpp_outcome(engine, 8'hFF, store);
     int pred = 0;
     logic [7:0] mask = 8'hFF;
     int data_reg = store ? v_source() : range(0, 31);
     logic [31:0] words[$];
     int flush = range(0, 99);
-    if (cause == 0 ? chance(10) : chance(40)) begin
-      mask = (cause == 0 || chance(15)) ? (chance(50) ? 8'h00 : 8'(range(0, 255))) :
-          8'(range(1, 255));
+    if (lost || (cause == 0 ? chance(10) : chance(40))) begin
+      if (lost) mask = 8'h00;
+      else
+        mask = (cause == 0 || chance(15)) ? (chance(50) ? 8'h00 : 8'(range(0, 255))) :
+            8'(range(1, 255));
       prog.one(cas_enc::u("MOVI", R_SCRATCH, int'(mask)));
       prog.one(cas_enc::pmov(7, R_SCRATCH));
       pred = 7;
     end else if (cause == 0) begin
       pred = pred_field();
     end
-    if (pred == 7) cause = qpp_outcome(engine, mask, store);
-    qpp_accesses++;
-    qpp_faults[cause] = qpp_faults.exists(cause) ? qpp_faults[cause] + 1 : 1;
+    if (pred == 7 && !lost) cause = qpp_outcome(engine, mask, store);
+    qpp_count(cause);
     words.push_back(store ? cas_enc::vstq(data_reg, engine, pred) :
                     cas_enc::vldq(data_reg, engine, pred));
     if (chance(30)) words.push_back(qpp_readback(1 - engine, 32'd1 << data_reg));
     if (cause != 0) begin
-      planned_traps++;
+      if (shadow) shadow_traps++;
+      else planned_traps++;
       qpp_bundle(words, '0, '0, 0, '0, "", 0);
       return;
     end
     if (flush < 20) begin
-      // Branch over one bundle, taken or not, mispredicted or not
+      // Branch over one bundle, taken or not, mispredicted or not. The
+      // bundle passed over may hold QPP work of its own.
       string label = new_label("qpp_branch");
       string conditions[$] = '{"BEQ", "BNE", "BLTU", "BEQ.T", "BNE.T", "BGEU.T"};
+      qpp_view_t taken;
       qpp_bundle(words, '0, '0, 1,
                  cas_enc::b(conditions[range(0, conditions.size() - 1)], s_source(), s_source(), 0),
                  label);
-      random_bundle();
+      qpp_passed(engine);
+      taken = qpp_here();
+      skip_depth++;
+      if (chance(50)) qpp_quiet_bundle(0);
+      else random_bundle();
+      skip_depth--;
       prog.label(label);
-    end else if (flush < 30) begin
-      planned_traps++;
+      qpp_merge(taken);
+      return;
+    end
+    if (flush < 30) begin
+      if (shadow) shadow_traps++;
+      else planned_traps++;
       prog.one(cas_enc::u("MOVI", R_SKIP, 0));
       qpp_bundle(words, '0, '0, 1, cas_enc::trap(range(0, 4095)));
     end else begin
       qpp_bundle(words, '0, '0);
     end
-    qpp_advance(engine, 1);
+    qpp_passed(engine);
   endfunction
 
-  // Element loop of known trips around an access that passes
+  // Engine after a committed access
+  function void qpp_passed(int engine);
+    if (qpp_known[engine] == QPP_EXACT) qpp_advance(engine, 1);
+  endfunction
+
+  // One bundle of QPP work that cannot fault, for a branch shadow or a loop
+  // body. An access goes only to an engine that passes it on every path. In
+  // a loop body that is a SURE engine, and an engine followed exactly before
+  // the loop is kept SURE after it, because the trips of a body are not
+  // counted.
+  function void qpp_quiet_bundle(bit in_loop);
+    int engine = range(0, 1);
+    bit store = chance(40);
+    bit sure = qpp_sure(engine);
+    bit passes = sure || (!in_loop && qpp_known[engine] == QPP_EXACT &&
+                          qpp_outcome(engine, 8'hFF, store) == 0);
+    logic [31:0] words[$];
+    if (passes && chance(80)) begin
+      int data_reg = store ? v_source() : range(0, 31);
+      words.push_back(store ? cas_enc::vstq(data_reg, engine, pred_field()) :
+                      cas_enc::vldq(data_reg, engine, pred_field()));
+      if (chance(30)) words.push_back(qpp_readback(1 - engine, 32'd1 << data_reg));
+      qpp_count(0);
+      if (in_loop) begin
+        qpp_known[engine] = QPP_SURE;
+        qpp_looped++;
+      end else begin
+        qpp_passed(engine);
+      end
+    end else begin
+      words.push_back(qpp_readback(engine));
+    end
+    qpp_bundle(words, '0, '0);
+    bundle_done();
+  endfunction
+
+  // Element loop of known trips around an access that passes on every trip
   function void qpp_loop(int engine);
     int counts[$] = '{0, 1, 3, 5, 8, 13, 16};
     int count = counts[range(0, counts.size() - 1)];
@@ -1215,10 +1390,13 @@ class cas_gen;
     string end_label = new_label("qpp_loop_end");
     int saved_multiplier = multiplier;
     logic [31:0] words[$];
-    if (qpp_outcome(engine, 8'hFF, store) != 0) begin
+    flush_labels();
+    if (!qpp_sure(engine)) begin
       qpp_access(engine);
       return;
     end
+    qpp_count(0);
+    qpp_looped++;
     words.push_back(store ? cas_enc::vstq(data_reg, engine, pred_field()) :
                     cas_enc::vldq(data_reg, engine, pred_field()));
     if (chance(50)) begin
@@ -1232,16 +1410,17 @@ class cas_gen;
     end
     multiplier = multiplier * ((trips < 1) ? 1 : trips);
     qpp_bundle(words, '0, '0);
-    for (int index = range(0, 2); index > 0; index--) random_bundle();
+    for (int index = range(0, 2); index > 0; index--) body_bundle();
     prog.label(end_label);
     multiplier = saved_multiplier;
-    qpp_advance(engine, trips);
+    if (qpp_known[engine] == QPP_EXACT) qpp_advance(engine, trips);
   endfunction
 
   // Illegal forms, none of which changes an engine
   function void qpp_illegal();
     logic [31:0] words[$];
     int engine = range(0, 1);
+    flush_labels();
     planned_traps++;
     case (range(0, 6))
       0: words = '{cas_enc::vldq(range(0, 31), engine), cas_enc::vstq(range(0, 31), 1 - engine)};
@@ -1263,17 +1442,23 @@ class cas_gen;
     prog.stop();
   endfunction
 
-  // One step of QPP work in the random stream
+  // One step of QPP work in the random stream. Setups, readbacks and
+  // accesses that pass may fall in the shadow of an earlier branch. A LOST
+  // engine is mostly set up again before it is used.
   function void qpp_block();
     int engine = range(0, 1);
     int choice = range(0, 99);
     if (qpp_table_used >= QPP_TABLE_SLOTS && choice < 35) choice = 35;
-    if (choice < 25) qpp_setup(engine, qpp_valid_state());
-    else if (choice < 35) qpp_setup(engine, qpp_invalid_state());
+    if (qpp_table_used < QPP_TABLE_SLOTS && qpp_known[engine] == QPP_LOST && choice >= 35 &&
+        choice < 78 && chance(75))
+      choice = 0;
+    if (choice < 25) qpp_setup(engine, qpp_valid_state(), 1);
+    else if (choice < 35) qpp_setup(engine, qpp_invalid_state(), 0);
     else if (choice < 70) qpp_access(engine);
     else if (choice < 78) qpp_loop(engine);
     else if (choice < 92) qpp_bundle('{qpp_readback(engine)}, '0, '0);
     else qpp_illegal();
+    bundle_done();
   endfunction
 
   // --------------------------------------------------------------------------
@@ -1551,7 +1736,6 @@ class cas_gen;
     for (int count = 0; count < bundles; count++) begin
       int choice = range(0, 99);
       if (qpp_share > 0 && chance(qpp_share)) begin
-        flush_labels();
         qpp_block();
         continue;
       end
@@ -1634,7 +1818,6 @@ class cas_gen;
     for (int count = 0; count < bundles; count++) begin
       int choice = range(0, 99);
       if (qpp_share > 0 && chance(qpp_share)) begin
-        flush_labels();
         qpp_block();
         continue;
       end

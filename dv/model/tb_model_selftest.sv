@@ -1394,12 +1394,36 @@ module tb_model_selftest;
   // --------------------------------------------------------------------------
   // Random programs through the model alone
   // --------------------------------------------------------------------------
+  // Gathers read the window areas, which lie outside the data area that the
+  // generator writes. Every other load must still find a written byte.
+  function automatic void fill_windows(cas_gen gen, cas_isa_model model);
+    logic [31:0] starts[$];
+    logic [31:0] sizes[$];
+    gen.qpp_areas(starts, sizes);
+    foreach (starts[index]) begin
+      for (logic [31:0] addr = starts[index]; addr < starts[index] + sizes[index]; addr += 4)
+      model.set_dtcm_word(addr, addr);
+    end
+  endfunction
+
+  // Every planned trap of a program is taken, and of the faults placed in
+  // branch shadows only those whose branch fell through
+  function automatic void expect_traps(string what, int traps, cas_gen gen);
+    checks++;
+    if (traps < gen.planned_traps || traps > gen.planned_traps + gen.shadow_traps) begin
+      errors++;
+      $display("[ERROR] %s: %0d traps taken, %0d planned and %0d in branch shadows", what, traps,
+               gen.planned_traps, gen.shadow_traps);
+    end
+  endfunction
+
   task automatic check_random();
     cas_gen gen;
     int causes[int];
     int total = 0;
     int loop_backs = 0;
     int planned = 0;
+    int shadowed = 0;
     int seen = 0;
     int wanted[$] = '{1, 4, 5, 6, 7, 8, 9};
     for (int seed = 1; seed <= RANDOM_PROGRAMS; seed++) begin
@@ -1410,6 +1434,7 @@ module tb_model_selftest;
       prog  = gen.program_random(60);
       model = new(1);
       model.load_program(prog);
+      fill_windows(gen, model);
       gen.init_dtcm(model);
       while (model.pc != prog.addr_of(
           "end"
@@ -1424,6 +1449,8 @@ module tb_model_selftest;
       end
       total += model.bundles;
       planned += gen.planned_traps;
+      shadowed += gen.shadow_traps;
+      expect_traps($sformatf("random program %0d", seed), traps, gen);
       checks++;
       if (model.pc != prog.addr_of("end") || model.warnings.size() != 0) begin
         errors++;
@@ -1433,13 +1460,8 @@ module tb_model_selftest;
       end
     end
     foreach (causes[cause]) seen += causes[cause];
-    $display("random programs: %0d bundles, %0d loop-backs, %0d traps of %0d planned", total,
-             loop_backs, seen, planned);
-    checks++;
-    if (seen != planned) begin
-      errors++;
-      $display("[ERROR] the generator planned %0d traps and the model took %0d", planned, seen);
-    end
+    $display("random programs: %0d bundles, %0d loop-backs, %0d traps, %0d planned, %0d in shadows",
+             total, loop_backs, seen, planned, shadowed);
     foreach (wanted[index]) begin
       checks++;
       if (!causes.exists(wanted[index])) begin
@@ -1461,19 +1483,23 @@ module tb_model_selftest;
       cas_gen    gen = new(1000 + seed, seed % 2);
       cas_prog   prog;
       cas_commit rec;
+      int        taken = 0;
       gen.fft_share      = 30;
       gen.fft_edge_share = 8;
       prog               = gen.program_random(60);
       model              = new(seed % 2);
       model.load_program(prog);
+      fill_windows(gen, model);
       gen.init_dtcm(model);
       while (model.pc != prog.addr_of("end") && !model.stopped && model.bundles < 5000) begin
         rec = model.step();
-        if (rec.trap) traps++;
+        if (rec.trap) taken++;
         if (rec.commit && rec.fft) committed++;
         if (rec.commit && rec.fft && rec.fft_clamp != 0) clamped++;
       end
       planned += gen.planned_traps;
+      traps += taken;
+      expect_traps($sformatf("random VFFT4 program %0d", seed), taken, gen);
       checks++;
       if (model.pc != prog.addr_of("end") || model.warnings.size() != 0) begin
         errors++;
@@ -1481,9 +1507,8 @@ module tb_model_selftest;
                  model.bundles);
       end
     end
-    $display("random VFFT4 programs: %0d VFFT4 committed, %0d clamping, %0d traps of %0d planned",
+    $display("random VFFT4 programs: %0d VFFT4 committed, %0d clamping, %0d traps, %0d planned",
              committed, clamped, traps, planned);
-    expect_value("random VFFT4 programs, traps as planned", traps, planned);
     checks++;
     if (committed < 100 || clamped == 0) begin
       errors++;
@@ -1500,34 +1525,44 @@ module tb_model_selftest;
     int e_nonzero = 0;
     int h_varies = 0;
     int vextr = 0;
+    int shadowed = 0;
+    int skipped[3] = '{0, 0, 0};
+    int looped = 0;
+    int nested = 0;
     int checks_seen[int];
     for (int seed = 1; seed <= RANDOM_PROGRAMS / 2; seed++) begin
       bit build_m = seed % 2;
       cas_gen    gen = new(2000 + seed, build_m);
       cas_prog   prog;
       cas_commit rec;
+      int        taken = 0;
       gen.qpp_share      = 30;
       gen.vextr_v0_share = 10;
       gen.mpu_random     = (seed % 4) >= 2;
       prog               = gen.program_random(80);
       model              = new(build_m);
       model.load_program(prog);
-      for (logic [31:0] addr = 0; addr < model.dtcm_size; addr += 4)
-      model.set_dtcm_word(addr, addr);
+      fill_windows(gen, model);
       gen.init_dtcm(model);
       while (model.pc != prog.addr_of("end") && !model.stopped && model.bundles < 8000) begin
         rec = model.step();
-        if (rec.trap) traps++;
+        if (rec.trap) taken++;
         if (rec.commit && rec.qpp_access) accesses++;
         if (rec.commit && rec.qpp_no_lane) no_lane++;
         if (rec.commit && rec.qpp_access && rec.qpp_e_nonzero) e_nonzero++;
         if (rec.commit && rec.qpp_access && rec.qpp_h_varies) h_varies++;
         if (rec.commit && rec.vextr_v0) vextr++;
+        foreach (skipped[kind]) if (rec.qpp_skipped[kind]) skipped[kind]++;
+        if (rec.commit && rec.qpp_access && rec.loop_depth > 0) looped++;
+        if (rec.commit && rec.qpp_access && rec.loop_depth > 1) nested++;
         if (rec.trap && rec.qpp_check != 0)
           checks_seen[rec.qpp_check] = checks_seen.exists(rec.qpp_check) ?
               checks_seen[rec.qpp_check] + 1 : 1;
       end
       planned += gen.planned_traps;
+      shadowed += gen.shadow_traps;
+      traps += taken;
+      expect_traps($sformatf("random QPP program %0d", seed), taken, gen);
       checks++;
       if (model.pc != prog.addr_of("end") || model.warnings.size() != 0) begin
         errors++;
@@ -1536,10 +1571,13 @@ module tb_model_selftest;
         if (model.warnings.size() != 0) $display("  %s", model.warnings[0]);
       end
     end
-    $display({"random QPP programs: %0d accesses committed, %0d with no lane, %0d at E not 0, ",
-              "%0d with lane-varying H, %0d VEXTR in V0, %0d traps of %0d planned"}, accesses,
-             no_lane, e_nonzero, h_varies, vextr, traps, planned);
-    expect_value("random QPP programs, traps as planned", traps, planned);
+    $display("random QPP programs: %0d accesses committed, %0d with no lane, %0d at E not 0",
+             accesses, no_lane, e_nonzero);
+    $display("  %0d with lane-varying H, %0d VEXTR in V0, %0d traps, %0d planned, %0d in shadows",
+             h_varies, vextr, traps, planned, shadowed);
+    $display("  taken branches over an access %0d, a setup %0d, a readback %0d", skipped[0],
+             skipped[1], skipped[2]);
+    $display("  accesses in a loop body %0d, in two nested bodies %0d", looped, nested);
     for (int check = 1; check <= 5; check++) begin
       checks++;
       if (!checks_seen.exists(check)) begin
@@ -1553,6 +1591,13 @@ module tb_model_selftest;
     if (accesses < 100 || no_lane == 0 || e_nonzero == 0 || h_varies == 0 || vextr == 0) begin
       errors++;
       $display("[ERROR] random QPP programs: a kind of access or VEXTR in V0 is missing");
+    end
+    checks++;
+    if (skipped[0] == 0 || skipped[1] == 0 || skipped[2] == 0 || looped == 0 || nested == 0 ||
+        traps == planned) begin
+      errors++;
+      $display({"[ERROR] random QPP programs: no QPP syllable of a kind skipped, no access in a ",
+                "loop, or no fault taken in a branch shadow"});
     end
   endtask
 
