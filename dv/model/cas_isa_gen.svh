@@ -50,11 +50,10 @@ class cas_gen;
   int                 fft_edge_share              = 2;
 
   // QPP blocks in the body, QPP bundles in loop bodies while qpp_share is
-  // above 0, and VEXTR in slot V0. QPP work and VEXTR in V0 stay out of the
-  // stream while qpp_share and vextr_v0_share are 0.
-  int                 qpp_share                   = 0;
+  // above 0, and VEXTR in slot V0
+  int                 qpp_share                   = 4;
   int                 qpp_body_share              = 10;
-  int                 vextr_v0_share              = 0;
+  int                 vextr_v0_share              = 3;
 
   // MPU enabled by the prologue with regions that grant every access made
   bit                 mpu_random;

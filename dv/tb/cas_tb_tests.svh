@@ -1061,12 +1061,16 @@ class cas_tests;
   endtask
 
   // Host write and read bursts on their own DTCM area while a random program
-  // streams loads and stores, so the two requesters meet on the banks
+  // streams loads and stores, so the two requesters meet on the banks. The
+  // program makes no QPP accesses, because the host area overlaps a QPP
+  // window and the memory above the data area is not loaded.
   task automatic host_traffic();
-    cas_prog prog = gen.program_random(600);
+    cas_prog prog;
     bit reached;
     bit done = 0;
     int rounds = 0;
+    gen.qpp_share = 0;
+    prog          = gen.program_random(600);
     env.load_random_data(gen);
     env.load_program(prog);
     env.begin_run(prog);
@@ -1098,9 +1102,13 @@ class cas_tests;
     if (reached) env.compare_state();
   endtask
 
-  // Block reset in the middle of host bursts and a running program
+  // Block reset in the middle of host bursts and a running program. The
+  // programs make no QPP accesses, because the memory above the data area is
+  // not loaded.
   task automatic reset_block_traffic();
-    cas_prog prog = gen.program_random(400);
+    cas_prog prog;
+    gen.qpp_share = 0;
+    prog          = gen.program_random(400);
     env.load_random_data(gen);
     env.load_program(prog);
     fork
@@ -1118,8 +1126,9 @@ class cas_tests;
     join_any
     disable fork;
     env.block_reset();
-    gen  = new(seed + 1, env.build_m);
-    prog = gen.program_random(60);
+    gen           = new(seed + 1, env.build_m);
+    gen.qpp_share = 0;
+    prog          = gen.program_random(60);
     env.load_random_data(gen);
     env.run_and_compare(prog);
   endtask

@@ -804,6 +804,11 @@ class cas_qpp_tests extends cas_fft_tests;
       "qpp_random_irq": qpp_random_irq();
       "qpp_random_mpu": qpp_random_mpu();
       "vextr_v0": vextr_v0();
+      "random", "random_long", "random_mpu", "random_irq", "vvacs_random", "vvacs_random_irq",
+          "vfft4_random", "vfft4_random_irq": begin
+        super.run_test(name, known);
+        compare_engines(name);
+      end
       default: super.run_test(name, known);
     endcase
   endtask
