@@ -1539,12 +1539,12 @@ module tb_model_selftest;
       gen.qpp_share      = 30;
       gen.vextr_v0_share = 10;
       gen.mpu_random     = (seed % 4) >= 2;
-      prog               = gen.program_random(80);
+      prog               = gen.program_random(200);
       model              = new(build_m);
       model.load_program(prog);
       fill_windows(gen, model);
       gen.init_dtcm(model);
-      while (model.pc != prog.addr_of("end") && !model.stopped && model.bundles < 8000) begin
+      while (model.pc != prog.addr_of("end") && !model.stopped && model.bundles < 20000) begin
         rec = model.step();
         if (rec.trap) taken++;
         if (rec.commit && rec.qpp_access) accesses++;
