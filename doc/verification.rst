@@ -154,10 +154,12 @@ one to eight bundles. Pointer registers move only by bounded post-increments
 and are reloaded before their drift budget runs out, so every access stays in
 the 32 KiB data area that the bench initializes. The program also holds forward
 branches, hardware loops with nested and shared ends, element-mode tails,
-TRAP syllables, faulting accesses and about 3 percent illegal bundles. A trap
-handler steps the saved pc over the faulting bundle. The model self-test runs
-40 generated programs and requires that every planned trap, and no other, is
-taken.
+TRAP syllables, faulting accesses, about 3 percent illegal bundles, and the
+QPP work and VEXTR in V0 of section 3.11, which may lie in branch shadows and
+loop bodies. A trap handler steps the saved pc over the faulting bundle. The
+model self-test runs 40 generated programs and requires in each that every
+planned trap is taken, and no other trap but the QPP faults and TRAPs that the
+generator placed in branch shadows.
 
 With the interrupt option (test ``random_irq``) the prologue installs the
 shared interrupt handler, writes a random action word for every source
@@ -175,8 +177,9 @@ With the MPU option (test ``random_mpu``) the prologue enables the MPU. Region 0
 lets the supervisor execute the ITCM, regions 1 to 3 split the DTCM at two
 random granules and grant reads and writes, region 4 overlaps them with read
 permission only, and region 5 is left disabled. Every access of the program is
-granted, so the option puts the MPU on the path of every fetch and access
-without adding traps.
+granted except the QPP accesses whose window lies across a region end, so the
+option puts the MPU on the path of every fetch and access and adds only the
+planned MPU window faults of section 3.11.
 
 1.4 Host load
 -------------
@@ -707,7 +710,7 @@ lbuf_tags               One loop in its own MPU granules run by the supervisor, 
 reset_first_access      A read and a write in the first cycle after a block reset, a read in
                         the first cycle after a core reset, ready outputs low during reset
 reset_block_traffic     Block reset during host read bursts and a random program, then a
-                        new program
+                        new program, both with no QPP work
 reset_core_traffic      Core reset during a loop of loads and MACs, register state after the
                         reset, then the program again
 host_reread             Host bursts that write, read and read again 64 words of the DTCM and
@@ -737,8 +740,10 @@ host_bursts             Write bursts of the FIXED, INCR and WRAP types at sizes 
                         offset and a partial register write, DECERR for unmapped addresses,
                         and a write with no strobe that changes nothing
 host_traffic            Host write and read bursts on their own DTCM area, each checked,
-                        while a random program of 600 bundles runs beside them
-random, random_long     Generated programs of 400 and 3,000 bundles
+                        while a random program of 600 bundles with no QPP work runs
+                        beside them
+random, random_long     Generated programs of 400 and 3,000 bundles, then the debug words
+                        of both QPP engines
 dtcm_load               Both slots stream VLD and VST through four overlapping circular
                         buffers with random even steps, on two or three banks each, for
                         12,068 bundles under the host load of section 1.4 (INCR). The
@@ -1745,16 +1750,51 @@ with no enabled lane that advances an engine in a state that would fault. It
 runs 21 illegal bundles in both builds, four legal mixes, VEXTR in V0 beside
 VEXTR in V1 and on a disabled lane, and the debug words.
 
-The generator issues QPP work only when ``qpp_share`` is set, and VEXTR in V0
-only when ``vextr_v0_share`` is set, so that the older random tests keep their
-programs for their seeds. ``qpp_share`` is the percentage of body steps that
-are a QPP block: a setup from valid start values (25 percent), a setup that
-fails one check (10), an access (35), an element loop around an access (8), a
-readback (14) or an illegal form (8). The generator follows both engines
-exactly, so it knows the outcome of every access it places, announces each
-fault to the trap handler like the other planned faults, and keeps accesses
-out of branch shadows and out of loops whose trips it does not know. The
-valid start values are ascending, descending or stride-8 sequences at a
+Every random test of the generator issues QPP work and VEXTR in V0 beside
+the other slots. ``qpp_share`` is the percentage of body steps that are a QPP
+block (4 by default): a setup from valid start values (25 percent), a setup
+that fails one check (10), an access (35), an element loop around an access
+(8), a readback (14) or an illegal form (8). While ``qpp_share`` is above 0,
+``qpp_body_share`` is the percentage of the bundles of a hardware loop body
+that hold QPP work (10 by default), and ``vextr_v0_share`` is the percentage
+of V0 syllables that are VEXTR (3 by default). ``host_traffic`` and
+``reset_block_traffic`` set ``qpp_share`` to 0, because they load no memory
+above the data area and the host area of ``host_traffic`` overlaps a window.
+
+The generator follows both engines along the program it writes, so it knows
+the outcome of every access it places and announces each fault to the trap
+handler like the other planned faults. It does not know which way a branch
+goes or how many trips a loop body runs, so it holds each engine in one of
+the three states below.
+
+=====  ==========================================================================
+State  Meaning
+=====  ==========================================================================
+Exact  Every field of the engine is known.
+Sure   The fields may be unknown, but every access passes whatever its mask and
+       however often it runs. ``P`` and ``H`` come from a start sequence of
+       section 5.5.4 and have moved only by accesses, and the window passes
+       checks 3 and 4 for both VLDQ and VSTQ.
+Lost   Neither holds.
+=====  ==========================================================================
+
+A setup makes its engine exact, and its three bundles are never split by a
+label. A committed access advances the exact copy. At a forward branch the
+generator keeps the engines of the taken path, and they meet those of the
+fall-through path where the label is placed: two equal exact engines stay
+exact, two sure ones give a sure engine, and anything else a lost one.
+Setups, readbacks and accesses may lie in branch shadows. A fault or TRAP
+placed in a shadow is taken only when its branch falls through, so it is
+counted apart from the planned traps. Illegal bundles, the other planned
+faults and hardware loops stay out of shadows. A loop body holds readbacks
+and accesses to sure engines only, and an exact engine accessed in a body
+becomes sure. The element loop of a QPP block has a known trip count and is
+placed only around a sure engine, which stays exact if it was. A lost engine
+takes readbacks and accesses with no enabled lane, which pass without a
+check, and three times in four a step that would access it becomes a valid
+setup instead.
+
+The valid start values are ascending, descending or stride-8 sequences at a
 random start index, for the four block sizes of the turbo decoder's
 interleaver table (K = 40, 1,008, 1,024 and 6,144), the last in build M only.
 The setup reads them from a table at ``0x1000`` to ``0x2FFF``, which no
@@ -1765,10 +1805,11 @@ window across the end of the prologue's middle region. An access uses a
 random predicate only when no mask could change its outcome, and otherwise
 ``p0`` or a mask written to ``p7`` just before, sometimes 0. About a fifth of
 the accesses that pass share their bundle with a branch over the next bundle
-(taken or not, hinted or not), and a tenth with TRAP. One setup in ten shares
-its bundle with a rewrite of ``TRAP_TVEC``, which is a synchronizing write.
-Half of the loops take their count from a register, so their first body
-bundle is the one the tail-mask check refetches when its mask was stale. The
+(taken or not, hinted or not), which holds QPP work half of the time, and a
+tenth with TRAP. One setup in ten shares its bundle with a rewrite of
+``TRAP_TVEC``, which is a synchronizing write. Half of the element loops of
+the QPP blocks take their count from a register, so their first body bundle
+is the one the tail-mask check refetches when its mask was stale. The
 windows lie where the program keeps no other data, as listed below.
 
 ===================  ======  ==========================
@@ -1779,11 +1820,16 @@ Area                 Builds  Use
 ``0x10000-0x1FFFF``  M       Windows up to K = 6,144
 ===================  ======  ==========================
 
-The self-test runs 20 such programs on the model alone, both builds, half of
-them with the MPU prologue, and requires the planned traps and no others, no
-load of an unwritten byte, 100 committed accesses, accesses at E not 0, with
-lane-varying ``H`` and with no enabled lane, VEXTR in V0, and a fault of each
-of the five checks.
+The self-test runs 20 programs of 200 steps with ``qpp_share`` 30 and
+``vextr_v0_share`` 10 on the model alone, both builds, half of them with the MPU prologue, with
+the window areas filled and the rest of the DTCM above the data area left
+unwritten. Each program must take every planned trap, and no trap beyond
+those and the faults placed in branch shadows, and load no unwritten byte.
+Over the 20 it requires 100 committed accesses, accesses at E not 0, with
+lane-varying ``H`` and with no enabled lane, VEXTR in V0, a fault of each of
+the five checks, a taken branch over an access, over a setup and over a
+readback, accesses in a loop body and in two nested bodies, and a fault taken
+in a branch shadow.
 
 The directed tests are listed below. Each runs in both builds
 (``top_qpp_NAME`` and ``top_n_qpp_NAME``), and the scoreboard of section 1.2
@@ -1845,10 +1891,13 @@ The random tests are ``qpp_random`` (``random`` with ``qpp_share`` 20 and
 ``vextr_v0_share`` 5, seeds 521 and 524, the second with shares 35 and 10),
 ``qpp_random_irq`` (``random_irq`` with the same shares, seed 522),
 ``qpp_random_mpu`` (``random_mpu`` with the same shares, seed 523), and
-``vextr_v0`` (``random`` with ``vextr_v0_share`` 40, seed 525). Build N runs
-``qpp_random`` (621), ``qpp_random_irq`` (622) and ``vextr_v0`` (625). The
-plusargs ``+qpp_share=N`` and ``+vextr_share=N`` override the shares. Each
-compares the debug words of the engines after the state compare.
+``vextr_v0`` (``random`` with ``qpp_share`` 0 and ``vextr_v0_share`` 40,
+seed 525). Build N runs ``qpp_random`` (621), ``qpp_random_irq`` (622) and
+``vextr_v0`` (625). The plusargs ``+qpp_share=N`` and ``+vextr_share=N``
+override the shares of these tests. Each compares the debug words of the
+engines after the state compare, as do ``random``, ``random_long``,
+``random_mpu``, ``random_irq``, ``vvacs_random``, ``vvacs_random_irq``,
+``vfft4_random`` and ``vfft4_random_irq``.
 
 The covergroups below are sampled from the model's commit records like those
 of section 4. The step bin is sampled by ``qpp_step`` for each stepped bundle
@@ -1867,6 +1916,12 @@ qpp_flush_cg      A bundle holding a QPP syllable that flushes: mispredicted bra
                   TRAP_STATUS, TRAP_TVEC, TRAP_DOMAIN), single step, the first body
                   bundle after an element-mode LOOPR whose first trip is masked, an
                   interrupt entry in its place, and a fault
+qpp_skip_cg       A taken forward branch over a VLDQ or VSTQ, a setup or a readback,
+                  crossed with whether the branch was predicted (a hinted branch or J)
+                  or not
+qpp_loop_cg       For each committed VLDQ or VSTQ inside an active loop body: one loop
+                  or two nested loops, a masked tail or a full trip, the loop-back
+                  bundle or another
 vextr_v0_cg       A committed VEXTR in V0
 ================  ===================================================================
 
@@ -1893,6 +1948,22 @@ faulting access advancing its engine, all seven check tests failed, six on the
 readback after the first fault and ``qpp_check_range`` on a scatter that the
 design refused.
 
+Three deliberate test bugs were put into copies of the generator, one a copy,
+and ``model_selftest`` was run on each. The product generator is not changed.
+Each made some programs take other traps than those planned, as listed below.
+With programs of 80 steps the second bug passed the self-test, so the QPP
+programs of the self-test run for 200 steps.
+
+==============================================  =============================================
+Deliberate test bug in a copy of the generator  Self-test checks that failed
+==============================================  =============================================
+Engines not merged where a label is placed      2, QPP programs 6 and 20
+A lost engine taken as sure                     2, QPP program 8 (2,799 traps against 32
+                                                planned, and the end not reached)
+A fault in a branch shadow counted as planned   7, random program 18 and QPP programs 1, 3,
+                                                4, 8, 13 and 17 (fewer traps than planned)
+==============================================  =============================================
+
 All 32 tests of this section, ``model_selftest``, ``top_illegal`` and
 ``top_n_illegal`` pass against the QPP design of both builds
 (``dv/run_tests.py --only``). In the first run ``qpp_check_mpu_denied`` and
@@ -1903,6 +1974,25 @@ tests pass. The coverage files of the last run of the 32 tests hit all 20 bins o
 ``qpp_cg``, ``qpp_fault_cg``, ``qpp_flush_cg`` and ``vextr_v0_cg``, counted by
 a merge of those files, and ``make coverage`` of the last full run found all
 444 bins of the suite hit.
+
+With QPP work in the default mix, every random test of the generator in the
+list (43 tests of both builds, ``host_traffic`` and ``reset_block_traffic``
+among them), the directed tests of this section, ``qpp_scatter_traffic``,
+``smoke``, ``illegal`` and ``traps`` of both builds, ``scalar_branch``,
+``loops`` and ``model_selftest`` passed (78 tests, ``make test`` with
+``TESTS`` and ``JOBS=2``). Further seeds outside the list were run on both builds with the
+test runner on a list of their own (``dv/run_tests.py --list``): 12 seeds of
+``random``, 5 of ``random_irq``, 3 of ``random_mpu``, 2 of ``random_long`` and
+4 of ``qpp_random`` at the default shares of that test, then 8 seeds of
+``qpp_random_irq`` and 6 of ``qpp_random_mpu`` with ``qpp_share`` 25, and 6
+of ``qpp_random`` with ``qpp_share`` 40, 46 seeds a build in all. All of them
+passed, so no design fault was found. In a later run of the 43 random tests
+and ``model_selftest`` on the same generator, the 35 random tests other than
+``qpp_random*`` and ``vextr_v0`` committed 458 gathers and scatters (90 of
+them with no enabled lane), 284 VEXTR in V0 and took 93 QPP faults of all
+five checks. The coverage files of that run, merged, hit all 17 bins of
+``qpp_skip_cg`` and ``qpp_loop_cg``, and so do those of the 35 tests alone.
+``make coverage`` was not run.
 
 Eight rows of the mutant table were drawn with ``mutants/draw.py --since``
 from the lines that the QPP change added (seed 56): two from ``cas_qpp.sv``,
@@ -2219,7 +2309,9 @@ Review V2, VVACS banks not aligned to 4                 vvacs_steps, vvacs_rando
 Review V3, VVACS sources at distances 1 to 3            vvacs_hazards, vvacs_irq, vvacs_ls (M and N)
 Review Q1, QPP engine reloaded on a flush               qpp_flush_branch, qpp_flush_rett,
                                                         qpp_flush_trap, qpp_step, qpp_debug_write
-                                                        (M and N), qpp_random_irq
+                                                        (M and N), qpp_random_irq, and the QPP
+                                                        syllables in branch shadows of every
+                                                        random test (``qpp_skip_cg``)
 Review Q2, VEXTR in V0                                  vextr_v0, qpp_random (M and N)
 Review Q3, E not 0 and lane-varying H                   qpp_flush_branch (K = 1,008), qpp_random
                                                         (cover points of section 3.11)
@@ -2281,11 +2373,13 @@ goes to the specification's owner before it is called a design fault.
 7 Status
 ========
 
-The model self-test (``model_selftest``) passes with 166 checks, including 40
-generated programs of 7,405 bundles in which 166 planned traps and no others
-were taken, and 25 known-answer checks of the IRQ page, the priority stack,
-interrupt entry, NEST_FAULT, WFI and the core reset of the controller. Before the RTL top existed, the bench was run against a
-behavioural stand-in that executes the model behind the same ports. That run
+The model self-test (``model_selftest``) passes with 4,330 checks, including
+40 generated programs of the default mix (8,256 bundles) in which the 211
+planned traps and no others were taken, the one QPP fault placed in a branch
+shadow lying on a path that was not run, and 25 known-answer checks of the
+IRQ page, the priority stack, interrupt entry, NEST_FAULT, WFI and the core
+reset of the controller. Before the RTL top existed, the bench was run
+against a behavioural stand-in that executes the model behind the same ports. That run
 proves only the bench's own plumbing, and a fault planted in the stand-in's
 trace was caught by the scoreboard.
 
@@ -2474,10 +2568,17 @@ The following limits of the bench are known:
 * The vector testbench checks the scalar result of VEXTR in V0 but not the
   rule that it writes nothing when its lane is disabled, which is decided
   outside the vector ALU.
-* QPP work enters only the random tests of section 3.11, because the
-  generator leaves it out while ``qpp_share`` is 0. In those tests no branch
-  skips a QPP syllable and no access sits in a loop whose trips the generator
-  does not know, because the generator must know the state of each engine.
+* ``host_traffic`` and ``reset_block_traffic`` make no QPP accesses, because
+  they load no memory above the data area.
+* After a branch label or a loop body the generator may hold an engine only
+  as sure or lost (section 3.11). It then places no faulting access on that
+  engine until its next setup.
+* No loop body holds a QPP setup, a faulting QPP access or an illegal QPP
+  bundle. No branch shadow holds an illegal bundle, a hardware loop or a
+  planned fault other than a QPP fault or TRAP.
+* The bins of ``qpp_skip_cg`` are taken from the program words between a
+  taken branch and its target. Whether fetch had read the skipped bundles, or
+  how far they went down the pipeline, is not observed.
 * No QPP access runs in user mode or in a domain other than 0, and no random
   test halts the core through the debug port. Gathers and scatters meet DMA
   and host load only in ``dma_load``, ``arb_skewed`` and
