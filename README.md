@@ -369,10 +369,12 @@ The known issues are listed below, one line each with its reason.
   values. Its NumPy model, the QPP engines of the ISA model and the RTL are
   written from the same ISA sections, so a misreading shared by all is
   caught only by the clean blocks decoding to their sent bits.
-- QPP syllables enter only the QPP random tests, the directed QPP tests, the
-  full-load tests and the decode kernel. In the random tests no branch skips
-  a QPP syllable, accesses sit only in loops whose trip count the generator
-  knows, and no access runs in user mode or is halted by the debugger.
+- QPP work is in the default random mix of both builds, in branch shadows
+  and hardware loop bodies too, but after a branch label or a loop body the
+  generator places no faulting access on an engine until its next setup, and
+  no loop body holds a setup. `host_traffic` and `reset_block_traffic` make
+  no QPP access, and no QPP access runs in user mode or is halted by the
+  debugger in a random test.
 - The loop-counter proof (`loop/cas_loop:bmc`) took 284 s of its 300 s limit
   on a loaded machine, and once ran past it.
 - A clean-clone `.ci/run` takes 32 min 38 s on 8 cores, against the half hour
