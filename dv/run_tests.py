@@ -60,6 +60,7 @@ ERROR_LINES = [
     re.compile(r"^TEST FAILED"),
 ]
 TOP_LINE = re.compile(r"^\s*//\s*top:\s*(\w+)\s*$")
+RUN_START = time.monotonic()
 
 
 # -----------------------------------------------------------------------------
@@ -177,17 +178,39 @@ def compiler_cache(folder):
 
 
 def run_limited(command, cwd, log_path, timeout, env=None):
-    """Run a command in its own process group, killing the group on time-out."""
+    """Run a command in its own process group, killing the group on time-out.
+
+    Gives the exit code, whether it timed out, and the CPU seconds (user and
+    system) of the command and of every process below it that was waited for.
+    """
     with open(log_path, "w") as log:
         process = subprocess.Popen(
             command, cwd=cwd, stdout=log, stderr=subprocess.STDOUT,
             stdin=subprocess.DEVNULL, start_new_session=True, env=env)
-        try:
-            return process.wait(timeout=timeout), False
-        except subprocess.TimeoutExpired:
-            os.killpg(process.pid, signal.SIGKILL)
-            process.wait()
-            return None, True
+    expired = threading.Event()
+    lock = threading.Lock()
+    exited = False
+
+    # The group is killed only while the command is not yet reaped, so that a
+    # late timer never signals a process group that reused its number
+    def expire():
+        with lock:
+            if not exited:
+                expired.set()
+                os.killpg(process.pid, signal.SIGKILL)
+
+    timer = threading.Timer(timeout, expire)
+    timer.start()
+    os.waitid(os.P_PID, process.pid, os.WEXITED | os.WNOWAIT)
+    with lock:
+        exited = True
+    timer.cancel()
+    _, status, usage = os.wait4(process.pid, 0)
+    process.returncode = os.waitstatus_to_exitcode(status)
+    cpu = usage.ru_utime + usage.ru_stime
+    if expired.is_set():
+        return None, True, cpu
+    return process.returncode, False, cpu
 
 
 def build_bench(root, bench, out_dir, flags, timeout, makeflags, cache=None):
@@ -212,18 +235,43 @@ def build_bench(root, bench, out_dir, flags, timeout, makeflags, cache=None):
     if cache is not None:
         command += ["-MAKEFLAGS", "OBJCACHE=ccache"]
     (out_dir / "command.txt").write_text(" ".join(command) + "\n")
-    start = time.monotonic()
     env = dict(os.environ, MAKEFLAGS=makeflags, **(cache or {}))
-    code, timed_out = run_limited(command, root, log_path, timeout, env)
-    seconds = time.monotonic() - start
+    stats_path = out_dir / "ccache_stats.log"
+    stats_path.unlink(missing_ok=True)
+    if cache is not None:
+        env["CCACHE_STATSLOG"] = str(stats_path)
+    start = time.monotonic()
+    code, timed_out, cpu = run_limited(command, root, log_path, timeout, env)
+    timing = job_timing(start, cpu)
+    if cache is not None:
+        timing.update(compile_counts(stats_path))
     binary = out_dir / "obj" / "sim"
     if timed_out:
         return {"ok": False, "reason": f"build time-out after {timeout} s", "log": str(log_path),
-                "seconds": seconds}
+                **timing}
     if code != 0 or not binary.exists():
         return {"ok": False, "reason": f"build failed (exit {code})", "log": str(log_path),
-                "seconds": seconds}
-    return {"ok": True, "binary": str(binary), "log": str(log_path), "seconds": seconds}
+                **timing}
+    return {"ok": True, "binary": str(binary), "log": str(log_path), **timing}
+
+
+def job_timing(start, cpu):
+    """Wall and CPU seconds of a job, and its start and end within the run."""
+    end = time.monotonic()
+    return {"seconds": end - start, "cpu": cpu, "began": start - RUN_START,
+            "ended": end - RUN_START}
+
+
+def compile_counts(stats_path):
+    """Compiles of a build and how many of them the cache did not hold."""
+    compiles = misses = 0
+    text = stats_path.read_text(errors="replace") if stats_path.exists() else ""
+    for line in text.splitlines():
+        if line.startswith("# "):
+            compiles += 1
+        elif line.strip() == "cache_miss":
+            misses += 1
+    return {"compiles": compiles, "compiled": misses}
 
 
 def judge(log_text, code):
@@ -247,17 +295,17 @@ def run_test(root, test, binary, log_dir, timeout, coverage_dir):
         command.append(f"+verilator+coverage+file+{coverage_dir / (test['name'] + '.dat')}")
     start = time.monotonic()
     try:
-        code, timed_out = run_limited(command, root, log_path, timeout)
+        code, timed_out, cpu = run_limited(command, root, log_path, timeout)
     except OSError as error:
         return {"status": "failed", "reason": f"cannot start the simulator: {error}",
                 "seconds": 0.0, "log": str(log_path)}
-    seconds = time.monotonic() - start
+    timing = job_timing(start, cpu)
     if timed_out:
         return {"status": "timeout", "reason": f"wall-clock time-out after {timeout} s",
-                "seconds": seconds, "log": str(log_path)}
+                "log": str(log_path), **timing}
     passed, reason = judge(log_path.read_text(errors="replace"), code)
     return {"status": "passed" if passed else "failed", "reason": reason,
-            "seconds": seconds, "log": str(log_path)}
+            "log": str(log_path), **timing}
 
 
 # -----------------------------------------------------------------------------
@@ -346,17 +394,17 @@ def run_check(root, name, command, log_dir, timeout):
     log_path = log_dir / f"{name}.log"
     start = time.monotonic()
     try:
-        code, timed_out = run_limited(command, root, log_path, timeout)
+        code, timed_out, cpu = run_limited(command, root, log_path, timeout)
     except OSError as error:
         return {"status": "failed", "reason": f"cannot start: {error}", "seconds": 0.0,
                 "log": str(log_path)}
-    seconds = time.monotonic() - start
+    timing = job_timing(start, cpu)
     if timed_out:
         return {"status": "timeout", "reason": f"wall-clock time-out after {timeout} s",
-                "seconds": seconds, "log": str(log_path)}
+                "log": str(log_path), **timing}
     passed, reason = judge(log_path.read_text(errors="replace"), code)
     return {"status": "passed" if passed else "failed", "reason": reason,
-            "seconds": seconds, "log": str(log_path)}
+            "log": str(log_path), **timing}
 
 
 def run_suite(root, tests, checks, out_dir, flags, jobs, times, args, cache):
@@ -408,7 +456,8 @@ def run_suite(root, tests, checks, out_dir, flags, jobs, times, args, cache):
                                 flags, args.build_timeout, pool.makeflags, cache)
             builds[bench] = build
             state = "built" if build["ok"] else "BUILD FAILED"
-            print(f"  {state:12} {bench:16} {build.get('seconds', 0.0):7.1f} s", flush=True)
+            print(f"  {state:12} {bench:16} {build.get('seconds', 0.0):7.1f} s"
+                  f"{build_detail(build)}", flush=True)
             for test in by_bench[bench]:
                 if build["ok"]:
                     pool.add(test_seconds[test["name"]], test_job(test, build["binary"]))
@@ -426,9 +475,19 @@ def run_suite(root, tests, checks, out_dir, flags, jobs, times, args, cache):
     return builds, check_results, results
 
 
+def build_detail(build):
+    detail = f", {build['cpu']:7.1f} CPU s" if "cpu" in build else ""
+    if "compiles" in build:
+        detail += f", {build['compiled']} of {build['compiles']} units compiled"
+    return detail
+
+
+BUILD_KEYS = ("ok", "seconds", "cpu", "began", "ended", "compiles", "compiled")
+
+
 def save_run(out_dir, stamp, started, complete, flags, builds, checks, results):
     state = {"stamp": stamp, "started": started, "complete": complete, "flags": flags,
-             "builds": {bench: {"ok": b["ok"], "seconds": b.get("seconds", 0.0)}
+             "builds": {bench: {key: b[key] for key in BUILD_KEYS if key in b}
                         for bench, b in builds.items()},
              "checks": checks, "results": results}
     (out_dir / RUN_FILE).write_text(json.dumps(state, indent=2) + "\n")
@@ -461,12 +520,25 @@ def print_results(tests, known, results):
             label = "FAIL"
             failed += 1
         detail = f"  {result['reason']}" if result.get("reason") else ""
-        print(f"{label:6} {name:32} {result['seconds']:7.1f} s{detail}")
+        cpu = f" {result['cpu']:7.1f} CPU s" if "cpu" in result else ""
+        print(f"{label:6} {name:32} {result['seconds']:7.1f} s{cpu}{detail}")
         if label in ("FAIL", "KNOWN"):
             print(f"       log: {result['log']}")
         if label == "KNOWN":
             print(f"       known: {known[name]}")
     return passed, failed, known_failed
+
+
+def print_cpu(builds, checks, results):
+    """CPU seconds of each kind of job, and the end of the last job of each."""
+    for kind, jobs in (("builds", builds), ("checks", checks), ("tests", results)):
+        timed = {name: job for name, job in jobs.items() if "cpu" in job}
+        if not timed:
+            continue
+        last = max(timed, key=lambda name: timed[name]["ended"])
+        print(f"cpu {kind}: {sum(job['cpu'] for job in timed.values()):.1f} s in {len(timed)} "
+              f"job(s), {sum(job['seconds'] for job in timed.values()):.1f} wall s, the last "
+              f"({last}) ending at {timed[last]['ended']:.1f} s")
 
 
 # -----------------------------------------------------------------------------
@@ -605,6 +677,7 @@ def main():
                                                times, args, cache)
     save_run(out_dir, stamp, started, not args.only, flags, builds, check_results, results)
     passed, failed, known_failed = print_results(tests, known, results)
+    print_cpu(builds, check_results, results)
 
     if args.json:
         args.json.write_text(json.dumps(results, indent=2) + "\n")

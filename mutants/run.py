@@ -62,7 +62,21 @@ def run_test(tree, test, jobserver, timeout, cache):
     shutil.rmtree(tree / "build" / "test" / "bench", ignore_errors=True)
     if not result_file.exists():
         return {"status": "runner_error", "reason": f"runner exit {log.returncode}"}
-    return json.loads(result_file.read_text())[test]
+    result = json.loads(result_file.read_text())[test]
+    run = run_tests.load_run(tree / "build" / "test")
+    if run and len(run["builds"]) == 1:
+        result["build"] = next(iter(run["builds"].values()))
+    return result
+
+
+def cost(result):
+    """What a copy compiled, and the CPU seconds of its build and test."""
+    build = result.get("build")
+    if not build or "cpu" not in build or "cpu" not in result:
+        return ""
+    units = f", {build['compiled']}/{build['compiles']} units" if "compiles" in build else ""
+    return (f"  [build {build['seconds']:.0f} s {build['cpu']:.0f} CPU s{units}, "
+            f"test {result['seconds']:.0f} s {result['cpu']:.0f} CPU s]")
 
 
 def baseline(test, build, jobserver, timeout, cache):
@@ -206,7 +220,13 @@ def main():
         counts[verdict] = counts.get(verdict, 0) + 1
         detail = f"  {result.get('reason', '')}" if verdict != "SURVIVED" else ""
         print(f"{row['id']:6} {verdict:13} {row['unit']:8} {row['file']}:{row['line']}"
-              f"  {row['test']}{detail}")
+              f"  {row['test']}{detail}{cost(result)}")
+
+    jobs = [result for result in outcomes.values() if "cpu" in result.get("build", {})]
+    print(f"cpu: {sum(job['build']['cpu'] + job.get('cpu', 0.0) for job in jobs):.1f} s in "
+          f"the builds and tests of {len(jobs)} copies")
+    (build / "results.json").write_text(json.dumps(
+        {f"{kind} {name}": result for (kind, name), result in outcomes.items()}, indent=2) + "\n")
 
     killed = counts.get("killed", 0)
     print(f"{killed} killed, {len(rows) - killed} not killed "
