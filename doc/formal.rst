@@ -8,7 +8,8 @@ Cascais-DSP Formal Properties
 Each proof harness in ``formal/<unit>/`` instantiates one unit with every
 input free, computes the expected behavior from the Cascais-DSP Instruction
 Set and the Cascais-DSP Interface Specification, and asserts that the unit
-agrees. SymbiYosys runs the harnesses with the yices engine. Every property of
+agrees. SymbiYosys runs the harnesses with its SMT engine, on the solver that
+each ``.sby`` file names (section 4). Every property of
 a harness is a clocked ``assert property`` of one expression or an immediate
 assertion, and every property is written again as concurrent SVA in a bound
 checker that runs on a unit bench in the simulator (section 3).
@@ -209,35 +210,54 @@ The induction helpers ``a_passes_count`` and ``a_state_model`` have no copy.
 =========
 
 ``make formal`` runs every task of every ``formal/*/*.sby`` file and the
-simulation copies, two at a time. It prints one line for each, with its mode
-and depth, and a final count of passes and failures. A task fails on any
+simulation copies, ``JOBS`` at a time. It prints one line for each, with its
+mode and depth, and a final count of passes and failures. A task fails on any
 status other than a pass, including a timeout after 300 seconds. The command
-lines of the simulator are in ``tools/``.
+lines of the simulator are in ``tools/``. In CI the target runs beside
+``make test``.
+
+The loop and MPU register proofs use bitwuzla, and the arbiter and lookup
+proofs use yices. The solver changes the run time only, because each task
+keeps its mode, depth and properties. Each task below was run alone with both
+solvers, one after another on a machine shared with other work, and the CPU
+seconds (user and system) of each run are given. The two arbiter runs with
+bitwuzla were stopped after the wall times given. With bitwuzla the lookup
+proof reports the planted bugs below through other properties, so it stays on
+yices.
+
+====================================  ===========  ======================
+Task                                  yices (s)    bitwuzla (s)
+====================================  ===========  ======================
+``loop/cas_loop:bmc``                 193          29
+``loop/cas_loop:prove``               70           11
+``mpu/cas_mpu:bmc``                   57           7
+``mpu/cas_mpu:prove``                 10           4
+``mpu/cas_mpu_lookup:lookup``         39           9
+``dtcm/cas_dtcm_arb:bmc``             35           stopped after 208 wall
+``dtcm/cas_dtcm_arb:prove``           12           stopped after 486 wall
+====================================  ===========  ======================
 
 The results of one run of ``make formal`` with two jobs, on a machine shared
-with other work, are listed below. The whole run took 328 seconds.
+with other work at a load average of about 30, are listed below. The whole
+run took 259 seconds of wall time and 167 seconds of CPU time.
 
 ====================================  ======  ===========
 Check                                 Result  Time (s)
 ====================================  ======  ===========
-``dtcm/cas_dtcm_arb:bmc``             pass    45
-``dtcm/cas_dtcm_arb:prove``           pass    17
-``dtcm/cas_dtcm_arb:cover``           pass    4
-``loop/cas_loop:prove``               pass    128
-``loop/cas_loop:bmc``                 pass    284
-``mpu/cas_mpu:prove``                 pass    15
-``mpu/cas_mpu:bmc``                   pass    89
-``mpu/cas_mpu_lookup:granule``        pass    3
-``mpu/cas_mpu_lookup:lookup``         pass    25
-``sva/loop_loops``                    pass    7
-``sva/loop_random``                   pass    1
-``sva/mpu_random``                    pass    13
+``dtcm/cas_dtcm_arb:bmc``             pass    114
+``dtcm/cas_dtcm_arb:prove``           pass    41
+``dtcm/cas_dtcm_arb:cover``           pass    10
+``loop/cas_loop:prove``               pass    38
+``loop/cas_loop:bmc``                 pass    120
+``mpu/cas_mpu:prove``                 pass    16
+``mpu/cas_mpu:bmc``                   pass    28
+``mpu/cas_mpu_lookup:granule``        pass    4
+``mpu/cas_mpu_lookup:lookup``         pass    96
+``sva/loop_loops``                    pass    13
+``sva/loop_random``                   pass    2
+``sva/mpu_random``                    pass    27
 Exercise counts of the 7 checkers     pass    none
 ====================================  ======  ===========
-
-The bounded loop check is close to the limit of 300 seconds on a loaded
-machine. In an earlier run with two jobs it was stopped at the limit and
-failed, while every other task passed.
 
 The ``sva/loop_random`` run reaches no loop-back on a shared end, and the
 ``sva/loop_loops`` run reaches it many times.
@@ -266,6 +286,12 @@ Loop counters       Tail mask one lane too wide                  ``a_tail_mask``
 
 A tail mask one lane too wide in the loop checker was also reported by the
 simulator on the fetch bench.
+
+After the loop and MPU register proofs moved to bitwuzla, ``formal/planted.py``
+was run again. Each bug of those two proofs was reported by the property named
+above, except the lock bug, whose text is no longer in ``cas_mpu.sv``, so it
+could not be applied. The wrapping-range bug of the lookup now fails
+``a_window_exact`` first, with yices as with bitwuzla.
 
 5 Limits
 ========

@@ -12,7 +12,7 @@ bmc: mode bmc
 bmc: depth 9
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 read_slang -D FORMAL cas_pkg.sv cas_regbus_if.sv cas_fetch_pkg.sv cas_loop.sv cas_loop_prop.sv --top cas_loop_prop

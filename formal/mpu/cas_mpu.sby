@@ -12,7 +12,7 @@ bmc: mode bmc
 bmc: depth 8
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 read_slang -D FORMAL cas_pkg.sv cas_regbus_if.sv cas_mpu_if.sv cas_mpu_lookup.sv cas_irq.sv cas_mpu.sv cas_mpu_prop.sv --top cas_mpu_prop
