@@ -47,6 +47,14 @@ CACHE_SETTINGS = {
     "CCACHE_MAXSIZE": "20G",
 }
 
+# The fast path of a model is compiled at -O1 in place of Verilator's -Os,
+# which takes more than half of the compile time of the top-level models'
+# logic off for tests about a tenth slower. The DMA benches are not optimized
+# at all, because their testbench is one C++ function that GCC optimizes for
+# minutes, and their tests run for seconds either way.
+OPT_FAST = "-O1"
+OPT_FAST_BENCH = {"dma": "-O0", "dma/n": "-O0"}
+
 # Verilator groups its C++ files into as many units as there are build jobs
 # unless told otherwise. The count is fixed, so that every build of a bench,
 # a mutant copy's too, groups its files the same way and hits the cache.
@@ -232,6 +240,7 @@ def build_bench(root, bench, out_dir, flags, timeout, makeflags, cache=None):
     command = ["verilator", *flags, "--top-module", top, "-f", str(bench_file.relative_to(root)),
                "--prefix", "V" + bench.replace("/", "_"), "-Mdir", str(out_dir / "obj"),
                "-o", "sim", "--output-groups", str(OUTPUT_GROUPS)]
+    command += ["-MAKEFLAGS", f"OPT_FAST={OPT_FAST_BENCH.get(bench, OPT_FAST)}"]
     if cache is not None:
         command += ["-MAKEFLAGS", "OBJCACHE=ccache"]
     (out_dir / "command.txt").write_text(" ".join(command) + "\n")
