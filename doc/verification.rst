@@ -607,27 +607,38 @@ a slave that is always ready and checked to stay idle. The benches
 build N in the same way.
 
 ``make test`` builds each bench once, with line and user coverage, and runs
-the turbo model check and every test of the list on ``JOBS`` slots. The tests
-of a bench start as soon as it is built. The instrumentation leaves the
-assertions enabled, and an assertion made to fail in a copy of the DTCM
-checker fails ``dtcm_random`` at the same time in the instrumented build as in
-a plain one. Jobs start longest first by the times in
-``dv/test_times.tsv``: a build ranks by its own time plus that of its longest
-test, and may take up to half of the slots, because the top-level benches are
-the largest builds and lie on the critical path. A job that the file does not
-list ranks with the longest, and among builds of equal rank the bench with the
-most tests starts first. ``make test-times`` writes the times of the last run
-of ``make test`` into the file, keeps the entries of jobs that did not run, and
-should be run after tests are added or lengthened.
+the model checks and every test of the list on ``JOBS`` slots. The tests of a
+bench start as soon as it is built. The instrumentation leaves the assertions
+enabled, and an assertion made to fail in a copy of the DTCM checker fails
+``dtcm_random`` at the same time in the instrumented build as in a plain one.
+The fast path of every model is compiled at ``-O1``, and the DMA benches are
+compiled without optimization (Cascais-DSP test benches, section 9).
+
+Jobs start longest first by the CPU seconds in ``dv/test_times.tsv``. A build
+ranks by its own time plus that of its longest test, so the top-level benches
+start first, and the C++ units of a build are compiled on every slot that no
+other job holds. A job that the file does not list ranks with the longest, and
+among builds of equal rank the bench with the most tests starts first. ``make
+test-times`` writes the times of the last run of ``make test`` into the file,
+keeps the entries of jobs that did not run, and should be run after tests are
+added or lengthened.
 
 The run is recorded in ``test/run.json`` in the build folder, with a hash of
 ``rtl/``, ``dv/`` and ``include/`` (the times file excepted) and of the
-simulator options. ``make
+simulator options. The record gives the wall and CPU seconds of every build,
+test and check, its start and end within the run, and how many C++ units each
+build compiled and how many it took from the compiler cache. The runner prints
+the CPU seconds of each kind of job, and the job that ended last. ``make
 coverage`` reports on the coverage data of that run, and ``make mutants-ci``
 takes it as the run of each row's test on the unchanged design, as long as the
 hash still matches. Otherwise each runs the tests itself. ``make test`` fails
 on a failed test or model check, and ``make coverage`` on its pass rule
 (section 8.2) only.
+
+In CI, ``make lint``, ``make elab`` and ``make formal`` run one after another
+beside ``make test``, and ``make coverage`` runs beside ``make mutants-ci``,
+because neither of a pair takes anything from the other. Each target keeps its
+own log and verdict, and the summary gives the wall and CPU seconds of each.
 
 3 Tests
 =======
