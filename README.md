@@ -121,8 +121,12 @@ the proofs in `formal/`, and `make mutants-ci` runs the live rows of
 `make test`. `make coverage` reports the RTL's line and branch coverage and
 the cover bins of that run, and runs the tests itself only when the sources
 changed after it. `make test-times` records the run times of the last
-`make test`. `.ci/run` installs what is missing, runs these targets and prints
-each one's verdict and wall time. `make synth` and `make pnr` run outside CI.
+`make test`. The benches' models are compiled at `-O1`, and the two DMA
+benches, whose testbench is one large function, without optimization.
+`.ci/run` installs what is missing, runs `make lint`, `make elab` and `make
+formal` beside `make test`, and `make coverage` beside `make mutants-ci`, each
+into its own log, and prints each one's verdict, wall time and CPU seconds.
+`make synth` and `make pnr` run outside CI.
 The tools behind each target are listed in `tools/README.rst`.
 
 ## Measured results
@@ -160,34 +164,28 @@ one at FER 0.01.
 requests and read-modify-write holds among its assumptions), MPU containment,
 the window form of the MPU lookup, the MPU's registered answer to the DMA and
 the loop-counter sequencing, 19 of 19 checks. In the last full run of
-`.ci/run` (on a clean clone with an empty `HOME`), `make test` passed 356
+`.ci/run` (on a clean clone with an empty `HOME`), `make test` passed 366
 tests, with the 9 known failures listed in `dv/known_failures.txt`, and the
 turbo, turbo decode, Viterbi and FFT model checks. `make mutants-ci` killed
-all 57 of its live rows. `make coverage` failed in that run on a waiver whose
-line the QPP change had moved. With the line corrected, `make coverage` on the
-same clone ran the tests again and reported 99.3 percent of the RTL's lines
-and 98.3 percent of its branches against a 90 percent target, with all 444
-cover bins hit. The bound checkers of `rtl/chk` run in every top-level
-test.
+all 57 of its live rows, and `make coverage` reported 99.3 percent of the
+RTL's lines and 98.3 percent of its branches against a 90 percent target,
+with all 461 cover bins hit. The bound checkers of `rtl/chk` run in every
+top-level test.
 
-A clean clone with an empty `HOME` on 8 cores took 35 min 58 s with nothing
-else running before the change below (`make test` 1,005 s, `make mutants-ci`
-945 s, `make formal` 161 s), where an earlier run had taken 22 min 20 s. The
-larger part of the difference lay in the mutant builds. GCC compiles a
-precompiled header to different bytes each time, and ccache hashes those
-bytes into the key of every C++ unit that includes the header, so a mutant
-copy reuses the objects of `make test` only when its precompiled header came
-from the cache as well. `dv/tb` and `dv/tb/n` compiled the same header text
-at the same moment under one cache entry, of which ccache kept one, and every
-mutant row of the other bench then compiled most of its units again on one
-slot. Which of the two was kept depends on timing. Each bench now has its own
-Verilator prefix, and every build joins a make jobserver that holds the run's
-slots, so a bench or a mutant copy compiles its units on every slot that no
-other job holds. The last full run above, on a clean clone with an empty
-`HOME` and a nearly idle machine, took 32 min 38 s (`make lint` 22 s, `make
-test` 1,021 s, `make elab` 5 s, `make formal` 136 s, `make mutants-ci` 748 s,
-`make coverage` 25 s) with 45 more tests and 6 more live mutant rows than the
-run of 35 min 58 s. That is still above the half hour of the requirements.
+That run took 25 min 57 s on 8 cores, with a background load of about two
+cores beside it: `make test` 906 s (5,990 CPU seconds), with `make lint`
+(17 s), `make elab` (4 s) and `make formal` (62 s) beside it, and `make
+mutants-ci` 650 s (4,389 CPU seconds), with `make coverage` (26 s) beside it.
+An earlier clean-clone run, with the targets one after another, the models
+compiled at `-Os` and 10 fewer tests, had taken 32 min 38 s. Compiling the
+models at `-O1` cut the build of a top-level bench from about 790 to 470 CPU
+seconds and made its tests 7 to 17 percent slower, and the DMA benches build
+in about 100 CPU seconds unoptimized against 300 before. The loop-counter and
+MPU register proofs run on bitwuzla, which took a sixth of the CPU time of
+yices at the same depths. Each bench has its own Verilator prefix, because
+ccache keeps one of two precompiled headers written at once under one key, and
+every build joins one make jobserver, so a mutant copy reuses the objects of
+`make test` and compiles its own units on every free slot.
 
 `make synth` maps build M to 255,034 cells (111,831 um2 with the SRAM macros)
 and build N to 252,414 cells (111,379 um2) at the slow corner. Timed with
@@ -340,8 +338,8 @@ The known issues are listed below, one line each with its reason.
 - The Viterbi and FFT kernel tests run without the turbo kernel's check that
   the host port refuses transfers during reset.
 - The DMA testbench compiles into one C++ function of about 78,000 lines, so
-  the two DMA benches take about 160 s each to build and the compiler cache
-  does not shorten that on a clean clone.
+  the two DMA benches are built without optimization, and their tests take
+  about 4.6 times the CPU time they took at `-Os`.
 - The mutant rows M049 (VMUL marked as a sticky writer) and M058 (every bank
   read enable set for a gather or scatter) survive and are waived with their
   reasons in `mutants/README.rst`, which uses both waivers. Neither was
@@ -375,9 +373,3 @@ The known issues are listed below, one line each with its reason.
   no loop body holds a setup. `host_traffic` and `reset_block_traffic` make
   no QPP access, and no QPP access runs in user mode or is halted by the
   debugger in a random test.
-- The loop-counter proof (`loop/cas_loop:bmc`) took 284 s of its 300 s limit
-  on a loaded machine, and once ran past it.
-- A clean-clone `.ci/run` takes 32 min 38 s on 8 cores, against the half hour
-  of the requirements. The four top-level benches take about 10 minutes each
-  to build on the shared slots, and the mutant rows that change a model
-  header compile their bench again.
