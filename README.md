@@ -344,6 +344,9 @@ The known issues are listed below, one line each with its reason.
   read enable set for a gather or scatter) survive and are waived with their
   reasons in `mutants/README.rst`, which uses both waivers. Neither was
   proved equivalent by a formal tool.
+- The planted lock bug of the MPU register proof (`formal/planted.py`) can
+  no longer be applied, because its line is gone from `cas_mpu.sv`, so no
+  planted bug shows that the lock property can fail.
 - The mutant row M061 (the predicate of every QPP syllable read) survives and
   is neither killed nor waived, so it stays out of `make mutants-ci`. It can
   change only the issue cycle of a QPP syllable whose `pred` field names a
