@@ -1922,8 +1922,9 @@ M058   Read enable of every bank set   lsu_random_m_s2  SURVIVED  Waived (``muta
 M059   Halfword of each bank for the   lsu_random_m_s2  killed    Wrong gathered lanes
        gather stuck at all ones
 M060   MPU allow stuck at 1            lsu_random_m     killed    A refused range allowed
-M061   Predicate read of every QPP     decode_qpp       SURVIVED  No test kills it
-       syllable
+M061   Predicate read of every QPP     decode_qpp       SURVIVED  Proved equivalent
+       syllable                                                   (``mutants/README.rst``,
+                                                                  section 5)
 M062   Must-be-zero fields of setups   decode_qpp_mbz   killed    ILLEGAL not raised
        and readbacks not checked
 M063   VEXTR result in V0 stuck at 0   vector_random    killed    Wrong scalar result
@@ -1934,11 +1935,32 @@ neither test issued a QPP syllable with a must-be-zero field set or a VEXTR in
 V0. ``decode_qpp_mbz`` (fault kind 22 of the decode generator) was added for
 M062, and VEXTR in V0 joined the random and directed stimulus of the vector
 testbench for M063, checked against the decode model and the vector reference
-model. Every legal setup and readback names ``p0``, which reads as 0xFF, so
-M061 can change no more than an issue cycle. Two pair cases of ``decode_qpp``
-issue a QSETB and a QGETP one cycle after a compare into ``p0`` and did not
-kill it. M061 stays out of ``make mutants-ci`` with neither a killing test nor
-a proof. The six killed rows are live.
+model. The six killed rows are live.
+
+Every legal setup and readback names ``p0``, which reads as 0xFF, so M061 could
+at most change the cycle in which an illegal setup or readback issues when its
+``pred`` field names a predicate with a pending write. The Instruction Set
+gives no issue cycle for an illegal bundle, because its latencies (section
+10.1) count only to a dependent bundle, and the reference model of the decode
+bench is untimed. Cases for it were therefore run but not kept. They were added
+to ``decode_qpp`` and ``decode_n_qpp`` and run with ``make test``, and
+``decode_qpp`` also with ``make mutants MUTANTS="M061"``. In every run an
+illegal QSETB, QSETP, QSETH, QGETB, QGETP or QGETH whose ``pred`` field names
+``p1`` to ``p4`` issued one cycle after a compare into that predicate. A VLDQ
+and a VLD on ``p1`` made illegal by a must-be-zero bit also issued one cycle
+after such a compare, and an illegal QSETB one cycle after a MUL into its
+``rs2``, while a legal VLDQ on ``p1`` waited two cycles. An illegal bundle thus
+waits for no operand, and no issue cycle can show M061.
+
+M061 was proved equivalent instead, for the decode unit of both builds, with
+``mutants/prove.py M061`` (``mutants/README.rst``, section 5). In build N eqy
+proved all 60 partitions in 52 minutes. The first run of build M, with a limit
+of 1,800 s for each partition, proved 59 partitions and timed out on the
+vector register file (``u_operands.u_vrf.regs``). The sby task of that
+partition then passed alone in 44 minutes under the present limit of 6,000 s.
+With the fault of M048 (a ``vb`` read for every vector syllable) in place of
+M061, the build M configuration failed on the partition of ``fb_ready``, so
+the proof does see a change of the interlock.
 
 3.12 Turbo decode kernel bench
 ------------------------------
@@ -2469,8 +2491,16 @@ so only ``arb_skewed`` exercises the urgency path.
 
 The following limits of the bench are known:
 
-* No test checks the issue cycle of an illegal QPP syllable whose ``pred``
-  field names a predicate with a pending write, so mutant row M061 survives.
+* The Instruction Set gives no issue cycle for an illegal bundle, and no
+  test checks it. The design issues an illegal bundle without waiting for any
+  operand (section 3.11).
+* The proof of mutant row M061 reads the RTL through the SystemVerilog front
+  end of the formal tools, not through the simulator, so it rests on that
+  reading of the source.
+* The load-store stand-in of the decode bench ignores the lane mask of QPP
+  setups and readbacks, so the all-ones mask that decode must send for them
+  (Microarchitecture, section QPP syllables and VEXTR in V0) is not checked
+  there.
 * The vector testbench checks the scalar result of VEXTR in V0 but not the
   rule that it writes nothing when its lane is disabled, which is decided
   outside the vector ALU.
