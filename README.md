@@ -347,10 +347,12 @@ The known issues are listed below, one line each with its reason.
 - The planted lock bug of the MPU register proof (`formal/planted.py`) can
   no longer be applied, because its line is gone from `cas_mpu.sv`, so no
   planted bug shows that the lock property can fail.
-- The mutant row M061 (the predicate of every QPP syllable read) survives and
-  is neither killed nor waived, so it stays out of `make mutants-ci`. It can
-  change only the issue cycle of a QPP syllable whose `pred` field names a
-  predicate with a write pending, and no test checks that cycle.
+- The mutant row M061 (the predicate of every QPP syllable read) survives
+  every test, so it stays out of `make mutants-ci`. `mutants/prove.py M061`
+  proves it equivalent to the design with eqy, for `cas_decode` of both
+  builds (32 min for build M and 52 min for build N), and no make target or
+  CI step runs that proof. The Instruction Set gives no issue cycle for an
+  illegal bundle, and the design issues one without waiting for any operand.
 - The whole turbo decode misses the 2.5 cycles a bit at K = 40 (3.075 in the
   first half-iteration, which waits for its own setup, and up to 2.600 in the
   others, because five windows of eight steps run in six phases of a 17-bundle
