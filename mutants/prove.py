@@ -18,23 +18,6 @@ sys.path.insert(0, str(Path(__file__).resolve().parent))
 import run  # noqa: E402
 
 
-def apply_row(row, tree):
-    run.make_tree(tree)
-    target = tree / row["file"]
-    if not target.exists():
-        return f"{row['file']} is gone"
-    lines = target.read_text().split("\n")
-    places = [number for number, text in enumerate(lines) if text == row["old"]]
-    index = int(row["line"]) - 1
-    if not (index < len(lines) and lines[index] == row["old"]):
-        if len(places) != 1:
-            return f"line {row['line']} no longer holds the old text"
-        index = places[0]
-    lines[index] = row["new"]
-    target.write_text("\n".join(lines))
-    return ""
-
-
 def prove(config, tree, folder, jobs):
     text = config.read_text().replace("{gold}", str(REPO)).replace("{gate}", str(tree))
     script = folder / config.name
@@ -81,7 +64,7 @@ def main():
         return 1
 
     folder = args.build.resolve() / args.row
-    stale = apply_row(rows[0], folder / "tree")
+    stale = run.apply_row(rows[0], folder / "tree")
     if stale:
         print(f"{args.row} STALE  {stale}")
         return 1

@@ -108,22 +108,31 @@ def expected_seconds(tests, times):
                    sizes.get(benches.get(test), 0)) for test in tests}
 
 
-def mutate(row, build, jobserver, timeout, cache):
-    tree = build / row["id"]
+def apply_row(row, tree):
+    """Writes a copy of the design to tree with the row's new text in place of
+    its old text, and returns why the row no longer applies, or ""."""
     make_tree(tree)
     target = tree / row["file"]
     if not target.exists():
-        return {"status": "stale", "reason": f"{row['file']} is gone"}
+        return f"{row['file']} is gone"
     lines = target.read_text().split("\n")
     index = int(row["line"]) - 1
     if index >= len(lines) or lines[index] != row["old"]:
         # Edits above the line move it: accept the old text once elsewhere in the file
         places = [number for number, text in enumerate(lines) if text == row["old"]]
         if len(places) != 1:
-            return {"status": "stale", "reason": f"line {row['line']} no longer holds the old text"}
+            return f"line {row['line']} no longer holds the old text"
         index = places[0]
     lines[index] = row["new"]
     target.write_text("\n".join(lines))
+    return ""
+
+
+def mutate(row, build, jobserver, timeout, cache):
+    tree = build / row["id"]
+    stale = apply_row(row, tree)
+    if stale:
+        return {"status": "stale", "reason": stale}
     return run_test(tree, row["test"], jobserver, timeout, cache)
 
 
