@@ -302,19 +302,7 @@ def run_test(root, test, binary, log_dir, timeout, coverage_dir):
                *test["plusargs"]]
     if coverage_dir is not None:
         command.append(f"+verilator+coverage+file+{coverage_dir / (test['name'] + '.dat')}")
-    start = time.monotonic()
-    try:
-        code, timed_out, cpu = run_limited(command, root, log_path, timeout)
-    except OSError as error:
-        return {"status": "failed", "reason": f"cannot start the simulator: {error}",
-                "seconds": 0.0, "log": str(log_path)}
-    timing = job_timing(start, cpu)
-    if timed_out:
-        return {"status": "timeout", "reason": f"wall-clock time-out after {timeout} s",
-                "log": str(log_path), **timing}
-    passed, reason = judge(log_path.read_text(errors="replace"), code)
-    return {"status": "passed" if passed else "failed", "reason": reason,
-            "log": str(log_path), **timing}
+    return run_judged(command, root, log_path, timeout, "the simulator")
 
 
 # -----------------------------------------------------------------------------
@@ -400,12 +388,17 @@ class Pool:
 
 def run_check(root, name, command, log_dir, timeout):
     """A check outside the test list, judged like a test."""
-    log_path = log_dir / f"{name}.log"
+    return run_judged(command, root, log_dir / f"{name}.log", timeout)
+
+
+def run_judged(command, root, log_path, timeout, program=""):
+    """Runs a test or check within its time limit and judges its log."""
     start = time.monotonic()
     try:
         code, timed_out, cpu = run_limited(command, root, log_path, timeout)
     except OSError as error:
-        return {"status": "failed", "reason": f"cannot start: {error}", "seconds": 0.0,
+        what = f"cannot start {program}" if program else "cannot start"
+        return {"status": "failed", "reason": f"{what}: {error}", "seconds": 0.0,
                 "log": str(log_path)}
     timing = job_timing(start, cpu)
     if timed_out:
