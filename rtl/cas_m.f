@@ -49,7 +49,10 @@ rtl/mpu/cas_mpu_lookup.sv
 rtl/mpu/cas_irq.sv
 rtl/mpu/cas_mpu.sv
 rtl/dtcm/cas_dtcm_arb.sv
+rtl/dtcm/cas_ecc_enc.sv
+rtl/dtcm/cas_ecc_dec.sv
 rtl/dtcm/cas_dtcm_bank.sv
+rtl/dtcm/cas_dtcm_ecc.sv
 rtl/dtcm/cas_dtcm.sv
 rtl/dma/cas_dma_pkg.sv
 rtl/dma/cas_dma_wrr.sv

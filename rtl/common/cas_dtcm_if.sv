@@ -10,14 +10,15 @@ interface cas_dtcm_if #(
   logic                              req;
   logic [DTCM_BANKS-1:0]             bank_sel;
   logic [DTCM_BANKS-1:0][ROW_W-1:0]  row;
-  logic [DTCM_BANKS-1:0]             rd;
+  logic [DTCM_BANKS-1:0][DTCM_HALVES-1:0] rd;
   logic [DTCM_BANKS-1:0][7:0]        be;
   logic [DTCM_BANKS-1:0][63:0]       wdata;
 
-  // Grant in the request cycle, read data one cycle after the grant
+  // Grant in the request cycle, read data and error one cycle after the grant
   logic                              gnt;
   logic                              rvalid;
   logic [DTCM_BANKS-1:0][63:0]       rdata;
+  logic [DTCM_BANKS-1:0][DTCM_HALVES-1:0] rerr;
 
   modport requester(
       output req,
@@ -28,7 +29,8 @@ interface cas_dtcm_if #(
       output wdata,
       input  gnt,
       input  rvalid,
-      input  rdata
+      input  rdata,
+      input  rerr
   );
 
   modport arbiter(
@@ -40,7 +42,8 @@ interface cas_dtcm_if #(
       input  wdata,
       output gnt,
       output rvalid,
-      output rdata
+      output rdata,
+      output rerr
   );
 
   modport monitor(
@@ -52,6 +55,7 @@ interface cas_dtcm_if #(
       input wdata,
       input gnt,
       input rvalid,
-      input rdata
+      input rdata,
+      input rerr
   );
 endinterface

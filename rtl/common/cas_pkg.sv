@@ -39,6 +39,40 @@ package cas_pkg;
   localparam int ITCM_LINE_W    = 256;
   localparam int ITCM_LINES     = 2048;
   localparam int LBUF_ENTRIES   = 64;
+  localparam int DTCM_HALVES    = 2;
+
+  // --------------------------------------------------------------------------
+  // DTCM error correction, (39,32) Hsiao code on each bank half
+  // --------------------------------------------------------------------------
+  localparam int ECC_DATA_W     = 32;
+  localparam int ECC_CHECK_W    = 7;
+  localparam int ECC_CODE_W     = ECC_DATA_W + ECC_CHECK_W;
+  localparam int ECC_COUNT_W    = 16;
+
+  // Data bits of each check bit, rows of the check matrix
+  localparam logic [ECC_CHECK_W-1:0][ECC_DATA_W-1:0] ECC_ROWS = {
+    32'hFA69_1888,
+    32'hD554_9644,
+    32'hACB2_4D22,
+    32'h638E_2311,
+    32'h1F81_E0F0,
+    32'h007F_E00F,
+    32'h0000_1FFF
+  };
+
+  // Outcome of one half read, in the read-data cycle
+  typedef struct packed {
+    logic                   corrected;
+    logic                   uncorrectable;
+    logic [ECC_CHECK_W-1:0] syndrome;
+  } ecc_half_t;
+
+  typedef struct packed {
+    logic                   check;
+    logic                   inject;
+    logic [1:0]             inject_req;
+    logic [ECC_CODE_W-1:0]  inject_mask;
+  } ecc_cfg_t;
 
   // --------------------------------------------------------------------------
   // DTCM requesters
@@ -94,6 +128,13 @@ package cas_pkg;
   localparam logic [11:0] SYS_HOST_DOMAIN = 12'h028;
   localparam logic [11:0] SYS_ARB_WEIGHT  = 12'h040;
   localparam logic [11:0] SYS_ARB_BOUND   = 12'h050;
+  localparam logic [11:0] SYS_ECC_CTRL    = 12'h080;
+  localparam logic [11:0] SYS_ECC_STATUS  = 12'h084;
+  localparam logic [11:0] SYS_ECC_COUNT   = 12'h088;
+  localparam logic [11:0] SYS_ECC_ADDR    = 12'h08C;
+  localparam logic [11:0] SYS_ECC_INFO    = 12'h090;
+  localparam logic [11:0] SYS_ECC_INJ_DATA = 12'h094;
+  localparam logic [11:0] SYS_ECC_INJ_CTRL = 12'h098;
 
   localparam logic [31:0] SYS_ID_VALUE    = 32'hCA5D_0100;
 
@@ -138,13 +179,14 @@ package cas_pkg;
   localparam logic [11:0] IRQ_LEVEL       = 12'h008;
   localparam logic [11:0] IRQ_ACTIVE      = 12'h00C;
   localparam logic [11:0] IRQ_PRIO        = 12'h010;
-  localparam int          IRQ_SOURCES     = 25;
+  localparam int          IRQ_SOURCES     = 26;
   localparam int          IRQ_SRC_W       = 5;
   localparam int          IRQ_PRIO_W      = 4;
   localparam int          IRQ_EXT         = 16;
   localparam int          IRQ_DMA_DONE    = 16;
   localparam int          IRQ_DMA_ERR     = 20;
   localparam int          IRQ_DOORBELL    = 24;
+  localparam int          IRQ_ECC         = 25;
   localparam int          IRQ_CHANNELS    = 4;
 
   // --------------------------------------------------------------------------
@@ -387,7 +429,8 @@ package cas_pkg;
     CAUSE_TRAP         = 5'd8,
     CAUSE_MPU_CONFLICT = 5'd9,
     CAUSE_NEST_FAULT   = 5'd10,
-    CAUSE_QPP_FAULT    = 5'd11
+    CAUSE_QPP_FAULT    = 5'd11,
+    CAUSE_DATA_ERROR   = 5'd12
   } cause_e;
 
   // --------------------------------------------------------------------------
@@ -429,9 +472,18 @@ package cas_pkg;
     logic [31:0]                   count;
   } loop_count_t;
 
+  // Uncorrectable DTCM half of a core access, with the STATUS.IE under which
+  // its bundle committed
+  typedef struct packed {
+    logic                          valid;
+    logic                          ie;
+    logic [ADDR_W-1:0]             tval;
+  } data_error_t;
+
   typedef struct packed {
     logic                          trap;
     logic                          fault;
+    logic                          stop;
     logic                          intr;
     cause_e                        cause;
     logic [IRQ_SRC_W-1:0]          irq_source;

@@ -1,5 +1,5 @@
 // ============================================================================
-// cas_dtcm.sv : data TCM banks, crossbar and arbiter
+// cas_dtcm.sv : data TCM banks, crossbar, arbiter and error log
 // ============================================================================
 module cas_dtcm
   import cas_pkg::*;
@@ -14,7 +14,12 @@ module cas_dtcm
            cas_dtcm_if.arbiter                    host,
     input  arb_cfg_t                              cfg,
     output logic               [NUM_REQ-1:0]      urgent,
-    output logic               [NUM_REQ-1:0][7:0] wait_cycles
+    output logic               [NUM_REQ-1:0][7:0] wait_cycles,
+           cas_regbus_if.slave                    ecc_rb,
+    input  logic                                  mpu_lock,
+    output logic                                  ecc_corrected,
+    output logic                                  ecc_uncorrectable,
+    output logic                                  ecc_pending
 );
 
   localparam int DATA_W = 64;
@@ -27,12 +32,13 @@ module cas_dtcm
   logic [   NUM_REQ-1:0]                             req;
   logic [   NUM_REQ-1:0][DTCM_BANKS-1:0]             bank_sel;
   logic [   NUM_REQ-1:0][DTCM_BANKS-1:0][ ROW_W-1:0] row;
-  logic [   NUM_REQ-1:0][DTCM_BANKS-1:0]             rd;
+  logic [   NUM_REQ-1:0][DTCM_BANKS-1:0][DTCM_HALVES-1:0] rd;
   logic [   NUM_REQ-1:0][DTCM_BANKS-1:0][  BE_W-1:0] be;
   logic [   NUM_REQ-1:0][DTCM_BANKS-1:0][DATA_W-1:0] wdata;
   logic [   NUM_REQ-1:0]                             gnt;
   logic [   NUM_REQ-1:0]                             rvalid_q;
   logic [DTCM_BANKS-1:0][    DATA_W-1:0]             bank_rdata;
+  logic [   NUM_REQ-1:0][DTCM_BANKS-1:0][DTCM_HALVES-1:0] rerr;
 
   assign req[REQ_LS0]       = ls0.req;
   assign bank_sel[REQ_LS0]  = ls0.bank_sel;
@@ -43,6 +49,7 @@ module cas_dtcm
   assign ls0.gnt            = gnt[REQ_LS0];
   assign ls0.rvalid         = rvalid_q[REQ_LS0];
   assign ls0.rdata          = bank_rdata;
+  assign ls0.rerr = rerr[REQ_LS0];
 
   assign req[REQ_LS1]       = ls1.req;
   assign bank_sel[REQ_LS1]  = ls1.bank_sel;
@@ -53,6 +60,7 @@ module cas_dtcm
   assign ls1.gnt            = gnt[REQ_LS1];
   assign ls1.rvalid         = rvalid_q[REQ_LS1];
   assign ls1.rdata          = bank_rdata;
+  assign ls1.rerr = rerr[REQ_LS1];
 
   assign req[REQ_DMA]       = dma.req;
   assign bank_sel[REQ_DMA]  = dma.bank_sel;
@@ -63,6 +71,7 @@ module cas_dtcm
   assign dma.gnt            = gnt[REQ_DMA];
   assign dma.rvalid         = rvalid_q[REQ_DMA];
   assign dma.rdata          = bank_rdata;
+  assign dma.rerr = rerr[REQ_DMA];
 
   assign req[REQ_HOST]      = host.req;
   assign bank_sel[REQ_HOST] = host.bank_sel;
@@ -73,6 +82,7 @@ module cas_dtcm
   assign host.gnt           = gnt[REQ_HOST];
   assign host.rvalid        = rvalid_q[REQ_HOST];
   assign host.rdata         = bank_rdata;
+  assign host.rerr = rerr[REQ_HOST];
 
   // --------------------------------------------------------------------------
   // Arbiter
@@ -96,12 +106,26 @@ module cas_dtcm
   // --------------------------------------------------------------------------
   // Read valid
   // --------------------------------------------------------------------------
+  logic [NUM_REQ-1:0][DTCM_BANKS-1:0] read_bank;
+  logic [NUM_REQ-1:0][DTCM_BANKS-1:0] write_bank;
+  logic [NUM_REQ-1:0]                 write_gnt;
+
+  always_comb begin
+    for (int r = 0; r < NUM_REQ; r++) begin
+      for (int b = 0; b < DTCM_BANKS; b++) begin
+        read_bank[r][b]  = |rd[r][b];
+        write_bank[r][b] = |be[r][b];
+      end
+      write_gnt[r] = gnt[r] && |(bank_sel[r] & write_bank[r]);
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (rst) begin
       rvalid_q <= '0;
     end else begin
       for (int r = 0; r < NUM_REQ; r++) begin
-        rvalid_q[r] <= gnt[r] && |(bank_sel[r] & rd[r]);
+        rvalid_q[r] <= gnt[r] && |(bank_sel[r] & read_bank[r]);
       end
     end
   end
@@ -112,20 +136,20 @@ module cas_dtcm
   logic [DTCM_BANKS-1:0][NUM_REQ-1:0] owner;
   logic [DTCM_BANKS-1:0]              bank_access;
   logic [DTCM_BANKS-1:0][  ROW_W-1:0] bank_row;
-  logic [DTCM_BANKS-1:0]              bank_rd;
+  logic [DTCM_BANKS-1:0][DTCM_HALVES-1:0] bank_rd;
   logic [DTCM_BANKS-1:0][   BE_W-1:0] bank_be;
   logic [DTCM_BANKS-1:0][ DATA_W-1:0] bank_wdata;
 
   always_comb begin
     for (int b = 0; b < DTCM_BANKS; b++) begin
       bank_row[b]   = '0;
-      bank_rd[b]    = 1'b0;
+      bank_rd[b]    = '0;
       bank_be[b]    = '0;
       bank_wdata[b] = '0;
       for (int r = 0; r < NUM_REQ; r++) begin
         owner[b][r] = gnt[r] && bank_sel[r][b];
         bank_row[b] |= owner[b][r] ? row[r][b] : '0;
-        bank_rd[b] |= owner[b][r] && rd[r][b];
+        bank_rd[b] |= owner[b][r] ? rd[r][b] : '0;
         bank_be[b] |= owner[b][r] ? be[r][b] : '0;
         bank_wdata[b] |= owner[b][r] ? wdata[r][b] : '0;
       end
@@ -136,20 +160,86 @@ module cas_dtcm
   // --------------------------------------------------------------------------
   // Banks
   // --------------------------------------------------------------------------
+  // A write-back goes only into a bank that no requester presents, which
+  // follows from the requesters' registered requests and not from the grant.
+  ecc_cfg_t                                          ecc_cfg;
+  logic      [DTCM_BANKS-1:0]                        bank_idle;
+  logic      [DTCM_BANKS-1:0]                        bank_inject;
+  ecc_half_t [DTCM_BANKS-1:0][DTCM_HALVES-1:0]       bank_status;
+  logic      [DTCM_BANKS-1:0][      ROW_W-1:0]       bank_status_row;
+  logic      [DTCM_BANKS-1:0][    NUM_REQ-1:0]       owner_q;
+
+  always_comb begin
+    for (int b = 0; b < DTCM_BANKS; b++) begin
+      bank_idle[b] = 1'b1;
+      for (int r = 0; r < NUM_REQ; r++) begin
+        bank_idle[b] &= !(req[r] && bank_sel[r][b]);
+      end
+      bank_inject[b] = ecc_cfg.inject && owner[b][ecc_cfg.inject_req];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      owner_q <= '0;
+    end else begin
+      owner_q <= owner;
+    end
+  end
+
   for (genvar b = 0; b < DTCM_BANKS; b++) begin : g_bank
     cas_dtcm_bank #(
         .ROW_W(ROW_W)
     ) u_bank (
-        .clk   (clk),
-        .rst   (rst),
-        .access(bank_access[b]),
-        .row   (bank_row[b]),
-        .rd    (bank_rd[b]),
-        .be    (bank_be[b]),
-        .wdata (bank_wdata[b]),
-        .busy  (bank_busy[b]),
-        .rdata (bank_rdata[b])
+        .clk        (clk),
+        .rst        (rst),
+        .access     (bank_access[b]),
+        .row        (bank_row[b]),
+        .rd         (bank_rd[b]),
+        .be         (bank_be[b]),
+        .wdata      (bank_wdata[b]),
+        .check      (ecc_cfg.check),
+        .inject     (bank_inject[b]),
+        .inject_mask(ecc_cfg.inject_mask),
+        .idle       (bank_idle[b]),
+        .busy       (bank_busy[b]),
+        .rdata      (bank_rdata[b]),
+        .status     (bank_status[b]),
+        .status_row (bank_status_row[b])
     );
   end
+
+  // --------------------------------------------------------------------------
+  // Uncorrectable halves of each requester
+  // --------------------------------------------------------------------------
+  always_comb begin
+    for (int r = 0; r < NUM_REQ; r++) begin
+      for (int b = 0; b < DTCM_BANKS; b++) begin
+        for (int h = 0; h < DTCM_HALVES; h++) begin
+          rerr[r][b][h] = owner_q[b][r] && bank_status[b][h].uncorrectable;
+        end
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Error registers and log
+  // --------------------------------------------------------------------------
+  cas_dtcm_ecc #(
+      .ROW_W(ROW_W)
+  ) u_ecc (
+      .clk          (clk),
+      .rst          (rst),
+      .ecc_rb       (ecc_rb),
+      .lock         (mpu_lock),
+      .status       (bank_status),
+      .status_row   (bank_status_row),
+      .status_owner (owner_q),
+      .write_gnt    (write_gnt),
+      .cfg          (ecc_cfg),
+      .corrected    (ecc_corrected),
+      .uncorrectable(ecc_uncorrectable),
+      .pending      (ecc_pending)
+  );
 
 endmodule

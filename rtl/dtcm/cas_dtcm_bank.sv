@@ -1,38 +1,47 @@
 // ============================================================================
-// cas_dtcm_bank.sv : one DTCM bank with read-modify-write
+// cas_dtcm_bank.sv : one DTCM bank with SECDED and read-modify-write
 // ============================================================================
 module cas_dtcm_bank
   import cas_pkg::*;
 #(
     parameter int ROW_W = DTCM_ROW_W_M
 ) (
-    input  logic             clk,
-    input  logic             rst,
-    input  logic             access,
-    input  logic [ROW_W-1:0] row,
-    input  logic             rd,
-    input  logic [      7:0] be,
-    input  logic [     63:0] wdata,
-    output logic             busy,
-    output logic [     63:0] rdata
+    input  logic                                   clk,
+    input  logic                                   rst,
+    input  logic                                   access,
+    input  logic      [      ROW_W-1:0]            row,
+    input  logic      [DTCM_HALVES-1:0]            rd,
+    input  logic      [            7:0]            be,
+    input  logic      [           63:0]            wdata,
+    input  logic                                   check,
+    input  logic                                   inject,
+    input  logic      [ ECC_CODE_W-1:0]            inject_mask,
+    input  logic                                   idle,
+    output logic                                   busy,
+    output logic      [           63:0]            rdata,
+    output ecc_half_t [DTCM_HALVES-1:0]            status,
+    output logic      [      ROW_W-1:0]            status_row
 );
 
   // --------------------------------------------------------------------------
   // Macro geometry
   // --------------------------------------------------------------------------
-  localparam int HALVES = 2;
-  localparam int HALF_W = 32;
+  localparam int HALVES = DTCM_HALVES;
+  localparam int HALF_W = ECC_DATA_W;
   localparam int HALF_BYTES = HALF_W / 8;
   localparam int MACRO_DEPTH = 2048;
-  localparam int MACRO_W = 39;
+  localparam int MACRO_W = ECC_CODE_W;
   localparam int MACRO_ADDR_W = $clog2(MACRO_DEPTH);
-  localparam int SPARE_W = MACRO_W - HALF_W;
 
   // --------------------------------------------------------------------------
   // Access kind
   // --------------------------------------------------------------------------
+  // A read-modify-write reads the halves that keep old bytes and those a
+  // merged load uses. A half that the request overwrites whole is never read,
+  // so an error in it neither blocks the write nor is reported.
   logic [HALVES-1:0] half_full;
   logic [HALVES-1:0] half_partial;
+  logic [HALVES-1:0] read_half;
   logic              write_any;
   logic              merge;
   logic              direct;
@@ -43,70 +52,203 @@ module cas_dtcm_bank
       half_partial[h] = |be[h*HALF_BYTES+:HALF_BYTES] && !half_full[h];
     end
     write_any = |be;
-    merge     = write_any && (rd || |half_partial);
+    merge     = write_any && (|rd || |half_partial);
     direct    = write_any && !merge;
+    read_half = merge ? (rd | half_partial) : (write_any ? '0 : rd);
   end
 
   // --------------------------------------------------------------------------
-  // Write phase of a read-modify-write
+  // Read-data cycle state
   // --------------------------------------------------------------------------
-  logic             pending_q;
-  logic [ROW_W-1:0] row_q;
-  logic [      7:0] be_q;
-  logic [     63:0] wdata_q;
+  logic                          pending_q;
+  logic                          inject_q;
+  logic                          check_q;
+  logic [    HALVES-1:0]         read_q;
+  logic [     ROW_W-1:0]         row_q;
+  logic [           7:0]         be_q;
+  logic [          63:0]         wdata_q;
+  logic [ECC_CODE_W-1:0]         inject_mask_q;
 
   always_ff @(posedge clk) begin
     if (rst) begin
       pending_q <= 1'b0;
+      inject_q  <= 1'b0;
+      check_q   <= 1'b0;
+      read_q    <= '0;
     end else begin
       pending_q <= access && merge;
+      inject_q  <= access && merge && inject;
+      check_q   <= check;
+      read_q    <= access ? read_half : '0;
     end
   end
 
   always_ff @(posedge clk) begin
+    if (access) begin
+      row_q <= row;
+    end
     if (access && merge) begin
-      row_q   <= row;
-      be_q    <= be;
-      wdata_q <= wdata;
+      be_q          <= be;
+      wdata_q       <= wdata;
+      inject_mask_q <= inject_mask;
     end
   end
 
-  assign busy = pending_q;
+  assign busy       = pending_q;
+  assign status_row = row_q;
+
+  // --------------------------------------------------------------------------
+  // Decode at the macro output
+  // --------------------------------------------------------------------------
+  logic      [HALVES-1:0][   MACRO_W-1:0] macro_rdata;
+  logic      [HALVES-1:0][    HALF_W-1:0] decoded;
+  logic      [HALVES-1:0][   MACRO_W-1:0] fixed;
+  logic      [HALVES-1:0][    HALF_W-1:0] good;
+  ecc_half_t [HALVES-1:0]                 found;
+
+  for (genvar h = 0; h < HALVES; h++) begin : g_decode
+    cas_ecc_dec u_dec (
+        .code         (macro_rdata[h]),
+        .data         (decoded[h]),
+        .fixed        (fixed[h]),
+        .syndrome     (found[h].syndrome),
+        .corrected    (found[h].corrected),
+        .uncorrectable(found[h].uncorrectable)
+    );
+
+    // With CHECK at 0 the stored bits pass unchanged and nothing is reported
+    assign good[h]                 = check_q ? decoded[h] : macro_rdata[h][HALF_W-1:0];
+    assign status[h].corrected     = check_q && read_q[h] && found[h].corrected;
+    assign status[h].uncorrectable = check_q && read_q[h] && found[h].uncorrectable;
+    assign status[h].syndrome      = found[h].syndrome;
+    assign rdata[h*HALF_W+:HALF_W] = good[h];
+  end
+
+  // --------------------------------------------------------------------------
+  // Merge of a read-modify-write
+  // --------------------------------------------------------------------------
+  // An uncorrectable half that keeps old bytes is left unwritten, so the
+  // error stays visible to the next read.
+  logic [HALVES-1:0]              merge_half;
+  logic [HALVES-1:0]              merge_write;
+  logic [HALVES-1:0][ HALF_W-1:0] merged;
+  logic [HALVES-1:0][MACRO_W-1:0] merged_code;
+
+  always_comb begin
+    for (int h = 0; h < HALVES; h++) begin
+      logic [HALF_BYTES-1:0] keep;
+      keep = ~be_q[h*HALF_BYTES+:HALF_BYTES];
+      for (int b = 0; b < HALF_BYTES; b++) begin
+        merged[h][b*8+:8] = keep[b] ? good[h][b*8+:8] : wdata_q[(h*HALF_BYTES+b)*8+:8];
+      end
+      merge_half[h]  = pending_q && !(&keep);
+      merge_write[h] = merge_half[h] && !(|keep && status[h].uncorrectable);
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Encoders
+  // --------------------------------------------------------------------------
+  logic [HALVES-1:0][MACRO_W-1:0] direct_code;
+  logic [HALVES-1:0][MACRO_W-1:0] direct_clean;
+  logic [HALVES-1:0][MACRO_W-1:0] merged_clean;
+
+  for (genvar h = 0; h < HALVES; h++) begin : g_encode
+    cas_ecc_enc u_enc_direct (
+        .data(wdata[h*HALF_W+:HALF_W]),
+        .code(direct_clean[h])
+    );
+
+    cas_ecc_enc u_enc_merge (
+        .data(merged[h]),
+        .code(merged_clean[h])
+    );
+
+    assign direct_code[h] = direct_clean[h] ^ (inject ? inject_mask : '0);
+    assign merged_code[h] = merged_clean[h] ^ (inject_q ? inject_mask_q : '0);
+  end
+
+  // --------------------------------------------------------------------------
+  // Write-back of corrected halves
+  // --------------------------------------------------------------------------
+  // One entry per macro. It is written only in a cycle in which no requester
+  // presents this bank and no read-modify-write holds it, so it never takes a
+  // cycle from a requester, and only while CHECK is 1, so that the check off
+  // leaves the stored bits alone. Every other write to its row cancels it, and a
+  // write to the row in the loading cycle stops the load, because the newer
+  // data must win.
+  logic [HALVES-1:0]                   wb_valid_q;
+  logic [HALVES-1:0][       ROW_W-1:0] wb_row_q;
+  logic [HALVES-1:0][     MACRO_W-1:0] wb_code_q;
+  logic [HALVES-1:0]                   wb_go;
+  logic [HALVES-1:0]                   wb_load;
+  logic [HALVES-1:0]                   wb_cancel;
+  logic [HALVES-1:0]                   other_write;
+  logic [HALVES-1:0]                   macro_ce;
+  logic [HALVES-1:0]                   macro_we;
+  logic [HALVES-1:0][MACRO_ADDR_W-1:0] macro_addr;
+  logic [HALVES-1:0][     MACRO_W-1:0] macro_wdata;
+
+  always_comb begin
+    for (int h = 0; h < HALVES; h++) begin
+      wb_go[h] = wb_valid_q[h] && check && idle && !pending_q;
+      other_write[h] = macro_ce[h] && macro_we[h] && !wb_go[h];
+      wb_cancel[h] = other_write[h] && macro_addr[h] == MACRO_ADDR_W'(wb_row_q[h]);
+      wb_load[h] = status[h].corrected && !merge_half[h] && !wb_valid_q[h] &&
+          !(other_write[h] && macro_addr[h] == MACRO_ADDR_W'(row_q));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      wb_valid_q <= '0;
+    end else begin
+      for (int h = 0; h < HALVES; h++) begin
+        if (wb_load[h]) begin
+          wb_valid_q[h] <= 1'b1;
+        end else if (wb_go[h] || wb_cancel[h]) begin
+          wb_valid_q[h] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int h = 0; h < HALVES; h++) begin
+      if (wb_load[h]) begin
+        wb_row_q[h]  <= row_q;
+        wb_code_q[h] <= fixed[h];
+      end
+    end
+  end
 
   // --------------------------------------------------------------------------
   // Macros
   // --------------------------------------------------------------------------
   // A write granted just before reset still completes its second cycle, because
   // the requester already saw its grant.
-  logic [HALVES-1:0]                   macro_ce;
-  logic [HALVES-1:0]                   macro_we;
-  logic [HALVES-1:0][MACRO_ADDR_W-1:0] macro_addr;
-  logic [HALVES-1:0][     MACRO_W-1:0] macro_wdata;
-  logic [HALVES-1:0][     MACRO_W-1:0] macro_rdata;
-  logic [HALVES-1:0][      HALF_W-1:0] merged;
-
   always_comb begin
     for (int h = 0; h < HALVES; h++) begin
-      for (int b = 0; b < HALF_BYTES; b++) begin
-        merged[h][b*8+:8] = be_q[h*HALF_BYTES+b] ? wdata_q[(h*HALF_BYTES+b)*8+:8] :
-            macro_rdata[h][b*8+:8];
-      end
-
       if (pending_q) begin
-        macro_ce[h]    = |be_q[h*HALF_BYTES+:HALF_BYTES];
+        macro_ce[h]    = merge_write[h];
         macro_we[h]    = 1'b1;
         macro_addr[h]  = MACRO_ADDR_W'(row_q);
-        macro_wdata[h] = {{SPARE_W{1'b0}}, merged[h]};
-      end else if (direct) begin
-        macro_ce[h]    = access && half_full[h];
+        macro_wdata[h] = merged_code[h];
+      end else if (access && direct) begin
+        macro_ce[h]    = half_full[h];
         macro_we[h]    = 1'b1;
         macro_addr[h]  = MACRO_ADDR_W'(row);
-        macro_wdata[h] = {{SPARE_W{1'b0}}, wdata[h*HALF_W+:HALF_W]};
-      end else begin
-        macro_ce[h]    = access && (rd || merge);
+        macro_wdata[h] = direct_code[h];
+      end else if (access) begin
+        macro_ce[h]    = read_half[h];
         macro_we[h]    = 1'b0;
         macro_addr[h]  = MACRO_ADDR_W'(row);
         macro_wdata[h] = '0;
+      end else begin
+        macro_ce[h]    = wb_go[h];
+        macro_we[h]    = 1'b1;
+        macro_addr[h]  = MACRO_ADDR_W'(wb_row_q[h]);
+        macro_wdata[h] = wb_code_q[h];
       end
     end
   end
@@ -123,7 +265,6 @@ module cas_dtcm_bank
         .wdata(macro_wdata[h]),
         .rdata(macro_rdata[h])
     );
-    assign rdata[h*HALF_W+:HALF_W] = macro_rdata[h][HALF_W-1:0];
   end
 
 endmodule
