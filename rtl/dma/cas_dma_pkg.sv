@@ -47,7 +47,8 @@ package cas_dma_pkg;
     DMA_CAUSE_MPU_DTCM   = 4'd5,
     DMA_CAUSE_MPU_SYSTEM = 4'd6,
     DMA_CAUSE_BUS_READ   = 4'd7,
-    DMA_CAUSE_BUS_WRITE  = 4'd8
+    DMA_CAUSE_BUS_WRITE  = 4'd8,
+    DMA_CAUSE_DATA_ERROR = 4'd9
   } dma_cause_e;
 
   typedef struct packed {

@@ -172,14 +172,6 @@ module cas_dma_tcm
     end
   end
 
-  always_comb begin
-    for (int c = 0; c < CHANNELS; c++) begin
-      events[c]       = '0;
-      events[c].valid = check_deny && check_chan_q == CH_W'(c);
-      events[c].cause = DMA_CAUSE_MPU_DTCM;
-      events[c].addr  = check_addr_q;
-    end
-  end
 
   // --------------------------------------------------------------------------
   // S2, request held until granted
@@ -222,7 +214,7 @@ module cas_dma_tcm
     for (int b = 0; b < DTCM_BANKS; b++) begin
       dtcm.bank_sel[b] = s2_valid_q && s2_bank == BANK_W'(b);
       dtcm.row[b]      = s2_index_q[BANK_W+:ROW_W];
-      dtcm.rd[b]       = s2_read;
+      dtcm.rd[b]       = {DTCM_HALVES{s2_read}};
       dtcm.be[b]       = s2_read ? 8'h00 : 8'hFF;
       dtcm.wdata[b]    = s2_data_q;
     end
@@ -237,6 +229,8 @@ module cas_dma_tcm
   logic    [ BUF_ADDR_W-1:0] s3_buf_q;
   logic    [DESC_WORD_W-1:0] s3_word_q;
   logic    [     BANK_W-1:0] s3_bank_q;
+  logic    [ROW_W+BANK_W-1:0] s3_index_q;
+  logic                      s3_error;
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -252,13 +246,35 @@ module cas_dma_tcm
       s3_kind_q <= s2_kind_q;
       s3_buf_q  <= s2_buf_q;
       s3_word_q <= s2_word_q;
-      s3_bank_q <= s2_bank;
+      s3_bank_q  <= s2_bank;
+      s3_index_q <= s2_index_q;
+    end
+  end
+
+  // An uncorrectable word is dropped here, so no burst that would carry it
+  // is ever staged, and its channel stops through the error path.
+  assign s3_error = dtcm.rvalid && |dtcm.rerr[s3_bank_q];
+
+  // The read at S3 is older than the lookup at the check stage, so its error
+  // goes first when both meet on one channel.
+  always_comb begin
+    for (int c = 0; c < CHANNELS; c++) begin
+      events[c] = '0;
+      if (s3_error && s3_chan_q == CH_W'(c)) begin
+        events[c].valid = 1'b1;
+        events[c].cause = DMA_CAUSE_DATA_ERROR;
+        events[c].addr  = DTCM_BASE | ADDR_W'({s3_index_q, 3'b000});
+      end else if (check_deny && check_chan_q == CH_W'(c)) begin
+        events[c].valid = 1'b1;
+        events[c].cause = DMA_CAUSE_MPU_DTCM;
+        events[c].addr  = check_addr_q;
+      end
     end
   end
 
   always_comb begin
     ret          = '0;
-    ret.valid    = dtcm.rvalid;
+    ret.valid    = dtcm.rvalid && !s3_error;
     ret.chan     = s3_chan_q;
     ret.kind     = s3_kind_q;
     ret.buf_addr = s3_buf_q;

@@ -20,6 +20,8 @@ module cas_lsu
     output logic                                             hold,
     output logic                                             stall,
     output logic                                             sync,
+    input  logic                                             ie,
+    output data_error_t                                      error,
     output ld_tag_t              [         1:0][LD_TAGS-1:0] ld_tags,
     output ls_wb_t               [         1:0]              wb,
     output logic                                             pending,
@@ -333,7 +335,7 @@ module cas_lsu
       common[bank] = slot_req[0].sel[bank] && slot_req[1].sel[bank] &&
           slot_rows[0][bank] == slot_rows[1][bank];
       merged_req.sel[bank] = slot_req[0].sel[bank] || slot_req[1].sel[bank];
-      merged_req.rd[bank] = slot_req[0].rd[bank] || slot_req[1].rd[bank];
+      merged_req.rd[bank] = slot_req[0].rd[bank] | slot_req[1].rd[bank];
       merged_req.be[bank] = slot_req[0].be[bank] | slot_req[1].be[bank];
       for (int byte_index = 0; byte_index < WORD_BYTES; byte_index++) begin
         merged_req.wdata[bank][byte_index*8+:8] = slot_req[1].be[bank][byte_index] ?
@@ -365,8 +367,7 @@ module cas_lsu
       qpp_op_e op;
       op = qpp_op(ex2_op[slot][OPC_LSB+:6]);
       ctrl_read = ctrl[slot] && kind[slot].load;
-      readback = ex2_valid[slot] && is_qpp(ex2_op[slot][OPC_LSB+:6]) &&
-          (op == QOP_GETB || op == QOP_GETP || op == QOP_GETH);
+      readback = ex2_valid[slot] && kind[slot].readback;
       new_wait[slot] = dtcm[slot] || ctrl_read || readback;
       new_info[slot].load = kind[slot].load || readback;
       new_info[slot].ctrl = ctrl[slot];
@@ -411,6 +412,7 @@ module cas_lsu
   logic      [SLOTS-1:0]                            ex3_present;
   logic      [SLOTS-1:0]                            ex3_merged;
   logic      [SLOTS-1:0]                            ex3_store;
+  logic                                             ex3_ie;
   bank_req_t [SLOTS-1:0]                            ex3_req;
   logic      [SLOTS-1:0][DTCM_BANKS-1:0][ROW_W-1:0] ex3_rows;
   ld_info_t  [SLOTS-1:0]                            ex3_info;
@@ -419,6 +421,7 @@ module cas_lsu
   logic      [SLOTS-1:0]                            skid_present;
   logic      [SLOTS-1:0]                            skid_merged;
   logic      [SLOTS-1:0]                            skid_store;
+  logic                                             skid_ie;
   bank_req_t [SLOTS-1:0]                            skid_req;
   logic      [SLOTS-1:0][DTCM_BANKS-1:0][ROW_W-1:0] skid_rows;
   ld_info_t  [SLOTS-1:0]                            skid_info;
@@ -498,6 +501,7 @@ module cas_lsu
       ex3_present <= skid_full ? skid_present : new_present;
       ex3_merged  <= skid_full ? skid_merged : new_merged;
       ex3_store   <= skid_full ? skid_store : new_store;
+      ex3_ie      <= skid_full ? skid_ie : ie;
       ex3_req     <= skid_full ? skid_req : new_req;
       ex3_rows    <= skid_full ? skid_rows : new_rows;
       ex3_info    <= skid_full ? skid_info : new_info;
@@ -506,6 +510,7 @@ module cas_lsu
       skid_present <= new_present;
       skid_merged  <= new_merged;
       skid_store   <= new_store;
+      skid_ie      <= ie;
       skid_req     <= new_req;
       skid_rows    <= new_rows;
       skid_info    <= new_info;
@@ -546,6 +551,71 @@ module cas_lsu
       end
     end
   end
+
+  // --------------------------------------------------------------------------
+  // Uncorrectable halves
+  // --------------------------------------------------------------------------
+  // The DTCM flags every uncorrectable half that a granted request read, a
+  // load or the old half of a partial store, in the cycle after the grant.
+  // The bundle has committed by then, so the error goes to the commit stage
+  // as a DATA_ERROR with the failing half's address, one cycle later.
+  localparam int HALF_LSB = 2;
+
+  logic        [SLOTS-1:0]                                  checked_q;
+  logic        [SLOTS-1:0]                                  checked_ie_q;
+  logic        [SLOTS-1:0][DTCM_BANKS-1:0][      ROW_W-1:0] checked_rows_q;
+  logic        [SLOTS-1:0][DTCM_BANKS-1:0][DTCM_HALVES-1:0] port_rerr;
+  logic        [SLOTS-1:0]                                  port_error;
+  logic        [SLOTS-1:0][     ADDR_W-1:0]                 port_tval;
+  data_error_t                                              error_q;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      checked_q <= '0;
+    end else begin
+      checked_q <= gnt;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      if (gnt[slot]) begin
+        checked_ie_q[slot]   <= ex3_ie;
+        checked_rows_q[slot] <= ex3_rows[slot];
+      end
+    end
+  end
+
+  assign port_rerr[0] = dtcm_ls0.rerr;
+  assign port_rerr[1] = dtcm_ls1.rerr;
+
+  always_comb begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      port_error[slot] = checked_q[slot] && |port_rerr[slot];
+      port_tval[slot]  = '0;
+      for (int bank = DTCM_BANKS - 1; bank >= 0; bank--) begin
+        for (int half = DTCM_HALVES - 1; half >= 0; half--) begin
+          if (port_rerr[slot][bank][half]) begin
+            port_tval[slot] = DTCM_BASE | ADDR_W'({
+              checked_rows_q[slot][bank], BANK_W'(bank), 1'(half), HALF_LSB'(0)
+            });
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      error_q <= '0;
+    end else begin
+      error_q.valid <= |port_error;
+      error_q.ie    <= port_error[0] ? checked_ie_q[0] : checked_ie_q[1];
+      error_q.tval  <= port_error[0] ? port_tval[0] : port_tval[1];
+    end
+  end
+
+  assign error = error_q;
 
   assign ex4_rdata[0] = dtcm_ls0.rdata;
   assign ex4_rdata[1] = ex4_port0 ? dtcm_ls0.rdata : dtcm_ls1.rdata;

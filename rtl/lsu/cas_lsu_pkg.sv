@@ -42,6 +42,7 @@ package cas_lsu_pkg;
     logic                  pair;
     logic                  sign;
     logic                  qpp;
+    logic                  readback;
     logic [SIZE_LOG_W-1:0] size_log;
   } ls_kind_t;
 
@@ -65,7 +66,7 @@ package cas_lsu_pkg;
   // DTCM request of one slot, rows kept apart because ROW_W is a parameter
   typedef struct packed {
     logic [DTCM_BANKS-1:0]                 sel;
-    logic [DTCM_BANKS-1:0]                 rd;
+    logic [DTCM_BANKS-1:0][DTCM_HALVES-1:0] rd;
     logic [DTCM_BANKS-1:0][WORD_BYTES-1:0] be;
     logic [DTCM_BANKS-1:0][WORD_W-1:0]     wdata;
   } bank_req_t;
@@ -92,6 +93,8 @@ package cas_lsu_pkg;
       LS_VST:  {kind.store, kind.vec, kind.size_log} = {1'b1, 1'b1, 3'd4};
       LS_VLDQ: {kind.load, kind.vec, kind.qpp, kind.size_log} = {1'b1, 1'b1, 1'b1, 3'd4};
       LS_VSTQ: {kind.store, kind.vec, kind.qpp, kind.size_log} = {1'b1, 1'b1, 1'b1, 3'd4};
+      // Readbacks take the load path with no memory access
+      LS_QGETB, LS_QGETP, LS_QGETH: {kind.legal, kind.readback} = {1'b0, 1'b1};
       default: kind.legal = 1'b0;
     endcase
     return kind;

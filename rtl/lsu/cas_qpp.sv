@@ -211,14 +211,18 @@ module cas_qpp
     end
   end
 
+  // The operands and lane state load only for a QPP syllable, to save power.
+  // Nothing reads them unless ex2_qpp marks the slot.
   always_ff @(posedge clk) begin
-    if (ex1_adv) begin
-      for (int slot = 0; slot < SLOTS; slot++) begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      if (ex1_adv && ex1_qpp[slot]) begin
         ex2_op[slot]     <= ex1_op[slot];
         ex2_engine[slot] <= ex1_engine[slot];
         ex2_k[slot]      <= issue[slot].desc[QPP_W-1:0];
         ex2_e[slot]      <= issue[slot].desc[QPP_HIGH_LSB+:QPP_W];
       end
+    end
+    if (ex1_adv && |ex1_qpp) begin
       ex2_next_p   <= next_p;
       ex2_next_h   <= next_h;
       ex2_bad      <= any_bad;

@@ -188,15 +188,21 @@ module cas_host_access
     end
   end
 
-  // A read leaves the issue stage only with its data, so completions stay in order
+  // A read leaves the issue stage only with its data, so completions stay in
+  // order. A DTCM write of part of a half waits one cycle more, until its
+  // read-modify-write has checked the old half.
+  logic issue_partial;
+
+  assign issue_partial = issue_we && issue_bytes != '1;
+
   always_ff @(posedge clk) begin
     if (rst) begin
       issue_wait_data <= 1'b0;
     end else if (issue_done) begin
       issue_wait_data <= 1'b0;
-    end else if (issue_valid && !issue_we &&
+    end else if (issue_valid && (!issue_we || issue_partial) &&
                  ((issue_target == TARGET_DTCM && dtcm_host.gnt) ||
-                  (issue_target == TARGET_ITCM && itcm_host.gnt))) begin
+                  (issue_target == TARGET_ITCM && itcm_host.gnt && !issue_we))) begin
       issue_wait_data <= 1'b1;
     end
   end
@@ -211,11 +217,13 @@ module cas_host_access
   logic [DTCM_BANKS-1:0] bank_onehot;
   logic [     ROW_W-1:0] row;
   logic [           7:0] word_be;
+  logic [DTCM_HALVES-1:0] half;
 
   assign bank          = issue_addr[ROW_LSB-1:BANK_LSB];
   assign bank_onehot   = DTCM_BANKS'(1) << bank;
   assign row           = issue_addr[ROW_LSB+ROW_W-1:ROW_LSB];
   assign word_be       = issue_addr[2] ? {issue_bytes, 4'b0000} : {4'b0000, issue_bytes};
+  assign half          = issue_addr[2] ? 2'b10 : 2'b01;
 
   assign dtcm_host.req = issue_valid && issue_target == TARGET_DTCM && !issue_wait_data;
 
@@ -223,7 +231,7 @@ module cas_host_access
     for (int b = 0; b < DTCM_BANKS; b++) begin
       dtcm_host.bank_sel[b] = bank_onehot[b];
       dtcm_host.row[b]      = row;
-      dtcm_host.rd[b]       = bank_onehot[b] && !issue_we;
+      dtcm_host.rd[b]       = (bank_onehot[b] && !issue_we) ? half : '0;
       dtcm_host.be[b]       = (bank_onehot[b] && issue_we) ? word_be : 8'h00;
       dtcm_host.wdata[b]    = {issue_wdata, issue_wdata};
     end
@@ -254,8 +262,10 @@ module cas_host_access
   // Completion
   // --------------------------------------------------------------------------
   logic [63:0] dtcm_word;
+  logic        dtcm_error;
 
-  assign dtcm_word = dtcm_host.rdata[bank];
+  assign dtcm_word  = dtcm_host.rdata[bank];
+  assign dtcm_error = |(dtcm_host.rerr[bank] & half);
 
   always_comb begin
     issue_done = 1'b0;
@@ -266,9 +276,9 @@ module cas_host_access
         issue_done = issue_valid;
       end
       TARGET_DTCM: begin
-        issue_done = issue_valid &&
-            (issue_we ? dtcm_host.gnt : (issue_wait_data && dtcm_host.rvalid));
+        issue_done = issue_valid && (issue_we && !issue_partial ? dtcm_host.gnt : issue_wait_data);
         done.rdata = issue_addr[2] ? dtcm_word[63:32] : dtcm_word[31:0];
+        done.resp  = (issue_wait_data && dtcm_error) ? RESP_SLVERR : issue_resp;
       end
       TARGET_ITCM: begin
         issue_done = issue_valid &&
