@@ -20,6 +20,7 @@ module cas_commit
     input  trap_sts_t                 trap_sts,
     input  run_ctl_t                  run_ctl,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  data_error_t               data_error,
     output logic                      commit,
     output logic                      flush,
     output logic                      redirect,
@@ -58,6 +59,9 @@ module cas_commit
   logic        [ADDR_W-1:0] arch_pc_q;
   halt_cause_e              halt_cause_q;
   logic        [ADDR_W-1:0] halt_pc_q;
+  logic                     error_pend_q;
+  logic                     error_stop_q;
+  logic        [ADDR_W-1:0] error_tval_q;
 
   // --------------------------------------------------------------------------
   // Scalar syllable of the bundle in EX2
@@ -149,6 +153,11 @@ module cas_commit
   logic wait_go;
   logic irq_ready;
   logic take_irq;
+  logic commit_point;
+  logic error_take;
+  logic error_stop;
+  logic take_error;
+  logic stop_error;
   logic wake;
   logic wait_halt;
   logic enter_wait;
@@ -165,15 +174,52 @@ module cas_commit
   // adds one AND level in front of the flush.
   assign waiting_now = (state_q == RUN_WAIT);
   assign wait_go = waiting_now && !ls_stall && !halt_pend_q;
+  assign commit_point = decide || wait_go;
+
+  // A DATA_ERROR goes ahead of any interrupt and is taken in single step as
+  // well. An access made with STATUS.IE at 0 stops the core at the next
+  // commit point, whatever STATUS.IE is by then.
+  assign error_take = error_pend_q || (data_error.valid && data_error.ie);
+  assign error_stop = error_stop_q || (data_error.valid && !data_error.ie);
+  assign stop_error = error_stop && commit_point;
+  assign take_error = error_take && !error_stop && trap_sts.ie && commit_point;
+
   assign irq_ready = trap_sts.irq_valid && trap_sts.ie && !step_mode_q;
-  assign take_irq = irq_ready && (decide || wait_go);
-  assign wake = wait_go && trap_sts.irq_valid && !trap_sts.ie;
+  assign take_irq = irq_ready && commit_point && !take_error && !stop_error;
+  assign wake = wait_go && !trap_sts.ie && (trap_sts.irq_valid || error_take);
   assign wait_halt = waiting_now && halt_pend_q;
 
-  assign take_fault = decide && !take_irq && ex2.valid && fault;
-  assign double_fault = take_fault && !trap_sts.ie;
-  assign commit = decide && !take_irq && ex2.valid && !fault;
+  assign take_fault = decide && !take_irq && !take_error && !stop_error && ex2.valid && fault;
+  assign double_fault = (take_fault && !trap_sts.ie) || stop_error;
+  assign commit = decide && !take_irq && !take_error && !stop_error && ex2.valid && !fault;
   assign enter_wait = commit && is_wfi && !step_mode_q;
+
+  // --------------------------------------------------------------------------
+  // Pending DATA_ERROR
+  // --------------------------------------------------------------------------
+  // The first error is kept until it is taken. A core reset drops it.
+  logic [ADDR_W-1:0] error_tval;
+
+  assign error_tval = (error_pend_q || error_stop_q) ? error_tval_q : data_error.tval;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      error_pend_q <= 1'b0;
+      error_stop_q <= 1'b0;
+      error_tval_q <= '0;
+    end else begin
+      if (take_error || stop_error) begin
+        error_pend_q <= 1'b0;
+        error_stop_q <= 1'b0;
+      end else begin
+        error_pend_q <= error_take;
+        error_stop_q <= error_stop;
+      end
+      if (!error_pend_q && !error_stop_q) begin
+        error_tval_q <= data_error.tval;
+      end
+    end
+  end
 
   // --------------------------------------------------------------------------
   // Redirect and flush
@@ -197,7 +243,7 @@ module cas_commit
       redirect_halt = 1'b1;
     end else if (sync_now || mask_miss || wake) begin
       redirect = 1'b1;
-    end else if (take_fault || take_irq) begin
+    end else if (take_fault || take_irq || take_error) begin
       redirect    = 1'b1;
       redirect_pc = trap_sts.tvec;
     end else if (enter_wait) begin
@@ -221,7 +267,14 @@ module cas_commit
 
   always_comb begin
     trap_req = '0;
-    if (take_irq) begin
+    if (take_error || stop_error) begin
+      trap_req.trap  = 1'b1;
+      trap_req.fault = 1'b1;
+      trap_req.stop  = stop_error;
+      trap_req.cause = CAUSE_DATA_ERROR;
+      trap_req.epc   = irq_epc;
+      trap_req.tval  = error_tval;
+    end else if (take_irq) begin
       trap_req.trap       = 1'b1;
       trap_req.intr       = 1'b1;
       trap_req.irq_source = trap_sts.irq_source;
@@ -263,7 +316,7 @@ module cas_commit
   // --------------------------------------------------------------------------
   logic retired;
 
-  assign retired = commit || (take_fault && !double_fault) || take_irq;
+  assign retired = commit || (take_fault && !double_fault) || take_irq || take_error;
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -286,7 +339,7 @@ module cas_commit
 
       if (commit) begin
         arch_pc_q <= next_pc;
-      end else if ((take_fault && !double_fault) || take_irq) begin
+      end else if ((take_fault && !double_fault) || take_irq || take_error) begin
         arch_pc_q <= trap_sts.tvec;
       end
 
@@ -337,7 +390,9 @@ module cas_commit
             halt_pend_q  <= 1'b0;
             halt_cause_q <= pend_cause_q;
             halt_pc_q    <= arch_pc_q;
-          end else if (take_irq || wake) begin
+          end else if (stop_error) begin
+            state_q <= RUN_STOPPED;
+          end else if (take_irq || take_error || wake) begin
             state_q <= RUN_RUNNING;
           end
         end
@@ -357,11 +412,21 @@ module cas_commit
   // --------------------------------------------------------------------------
   // Trace of the bundle leaving EX2
   // --------------------------------------------------------------------------
-  assign trace_trap = take_fault || take_irq || (commit && is_trap);
+  assign trace_trap = take_fault || take_irq || take_error || stop_error || (commit && is_trap);
   assign trace_intr = take_irq;
-  assign trace_cause = take_fault ? fault_cause : ((commit && is_trap) ? CAUSE_TRAP : CAUSE_NONE);
-  assign trace_pc = take_irq ? irq_epc : ex2.pc;
-  assign trace_next_pc = (take_fault || take_irq) ? (double_fault ? ex2.pc : trap_sts.tvec) :
-      next_pc;
+  always_comb begin
+    if (take_error || stop_error) begin
+      trace_cause = CAUSE_DATA_ERROR;
+    end else if (take_fault) begin
+      trace_cause = fault_cause;
+    end else if (commit && is_trap) begin
+      trace_cause = CAUSE_TRAP;
+    end else begin
+      trace_cause = CAUSE_NONE;
+    end
+  end
+  assign trace_pc = (take_irq || take_error || stop_error) ? irq_epc : ex2.pc;
+  assign trace_next_pc = (take_fault || take_irq || take_error || stop_error) ?
+      (double_fault ? trace_pc : trap_sts.tvec) : next_pc;
 
 endmodule

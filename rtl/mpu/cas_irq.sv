@@ -10,6 +10,7 @@ module cas_irq
     input  logic [IRQ_CHANNELS-1:0] dma_done,
     input  logic [IRQ_CHANNELS-1:0] dma_err,
     input  logic                    doorbell,
+    input  logic                    ecc,
     input  logic [            11:0] reg_offset,
     input  logic                    reg_write,
     input  logic [            31:0] reg_wdata,
@@ -24,7 +25,7 @@ module cas_irq
 );
 
   localparam int LEVELS = 2 ** IRQ_PRIO_W;
-  localparam int LATCHED = IRQ_SOURCES - IRQ_EXT;
+  localparam int LATCHED = IRQ_ECC - IRQ_EXT;
   localparam int PRIO_PER_REG = 32 / IRQ_PRIO_W;
   localparam int PRIO_REGS = (IRQ_SOURCES + PRIO_PER_REG - 1) / PRIO_PER_REG;
   localparam int TREE_LEAVES = 2 ** IRQ_SRC_W;
@@ -51,7 +52,8 @@ module cas_irq
 
   logic [IRQ_SOURCES-1:0]                 pending;
 
-  assign pending = {latched_q, ext};
+  // The ECC source follows the sticky bits of the error status, as a line does
+  assign pending = {ecc, latched_q, ext};
 
   // ==========================================================================
   // Register page
@@ -112,7 +114,7 @@ module cas_irq
   logic [LATCHED-1:0] clear;
 
   assign events = {doorbell, dma_err, dma_done};
-  assign clear  = (reg_write && reg_offset == IRQ_PENDING) ? reg_wdata[IRQ_SOURCES-1:IRQ_EXT] : '0;
+  assign clear  = (reg_write && reg_offset == IRQ_PENDING) ? reg_wdata[IRQ_ECC-1:IRQ_EXT] : '0;
 
   // An event in the cycle of a clear wins
   always_ff @(posedge clk) begin

@@ -19,6 +19,7 @@ module cas_mpu
     input  logic         [IRQ_CHANNELS-1:0] dma_done,
     input  logic         [IRQ_CHANNELS-1:0] dma_err,
     input  logic                            doorbell,
+    input  logic                            ecc_irq,
     input  logic                            ls_pending,
     input  logic                            host_pending,
     input  logic                            dma_pending,
@@ -236,7 +237,7 @@ module cas_mpu
   logic                   entry;
   logic                   pop;
 
-  assign double_fault = trap_req.trap && trap_req.fault && !ie_q && !stopped_q;
+  assign double_fault = trap_req.trap && trap_req.fault && (!ie_q || trap_req.stop) && !stopped_q;
   assign entry        = trap_req.trap && trap_req.intr && !stopped_q;
   // A RETT pops on CAUSE.INTERRUPT as it stood before its bundle, so that a
   // TRAP_CAUSE write in the same bundle does not reach the pop or NEST_FAULT.
@@ -363,6 +364,7 @@ module cas_mpu
       .dma_done     (dma_done),
       .dma_err      (dma_err),
       .doorbell     (doorbell),
+      .ecc          (ecc_irq),
       .reg_offset   (offset),
       .reg_write    (irq_write),
       .reg_wdata    (mpu_rb.wdata),

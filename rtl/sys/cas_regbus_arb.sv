@@ -17,6 +17,7 @@ module cas_regbus_arb
     cas_regbus_if.master loop_rb,
     cas_regbus_if.master mpu_rb,
     cas_regbus_if.master dma_rb,
+    cas_regbus_if.master ecc_rb,
 
     // MPU update ordering against checked host accesses
     input  logic host_mem_pending,
@@ -32,7 +33,8 @@ module cas_regbus_arb
     SLAVE_DBG  = 3'd2,
     SLAVE_LOOP = 3'd3,
     SLAVE_MPU  = 3'd4,
-    SLAVE_DMA  = 3'd5
+    SLAVE_DMA  = 3'd5,
+    SLAVE_ECC  = 3'd6
   } slave_e;
 
   // --------------------------------------------------------------------------
@@ -120,11 +122,16 @@ module cas_regbus_arb
   logic         hold;
   logic         pass;
 
+  logic         ecc_offset;
+
   assign page = sel_addr[RB_ADDR_W-1-:4];
+
+  // The DTCM error registers hold offsets 0x080 to 0x0FF of the SYS page
+  assign ecc_offset = sel_addr[11:7] == 5'b00001;
 
   always_comb begin
     case (page)
-      PAGE_SYS:                      slave = SLAVE_SYS;
+      PAGE_SYS:                      slave = ecc_offset ? SLAVE_ECC : SLAVE_SYS;
       PAGE_DBG:                      slave = SLAVE_DBG;
       PAGE_LOOP:                     slave = SLAVE_LOOP;
       PAGE_MPU, PAGE_TRAP, PAGE_IRQ: slave = SLAVE_MPU;
@@ -133,7 +140,7 @@ module cas_regbus_arb
     endcase
   end
 
-  assign supervisor_page = (slave == SLAVE_SYS) || (slave == SLAVE_MPU) || (slave == SLAVE_DMA);
+  assign supervisor_page = (slave == SLAVE_SYS) || (slave == SLAVE_ECC) || (slave == SLAVE_MPU) || (slave == SLAVE_DMA);
   assign refuse          = (slave == SLAVE_NONE) || (slave == SLAVE_DBG && !sel_host) ||
       (supervisor_page && !sel_priv && !sel_host);
 
@@ -170,6 +177,7 @@ module cas_regbus_arb
   assign loop_rb.req = pass && slave == SLAVE_LOOP;
   assign mpu_rb.req = pass && slave == SLAVE_MPU;
   assign dma_rb.req = pass && slave == SLAVE_DMA;
+  assign ecc_rb.req = pass && slave == SLAVE_ECC;
 
   assign sys_rb.we = sel_we;
   assign sys_rb.addr = sel_addr;
@@ -211,6 +219,14 @@ module cas_regbus_arb
   assign dma_rb.commit = sel_commit;
   assign dma_rb.drain = drain_q;
 
+  assign ecc_rb.we = sel_we;
+  assign ecc_rb.addr = sel_addr;
+  assign ecc_rb.wdata = sel_wdata;
+  assign ecc_rb.priv = sel_priv;
+  assign ecc_rb.host = sel_host;
+  assign ecc_rb.commit = sel_commit;
+  assign ecc_rb.drain = drain_q;
+
   // --------------------------------------------------------------------------
   // Return path
   // --------------------------------------------------------------------------
@@ -247,6 +263,11 @@ module cas_regbus_arb
         slave_ready = dma_rb.ready;
         slave_err   = dma_rb.err;
         slave_rdata = dma_rb.rdata;
+      end
+      SLAVE_ECC: begin
+        slave_ready = ecc_rb.ready;
+        slave_err   = ecc_rb.err;
+        slave_rdata = ecc_rb.rdata;
       end
       default: begin
         slave_ready = 1'b1;

@@ -46,6 +46,7 @@ module cas_sys
     cas_regbus_if.master loop_rb,
     cas_regbus_if.master mpu_rb,
     cas_regbus_if.master dma_rb,
+    cas_regbus_if.master ecc_rb,
 
     // Host memory ports
            cas_dtcm_if.requester                dtcm_host,
@@ -66,6 +67,8 @@ module cas_sys
     // DMA events
     input logic [3:0] dma_done,
     input logic [3:0] dma_err,
+    input logic       ecc_corrected,
+    input logic       ecc_uncorrectable,
 
     // Core doorbell and status outputs
     output logic        doorbell,
@@ -187,6 +190,7 @@ module cas_sys
       .loop_rb         (loop_rb),
       .mpu_rb          (mpu_rb),
       .dma_rb          (dma_rb),
+      .ecc_rb          (ecc_rb),
       .host_mem_pending(host_mem_pending),
       .mpu_drain       (mpu_drain)
   );
@@ -206,7 +210,9 @@ module cas_sys
       .core_fault_synd(run_sts.fault_synd),
       .mpu_lock       (mpu_lock),
       .dma_done       (dma_done),
-      .dma_err        (dma_err),
+      .dma_err          (dma_err),
+      .ecc_corrected    (ecc_corrected),
+      .ecc_uncorrectable(ecc_uncorrectable),
       .core_reset     (core_reset_bit),
       .start_pc       (run_ctl.start_pc),
       .host_domain    (host_domain),

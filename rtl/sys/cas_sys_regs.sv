@@ -20,6 +20,8 @@ module cas_sys_regs
     input logic       mpu_lock,
     input logic [3:0] dma_done,
     input logic [3:0] dma_err,
+    input logic       ecc_corrected,
+    input logic       ecc_uncorrectable,
 
     // Settings
     output logic                    core_reset,
@@ -34,11 +36,13 @@ module cas_sys_regs
     output logic [      31:0] fault_synd
 );
 
-  localparam int HIRQ_W = 12;
+  localparam int HIRQ_W = 14;
   localparam int HIRQ_FAULT = 0;
   localparam int HIRQ_DOORBELL = 1;
   localparam int HIRQ_HALTED = 2;
-  localparam logic [11:0] HIRQ_MASK = 12'hFF7;
+  localparam int HIRQ_ECC_CORRECTED = 12;
+  localparam int HIRQ_ECC_UNCORRECTABLE = 13;
+  localparam logic [HIRQ_W-1:0] HIRQ_MASK = 14'h3FF7;
 
   // --------------------------------------------------------------------------
   // Decode
@@ -128,6 +132,8 @@ module cas_sys_regs
     hirq_set[HIRQ_HALTED]   = status_halted && !halted_seen && !core_in_reset;
     hirq_set[7:4]           = dma_done;
     hirq_set[11:8]          = dma_err;
+    hirq_set[HIRQ_ECC_CORRECTED]     = ecc_corrected;
+    hirq_set[HIRQ_ECC_UNCORRECTABLE] = ecc_uncorrectable;
   end
 
   assign hirq_clear = (write && offset == SYS_HIRQ_STATUS) ? rb.wdata[HIRQ_W-1:0] : '0;

@@ -69,6 +69,7 @@ module cas_core
   logic                           ls_hold;
   logic                           ls_stall;
   logic                           ls_sync;
+  data_error_t                    ls_error;
   ld_tag_t   [1:0][LD_TAGS-1:0]   ld_tags;
   ls_wb_t    [1:0]                ls_wb;
   logic                           ex1_adv;
@@ -139,6 +140,7 @@ module cas_core
       .ls_hold      (ls_hold),
       .ls_stall     (ls_stall),
       .ls_sync      (ls_sync),
+      .ls_error     (ls_error),
       .ld_tags      (ld_tags),
       .ls_wb        (ls_wb),
       .ex1_adv      (ex1_adv),
@@ -200,6 +202,8 @@ module cas_core
       .hold         (ls_hold),
       .stall        (ls_stall),
       .sync         (ls_sync),
+      .ie           (trap_sts.ie),
+      .error        (ls_error),
       .ld_tags      (ld_tags),
       .wb           (ls_wb),
       .pending      (ls_pending),

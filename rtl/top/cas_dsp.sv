@@ -73,6 +73,7 @@ module cas_dsp
   cas_regbus_if loop_rb ();
   cas_regbus_if mpu_rb ();
   cas_regbus_if dma_rb ();
+  cas_regbus_if ecc_rb ();
 
   cas_itcm_host_if itcm_host ();
 
@@ -103,6 +104,9 @@ module cas_dsp
   logic [NUM_REQ-1:0][7:0]  arb_wait;
   logic [IRQ_EXT-1:0]       irq_sync;
   logic                     doorbell;
+  logic                     ecc_corrected;
+  logic                     ecc_uncorrectable;
+  logic                     ecc_pending;
 
   // --------------------------------------------------------------------------
   // Core
@@ -141,15 +145,20 @@ module cas_dsp
   cas_dtcm #(
       .ROW_W(ROW_W)
   ) u_dtcm (
-      .clk        (clk),
-      .rst        (rst),
-      .ls0        (dtcm_ls0),
-      .ls1        (dtcm_ls1),
-      .dma        (dtcm_dma),
-      .host       (dtcm_host),
-      .cfg        (arb_cfg),
-      .urgent     (arb_urgent),
-      .wait_cycles(arb_wait)
+      .clk              (clk),
+      .rst              (rst),
+      .ls0              (dtcm_ls0),
+      .ls1              (dtcm_ls1),
+      .dma              (dtcm_dma),
+      .host             (dtcm_host),
+      .cfg              (arb_cfg),
+      .urgent           (arb_urgent),
+      .wait_cycles      (arb_wait),
+      .ecc_rb           (ecc_rb),
+      .mpu_lock         (mpu_lock),
+      .ecc_corrected    (ecc_corrected),
+      .ecc_uncorrectable(ecc_uncorrectable),
+      .ecc_pending      (ecc_pending)
   );
 
   // --------------------------------------------------------------------------
@@ -199,6 +208,7 @@ module cas_dsp
       .dma_done    (dma_done),
       .dma_err     (dma_err),
       .doorbell    (doorbell),
+      .ecc_irq     (ecc_pending),
       .ls_pending  (ls_pending),
       .host_pending(host_pending),
       .dma_pending (dma_pending),
@@ -257,6 +267,7 @@ module cas_dsp
       .loop_rb      (loop_rb),
       .mpu_rb       (mpu_rb),
       .dma_rb       (dma_rb),
+      .ecc_rb       (ecc_rb),
       .dtcm_host    (dtcm_host),
       .itcm_host    (itcm_host),
       .mpu_host     (mpu_host),
@@ -271,6 +282,8 @@ module cas_dsp
       .dbg_rdata    (dbg_rdata),
       .dma_done     (dma_done),
       .dma_err      (dma_err),
+      .ecc_corrected    (ecc_corrected),
+      .ecc_uncorrectable(ecc_uncorrectable),
       .doorbell     (doorbell),
       .host_irq     (host_irq),
       .halted       (halted),
