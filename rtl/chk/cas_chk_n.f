@@ -18,6 +18,9 @@ rtl/chk/cas_irq_chk.sv
 rtl/chk/cas_irq_bind.sv
 rtl/chk/cas_dtcm_chk.sv
 rtl/chk/cas_dtcm_bind.sv
+rtl/chk/cas_dtcm_bank_chk.sv
+rtl/chk/cas_dtcm_ecc_chk.sv
+rtl/chk/cas_dtcm_ecc_bind.sv
 rtl/chk/cas_dma_chk.sv
 rtl/chk/cas_dma_bind.sv
 rtl/chk/cas_sys_chk.sv

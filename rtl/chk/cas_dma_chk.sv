@@ -33,7 +33,7 @@ module cas_dma_chk
     input logic                             dtcm_gnt,
     input logic [DTCM_BANKS-1:0]            dtcm_bank_sel,
     input logic [DTCM_BANKS-1:0][ROW_W-1:0] dtcm_row,
-    input logic [DTCM_BANKS-1:0]            dtcm_rd,
+    input logic [DTCM_BANKS-1:0][DTCM_HALVES-1:0] dtcm_rd,
     input logic [DTCM_BANKS-1:0][     63:0] dtcm_wdata,
     input logic                             pending,
     input logic                             lookup_valid,

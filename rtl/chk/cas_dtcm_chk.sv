@@ -12,7 +12,7 @@ module cas_dtcm_chk
     input logic [   NUM_REQ-1:0]                             req,
     input logic [   NUM_REQ-1:0][ DTCM_BANKS-1:0]            bank_sel,
     input logic [   NUM_REQ-1:0][ DTCM_BANKS-1:0][ROW_W-1:0] row,
-    input logic [   NUM_REQ-1:0][ DTCM_BANKS-1:0]            rd,
+    input logic [   NUM_REQ-1:0][ DTCM_BANKS-1:0][DTCM_HALVES-1:0] rd,
     input logic [   NUM_REQ-1:0][ DTCM_BANKS-1:0][      7:0] be,
     input logic [   NUM_REQ-1:0][ DTCM_BANKS-1:0][     63:0] wdata,
     input logic [   NUM_REQ-1:0]                             gnt,
@@ -40,7 +40,7 @@ module cas_dtcm_chk
   // --------------------------------------------------------------------------
   // Derived terms
   // --------------------------------------------------------------------------
-  localparam int BANK_FIELDS_W = ROW_W + 1 + 8 + 64;
+  localparam int BANK_FIELDS_W = ROW_W + DTCM_HALVES + 8 + 64;
   localparam int FIELDS_W = DTCM_BANKS * (BANK_FIELDS_W + 1);
 
   logic [   NUM_REQ-1:0][         7:0] bound_eff;
@@ -52,9 +52,10 @@ module cas_dtcm_chk
   always_comb begin
     for (int r = 0; r < NUM_REQ; r++) begin
       bound_eff[r] = (bound[r] < ARB_BOUND_W'(BOUND_MIN)) ? 8'(BOUND_MIN) : 8'(bound[r]);
-      read_gnt[r]  = gnt[r] && |(bank_sel[r] & rd[r]);
+      read_gnt[r]  = 1'b0;
       for (int b = 0; b < DTCM_BANKS; b++) begin
         bank_gnt[b][r] = gnt[r] && bank_sel[r][b];
+        read_gnt[r] |= bank_gnt[b][r] && |rd[r][b];
       end
       for (int i = 0; i < NUM_REQ; i++) begin
         overlap[r][i] = (i != r) && |(bank_sel[i] & bank_sel[r]);
