@@ -26,8 +26,8 @@ BUGS = [
      "first_gran < rgn_last[region];", "mpu/cas_mpu_lookup.sby", "lookup", "a_deny_exact"),
     ("rtl/mpu/cas_mpu.sv", "(ls_pending || host_pending || dma_pending));",
      "(ls_pending || host_pending));", "mpu/cas_mpu.sby", "bmc", "a_no_write_while_pending"),
-    ("rtl/mpu/cas_mpu.sv", "(on_mpu && mpu_rb.we && mpu_rb.host && lock_q));",
-     "(on_mpu && mpu_rb.we && mpu_rb.host && lock_q && ctrl_hit));",
+    ("rtl/mpu/cas_mpu.sv", "if ((on_mpu || on_irq) && mpu_rb.we && mpu_rb.host && lock_q)",
+     "if (on_irq && mpu_rb.we && mpu_rb.host && lock_q)",
      "mpu/cas_mpu.sby", "bmc", "a_locked_host_write"),
     ("rtl/mpu/cas_mpu.sv", "stopped_q   <= stopped_q || double_fault;",
      "stopped_q   <= double_fault;", "mpu/cas_mpu.sby", "bmc", "a_fault_held"),
@@ -46,6 +46,13 @@ BUGS = [
     ("rtl/fetch/cas_fetch_pkg.sv", "mask &= LANES'((9'd1 << loops[n].count[3:0]) - 9'd1);",
      "mask &= LANES'((9'd2 << loops[n].count[3:0]) - 9'd1);",
      "loop/cas_loop.sby", "prove", "a_tail_mask"),
+    ("rtl/dtcm/cas_ecc_dec.sv", "flip[d] = (syndrome == column);",
+     "flip[d] = (syndrome[5:0] == column[5:0]);", "ecc/cas_ecc.sby", "prove", "a_double"),
+    ("rtl/dtcm/cas_ecc_dec.sv", "assign uncorrectable = (syndrome != '0) && !corrected;",
+     "assign uncorrectable = (syndrome != '0) && !data_hit;", "ecc/cas_ecc.sby", "prove",
+     "a_single"),
+    ("rtl/dtcm/cas_ecc_enc.sv", "check[c] = ^(data & ECC_ROWS[c]);",
+     "check[c] = ^(data & ECC_ROWS[c]) ^ data[c];", "ecc/cas_ecc.sby", "prove", "a_clean"),
 ]
 
 

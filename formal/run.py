@@ -29,6 +29,7 @@ SIMS = [
     ("mpu_random", "dv/lsu/bench.f", "tb_lsu", 1, [],
      ["formal/mpu/cas_mpu_sva.sv", "formal/mpu/cas_mpu_lookup_sva.sv",
       "formal/mpu/cas_mpu_sva_bind.sv"]),
+    ("ecc_code", "formal/ecc/cas_ecc_sva.f", "cas_ecc_sva", 1, [], []),
 ]
 
 HITS_LINE = re.compile(r"^SVA-HITS (\S+) (\S+) (\d+)\s*$")
