@@ -88,6 +88,7 @@ module tb_decode #(
       .ls_hold      (ls_hold),
       .ls_stall     (ls_stall),
       .ls_sync      (ls_sync),
+      .ls_error     ('0),
       .ld_tags      (ld_tags),
       .ls_wb        (ls_wb),
       .ex1_adv      (ex1_adv),

@@ -19,6 +19,17 @@ module tb_dma
   // ==========================================================================
   dma_tb_if tbi ();
   cas_regbus_if rb ();
+  cas_regbus_if ecc_rb ();
+
+  // The error registers stay at their reset values
+  assign ecc_rb.req    = 1'b0;
+  assign ecc_rb.we     = 1'b0;
+  assign ecc_rb.addr   = '0;
+  assign ecc_rb.wdata  = '0;
+  assign ecc_rb.priv   = 1'b0;
+  assign ecc_rb.host   = 1'b0;
+  assign ecc_rb.commit = 1'b0;
+  assign ecc_rb.drain  = 1'b0;
   cas_dtcm_if #(.ROW_W(ROW_W)) ls0_port ();
   cas_dtcm_if #(.ROW_W(ROW_W)) ls1_port ();
   cas_dtcm_if #(.ROW_W(ROW_W)) dma_port ();
@@ -47,15 +58,19 @@ module tb_dma
   cas_dtcm #(
       .ROW_W(ROW_W)
   ) u_dtcm (
-      .clk        (tbi.clk),
-      .rst        (tbi.rst),
-      .ls0        (ls0_port.arbiter),
-      .ls1        (ls1_port.arbiter),
-      .dma        (dma_port.arbiter),
-      .host       (host_port.arbiter),
-      .cfg        (cfg),
-      .urgent     (arb_urgent),
-      .wait_cycles(arb_wait)
+      .clk              (tbi.clk),
+      .rst              (tbi.rst),
+      .ls0              (ls0_port.arbiter),
+      .ls1              (ls1_port.arbiter),
+      .dma              (dma_port.arbiter),
+      .host             (host_port.arbiter),
+      .cfg              (cfg),
+      .urgent           (arb_urgent),
+      .wait_cycles      (arb_wait),
+      .ecc_rb           (ecc_rb),
+      .mpu_lock         (1'b0),
+      .ecc_corrected    (),
+      .ecc_uncorrectable()
   );
 
   cas_dma #(
@@ -169,7 +184,7 @@ module tb_dma
       .dtcm_req  (dma_port.req),
       .dtcm_gnt  (dma_port.gnt),
       .dtcm_addr (dma_addr),
-      .dtcm_write(!(|(dma_port.rd & dma_port.bank_sel))),
+      .dtcm_write(!(|dma_port.rd)),
       .ar_taken  (bus_read),
       .ar_addr   (bus_read_addr),
       .aw_taken  (bus_write),
@@ -276,7 +291,7 @@ module tb_dma
       ls0_port.bank_sel[rng.below(DTCM_BANKS)] = 1'b1;
       for (int b = 0; b < DTCM_BANKS; b++) begin
         ls0_port.row[b]   = ROW_W'(rng.next());
-        ls0_port.rd[b]    = 1'b1;
+        ls0_port.rd[b]    = 2'b11;
         ls0_port.be[b]    = '0;
         ls0_port.wdata[b] = '0;
       end
@@ -333,7 +348,7 @@ module tb_dma
     host_port.bank_sel[bank] = 1'b1;
     for (int b = 0; b < DTCM_BANKS; b++) begin
       host_port.row[b]   = addr[6+:ROW_W];
-      host_port.rd[b]    = !write;
+      host_port.rd[b]    = write ? 2'b00 : 2'b11;
       host_port.be[b]    = write ? 8'hFF : 8'h00;
       host_port.wdata[b] = wdata;
     end

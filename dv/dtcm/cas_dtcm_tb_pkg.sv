@@ -3,6 +3,7 @@
 // ============================================================================
 package cas_dtcm_tb_pkg;
   import cas_pkg::*;
+  import cas_ecc_ref_pkg::*;
 
 
   // --------------------------------------------------------------------------
@@ -81,7 +82,7 @@ package cas_dtcm_tb_pkg;
     kind_e                              kind;
     logic   [DTCM_BANKS-1:0]            bank_sel;
     logic   [DTCM_BANKS-1:0][ROW_W-1:0] row;
-    logic   [DTCM_BANKS-1:0]            rd;
+    logic   [DTCM_BANKS-1:0][      1:0] rd;
     logic   [DTCM_BANKS-1:0][      7:0] be;
     logic   [DTCM_BANKS-1:0][     63:0] wdata;
 
@@ -91,36 +92,75 @@ package cas_dtcm_tb_pkg;
         logic [3:0] half = be[bank][h*HALF_BYTES+:HALF_BYTES];
         if (half != 4'h0 && half != 4'hF) partial = 1'b1;
       end
-      return be[bank] != '0 && (rd[bank] || partial);
+      return be[bank] != '0 && (rd[bank] != '0 || partial);
     endfunction
   endclass
 
   // --------------------------------------------------------------------------
   // Reference memory
   // --------------------------------------------------------------------------
+  // Each half is kept as its code word. The bank's write-backs are not
+  // followed, because they change no data that a requester sees.
+  typedef struct {
+    logic [63:0]     data;
+    logic [7:0]      known;
+    logic [1:0]      corrected;
+    logic [1:0]      uncorrectable;
+    logic [1:0][6:0] syndrome;
+  } bank_result_t;
+
   class dtcm_model;
-    logic [63:0] data[longint];
-    logic [ 7:0] known[longint];
+    logic [1:0][38:0] code [longint];
+    logic [ 7:0]      known[longint];
 
     function longint key(int bank, int row);
       return longint'(bank) * 65536 + longint'(row);
     endfunction
 
-    function void read(int bank, int row, output logic [63:0] value, output logic [7:0] mask);
-      longint k = key(bank, row);
-      value = data.exists(k) ? data[k] : '0;
-      mask  = known.exists(k) ? known[k] : '0;
-    endfunction
+    function bank_result_t access(int bank, int row, logic [1:0] rd, logic [7:0] be,
+                                  logic [63:0] wdata, bit check, logic [38:0] flip);
+      longint           k = key(bank, row);
+      logic [1:0][38:0] word = code.exists(k) ? code[k] : '0;
+      logic [7:0]       mask = known.exists(k) ? known[k] : '0;
+      logic [1:0]       full;
+      logic [1:0]       partial;
+      logic [1:0]       read;
+      bit               merge;
+      bank_result_t     result;
 
-    function void write(int bank, int row, logic [7:0] be, logic [63:0] value);
-      longint k = key(bank, row);
-      logic [63:0] old = data.exists(k) ? data[k] : '0;
-      logic [7:0] mask = known.exists(k) ? known[k] : '0;
-      for (int b = 0; b < 8; b++) begin
-        if (be[b]) old[b*8+:8] = value[b*8+:8];
+      for (int h = 0; h < 2; h++) begin
+        full[h]    = &be[h*4+:4];
+        partial[h] = |be[h*4+:4] && !full[h];
       end
-      data[k]  = old;
-      known[k] = mask | be;
+      merge = |be && (|rd || |partial);
+      read  = merge ? (rd | partial) : (|be ? 2'b00 : rd);
+
+      result.known = mask;
+      for (int h = 0; h < 2; h++) begin
+        logic         [31:0] value;
+        half_status_e        status;
+        status = ecc_decode(word[h], value, result.syndrome[h]);
+        if (!check) begin
+          value  = word[h][31:0];
+          status = HALF_CLEAN;
+        end
+        if (!read[h]) status = HALF_CLEAN;
+        result.corrected[h]       = status == HALF_CORRECTED;
+        result.uncorrectable[h]   = status == HALF_UNCORRECTABLE;
+        result.data[h*32+:32]     = value;
+
+        // An uncorrectable half that keeps old bytes is not written
+        if (|be[h*4+:4] && !(partial[h] && result.uncorrectable[h])) begin
+          for (int b = 0; b < 4; b++) begin
+            if (be[h*4+b]) value[b*8+:8] = wdata[(h*4+b)*8+:8];
+          end
+          word[h] = ecc_encode(value) ^ flip;
+          mask[h*4+:4] |= be[h*4+:4];
+        end
+      end
+      code[k]  = word;
+      known[k] = mask;
+      return result;
     endfunction
   endclass
 
@@ -204,14 +244,14 @@ package cas_dtcm_tb_pkg;
         request.row[bank]      = ROW_W'(bank_row);
         request.wdata[bank]    = rng.word();
         case (request.kind)
-          KIND_READ:       request.rd[bank] = 1'b1;
+          KIND_READ:       request.rd[bank] = 2'(1 + rng.below(3));
           KIND_WRITE_FULL: request.be[bank] = full_halves();
           KIND_WRITE_PARTIAL: begin
             request.be[bank] = (k == partial_bank) ?
                 partial_halves() : (rng.chance(50) ? full_halves() : partial_halves());
           end
           default: begin
-            request.rd[bank] = 1'b1;
+            request.rd[bank] = 2'(1 + rng.below(3));
             request.be[bank] = rng.chance(50) ? full_halves() : partial_halves();
           end
         endcase
@@ -233,7 +273,7 @@ package cas_dtcm_tb_pkg;
           vif.wdata[b] = pending.wdata[b];
         end else begin
           vif.row[b]   = ROW_W'(rng.next());
-          vif.rd[b]    = rng.chance(50);
+          vif.rd[b]    = 2'(rng.next());
           vif.be[b]    = 8'(rng.next());
           vif.wdata[b] = rng.word();
         end
@@ -265,7 +305,8 @@ package cas_dtcm_tb_pkg;
 
     // Expectations for the next cycle
     bit                                               expect_rvalid      [NUM_REQ];
-    logic                      [DTCM_BANKS-1:0]       expect_banks       [NUM_REQ];
+    logic                      [DTCM_BANKS-1:0][ 1:0] expect_halves      [NUM_REQ];
+    logic                      [DTCM_BANKS-1:0][ 1:0] expect_rerr        [NUM_REQ];
     logic                      [DTCM_BANKS-1:0][63:0] expect_data        [NUM_REQ];
     logic                      [DTCM_BANKS-1:0][ 7:0] expect_known       [NUM_REQ];
     logic                      [DTCM_BANKS-1:0]       busy_next;
@@ -279,6 +320,29 @@ package cas_dtcm_tb_pkg;
     longint                                           rmw_grants;
     longint                                           multi_grant_cycles;
     longint                                           urgent_cycles;
+
+    // Error correction state of the model
+    bit                                               check;
+    bit                                               inject_armed;
+    int                                               inject_req;
+    logic                      [38:0]                 inject_mask;
+    longint                                           injections;
+    longint                                           corrected_reads;
+    longint                                           uncorrectable_reads;
+    bit                                               logged;
+    bit                                               logged_kind;
+    logic                      [31:0]                 logged_addr;
+    logic                      [ 6:0]                 logged_syndrome;
+    int                                               logged_req;
+
+    // Register access driven in the next cycle
+    bit                                               rb_pending;
+    bit                                               rb_we;
+    logic                      [11:0]                 rb_offset;
+    logic                      [31:0]                 rb_wdata;
+    bit                                               rb_host;
+    logic                      [31:0]                 rb_rdata;
+    bit                                               rb_err;
 
     covergroup grant_cg with function sample (int kind, int banks, bit urgent_grant);
       coverpoint kind {bins read = {0}; bins full = {1}; bins partial = {2}; bins read_write = {3};}
@@ -298,12 +362,23 @@ package cas_dtcm_tb_pkg;
       errors           = 0;
       busy             = '0;
       busy_next        = '0;
+      check            = 1'b0;
+      inject_armed     = 1'b0;
+      rb_pending       = 1'b0;
+      ecc_clear_log();
       foreach (grants[r]) begin
         grants[r]        = 0;
         max_wait[r]      = 0;
         last_id[r]       = -1;
         expect_rvalid[r] = 1'b0;
+        expect_rerr[r]   = '0;
       end
+    endfunction
+
+    function void ecc_clear_log();
+      logged              = 1'b0;
+      corrected_reads     = 0;
+      uncorrectable_reads = 0;
     endfunction
 
     function void attach(int r, virtual cas_dtcm_if #(.ROW_W(ROW_W)) vif);
@@ -314,6 +389,10 @@ package cas_dtcm_tb_pkg;
       errors++;
       if (errors == 1) first_error = message;
       if (errors <= 20) $display("[%0t] ERROR cycle %0d: %s", $time, cycle, message);
+    endfunction
+
+    function logic [DTCM_BANKS-1:0] write_banks(request_t request);
+      for (int b = 0; b < DTCM_BANKS; b++) write_banks[b] = request.be[b] != '0;
     endfunction
 
     function int bound_of(int r);
@@ -331,15 +410,67 @@ package cas_dtcm_tb_pkg;
     task step();
       @(negedge ctl.clk);
       foreach (driver[r]) driver[r].drive(cycle);
+      ctl.rb_req    = rb_pending;
+      ctl.rb_we     = rb_we;
+      ctl.rb_offset = rb_offset;
+      ctl.rb_wdata  = rb_wdata;
+      ctl.rb_host   = rb_host;
       #(SAMPLE_DELAY);
       sample ();
       cycle++;
     endtask
 
+    // The register takes the write at the end of the cycle, after the grants
+    // of that cycle.
+    task reg_access(bit we, logic [11:0] offset, logic [31:0] wdata, bit host = 1'b1);
+      rb_pending = 1'b1;
+      rb_we      = we;
+      rb_offset  = offset;
+      rb_wdata   = wdata;
+      rb_host    = host;
+      step();
+      rb_pending = 1'b0;
+    endtask
+
+    task reg_write(logic [11:0] offset, logic [31:0] wdata);
+      reg_access(1'b1, offset, wdata);
+      if (rb_err) fail($sformatf("register write %h refused", offset));
+    endtask
+
+    task reg_expect(logic [11:0] offset, logic [31:0] expected, string what);
+      reg_access(1'b0, offset, '0);
+      if (rb_err || rb_rdata !== expected)
+        fail($sformatf("%s: read %h (err %b), expected %h", what, rb_rdata, rb_err, expected));
+    endtask
+
+    function void apply_register();
+      if (!rb_pending) return;
+      rb_err   = ctl.rb_err;
+      rb_rdata = ctl.rb_rdata;
+      if (!rb_we || rb_err) return;
+      case (rb_offset)
+        SYS_ECC_CTRL: check = rb_wdata[0];
+        SYS_ECC_INJ_DATA: inject_mask[31:0] = rb_wdata;
+        SYS_ECC_INJ_CTRL: begin
+          inject_mask[38:32] = rb_wdata[6:0];
+          inject_req         = int'(rb_wdata[9:8]);
+          inject_armed       = rb_wdata[16];
+        end
+        default: ;
+      endcase
+    endfunction
+
     function void sample ();
       logic [DTCM_BANKS-1:0] taken = '0;
       bit                    urgent_model    [NUM_REQ];
       int                    granted_now = 0;
+      logic [38:0]           flip;
+      bit                    cycle_event = 1'b0;
+      bit                    cycle_kind = 1'b0;
+      int                    cycle_index = 0;
+      logic [31:0]           cycle_addr = '0;
+      logic [6:0]            cycle_syndrome = '0;
+      int                    cycle_req = 0;
 
       busy      = busy_next;
       busy_next = '0;
@@ -351,10 +482,11 @@ package cas_dtcm_tb_pkg;
           fail($sformatf("requester %0d rvalid %b, expected %b", r, rvalid, expect_rvalid[r]));
         end else if (rvalid) begin
           for (int b = 0; b < DTCM_BANKS; b++) begin
-            if (expect_banks[r][b]) begin
+            if (expect_halves[r][b] != '0) begin
               logic [63:0] got = driver[r].vif.rdata[b];
               for (int k = 0; k < 8; k++) begin
-                if (expect_known[r][b][k] && got[k*8+:8] !== expect_data[r][b][k*8+:8]) begin
+                if (expect_halves[r][b][k/4] && expect_known[r][b][k] &&
+                    got[k*8+:8] !== expect_data[r][b][k*8+:8]) begin
                   fail($sformatf(
                        "requester %0d bank %0d read %h, expected %h (known %b)",
                        r,
@@ -371,6 +503,11 @@ package cas_dtcm_tb_pkg;
           end
         end
         expect_rvalid[r] = 1'b0;
+        if (driver[r].vif.rerr !== expect_rerr[r]) begin
+          fail($sformatf("requester %0d rerr %b, expected %b", r, driver[r].vif.rerr,
+                         expect_rerr[r]));
+        end
+        expect_rerr[r] = '0;
       end
 
       // Urgency from the specification rule
@@ -435,13 +572,40 @@ package cas_dtcm_tb_pkg;
           end
           taken |= request.bank_sel;
 
-          expect_banks[r]  = request.bank_sel & request.rd;
-          expect_rvalid[r] = expect_banks[r] != '0;
+          flip = '0;
+          if (inject_armed && inject_req == r && |(request.bank_sel & write_banks(request))) begin
+            flip         = inject_mask;
+            inject_armed = 1'b0;
+            injections++;
+          end
+          expect_rvalid[r] = 1'b0;
           for (int b = 0; b < DTCM_BANKS; b++) begin
+            bank_result_t result;
+            expect_halves[r][b] = '0;
             if (!request.bank_sel[b]) continue;
-            model.read(b, int'(request.row[b]), expect_data[r][b], expect_known[r][b]);
-            if (request.be[b] != '0)
-              model.write(b, int'(request.row[b]), request.be[b], request.wdata[b]);
+            result = model.access(b, int'(request.row[b]), request.rd[b], request.be[b],
+                                  request.wdata[b], check, flip);
+            expect_halves[r][b] = request.rd[b];
+            expect_rvalid[r] |= request.rd[b] != '0;
+            expect_data[r][b] = result.data;
+            expect_known[r][b] = result.known;
+            expect_rerr[r][b] = result.uncorrectable;
+            for (int h = 0; h < 2; h++) begin
+              if (result.corrected[h] || result.uncorrectable[h]) begin
+                int index = b * 2 + h;
+                if (result.corrected[h]) corrected_reads++;
+                if (result.uncorrectable[h]) uncorrectable_reads++;
+                if (!cycle_event || (result.uncorrectable[h] && !cycle_kind) ||
+                    (result.uncorrectable[h] == cycle_kind && index < cycle_index)) begin
+                  cycle_event    = 1'b1;
+                  cycle_kind     = result.uncorrectable[h];
+                  cycle_index    = index;
+                  cycle_addr     = 32'({request.row[b], 3'(b), 1'(h), 2'b00});
+                  cycle_syndrome = result.syndrome[h];
+                  cycle_req      = r;
+                end
+              end
+            end
             if (request.is_rmw(b)) begin
               busy_next[b] = 1'b1;
               rmw_grants++;
@@ -456,6 +620,17 @@ package cas_dtcm_tb_pkg;
         end
       end
       if (granted_now > 1) multi_grant_cycles++;
+
+      // The first uncorrectable error since the log was cleared wins over a
+      // corrected one
+      if (cycle_event && (!logged || (cycle_kind && !logged_kind))) begin
+        logged          = 1'b1;
+        logged_kind     = cycle_kind;
+        logged_addr     = cycle_addr;
+        logged_syndrome = cycle_syndrome;
+        logged_req      = cycle_req;
+      end
+      apply_register();
 
       // Work conservation: a refused request must have met a busy, taken or held bank
       foreach (driver[r]) begin
@@ -507,7 +682,10 @@ package cas_dtcm_tb_pkg;
     // raised during reset are held and start their wait when it ends.
     task reset(int cycles);
       @(negedge ctl.clk);
-      ctl.rst = 1'b1;
+      ctl.rst      = 1'b1;
+      check        = 1'b0;
+      inject_armed = 1'b0;
+      ecc_clear_log();
       foreach (driver[r]) begin
         if (driver[r].pending != null) last_id[r] = driver[r].pending.id;
         driver[r].pending = null;
@@ -526,6 +704,44 @@ package cas_dtcm_tb_pkg;
       #(SAMPLE_DELAY);
       sample ();
       cycle++;
+    endtask
+
+    // Whole writes of every bank word in the first rows, one request a row
+    task fill(int rows);
+      foreach (driver[r]) driver[r].enable = 1'b0;
+      for (int row = 0; row < rows; row++) begin
+        request_t request = new();
+        request.id          = driver[REQ_LS0].next_id++;
+        request.start_cycle = cycle;
+        request.kind        = KIND_WRITE_FULL;
+        request.bank_sel    = '1;
+        request.rd          = '0;
+        request.be          = '1;
+        for (int b = 0; b < DTCM_BANKS; b++) begin
+          request.row[b]   = ROW_W'(row);
+          request.wdata[b] = rng.word();
+        end
+        driver[REQ_LS0].pending = request;
+        while (driver[REQ_LS0].pending != null) step();
+      end
+    endtask
+
+    // One request of one bank, stepped until granted
+    task issue(int r, int bank, int row, logic [1:0] rd, logic [7:0] be, logic [63:0] wdata);
+      request_t request = new();
+      request.id            = driver[r].next_id++;
+      request.start_cycle   = cycle;
+      request.kind          = (be == '0) ? KIND_READ : KIND_WRITE_PARTIAL;
+      request.bank_sel      = '0;
+      request.bank_sel[bank] = 1'b1;
+      request.rd            = '0;
+      request.be            = '0;
+      request.rd[bank]      = rd;
+      request.be[bank]      = be;
+      request.row[bank]     = ROW_W'(row);
+      request.wdata[bank]   = wdata;
+      driver[r].pending     = request;
+      while (driver[r].pending != null) step();
     endtask
 
     function void set_profile(dtcm_profile profile);

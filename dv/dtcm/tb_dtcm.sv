@@ -22,6 +22,18 @@ module tb_dtcm
   cas_dtcm_if #(.ROW_W(ROW_W)) ls1_if ();
   cas_dtcm_if #(.ROW_W(ROW_W)) dma_if ();
   cas_dtcm_if #(.ROW_W(ROW_W)) host_if ();
+  cas_regbus_if ecc_rb ();
+
+  assign ecc_rb.req    = ctl.rb_req;
+  assign ecc_rb.we     = ctl.rb_we;
+  assign ecc_rb.addr   = {PAGE_SYS, ctl.rb_offset};
+  assign ecc_rb.wdata  = ctl.rb_wdata;
+  assign ecc_rb.priv   = 1'b1;
+  assign ecc_rb.host   = ctl.rb_host;
+  assign ecc_rb.commit = 1'b1;
+  assign ecc_rb.drain  = 1'b0;
+  assign ctl.rb_err    = ecc_rb.err;
+  assign ctl.rb_rdata  = ecc_rb.rdata;
 
   initial begin
     ctl.clk = 1'b0;
@@ -31,15 +43,19 @@ module tb_dtcm
   cas_dtcm #(
       .ROW_W(ROW_W)
   ) u_dut (
-      .clk        (ctl.clk),
-      .rst        (ctl.rst),
-      .ls0        (ls0_if.arbiter),
-      .ls1        (ls1_if.arbiter),
-      .dma        (dma_if.arbiter),
-      .host       (host_if.arbiter),
-      .cfg        (ctl.cfg),
-      .urgent     (ctl.urgent),
-      .wait_cycles(ctl.wait_cycles)
+      .clk              (ctl.clk),
+      .rst              (ctl.rst),
+      .ls0              (ls0_if.arbiter),
+      .ls1              (ls1_if.arbiter),
+      .dma              (dma_if.arbiter),
+      .host             (host_if.arbiter),
+      .cfg              (ctl.cfg),
+      .urgent           (ctl.urgent),
+      .wait_cycles      (ctl.wait_cycles),
+      .ecc_rb           (ecc_rb),
+      .mpu_lock         (ctl.lock),
+      .ecc_corrected    (ctl.ecc_corrected),
+      .ecc_uncorrectable(ctl.ecc_uncorrectable)
   );
 
   // --------------------------------------------------------------------------
@@ -154,6 +170,138 @@ module tb_dtcm
   endtask
 
   // --------------------------------------------------------------------------
+  // Error correction
+  // --------------------------------------------------------------------------
+  // Flips of weight 0, 1 and 2 over the 39 bits go into the next write of a
+  // random requester through the injection register, while all four
+  // requesters run. Every read half, error flag and the log are judged by the
+  // bench's model.
+  function automatic logic [38:0] random_flips();
+    logic [38:0] mask = '0;
+    int unsigned weight = env.rng.below(3);
+    while ($countones(mask) < weight) mask[env.rng.below(39)] = 1'b1;
+    return mask;
+  endfunction
+
+  task automatic check_log(string when);
+    logic [31:0] status = {30'd0, env.uncorrectable_reads != 0, env.corrected_reads != 0};
+    env.reg_expect(SYS_ECC_STATUS, status, {when, " ECC_STATUS"});
+    if (env.logged) begin
+      env.reg_expect(SYS_ECC_ADDR, env.logged_addr, {when, " ECC_ADDR"});
+      env.reg_expect(SYS_ECC_INFO, {15'd0, env.logged_kind, 6'd0, 2'(env.logged_req), 1'b0,
+                                    env.logged_syndrome}, {when, " ECC_INFO"});
+    end
+    env.reg_access(1'b0, SYS_ECC_COUNT, '0);
+    if (env.rb_rdata > 32'(env.corrected_reads) ||
+        (env.corrected_reads != 0 && env.rb_rdata == 0)) begin
+      env.fail($sformatf("%s ECC_COUNT %0d for %0d corrected reads without write-back", when,
+                         env.rb_rdata, env.corrected_reads));
+    end
+    $display("%s: %0d injections, %0d corrected and %0d uncorrectable half reads, count %0d",
+             when, env.injections, env.corrected_reads, env.uncorrectable_reads, env.rb_rdata);
+  endtask
+
+  // A corrected read loads the write-back entry in the cycle after it. A write
+  // to the same half in that cycle or the next, from any requester and as a
+  // direct write or a read-modify-write, must win over the write-back.
+  task automatic ecc_write_after_read();
+    int row = 0;
+    foreach (env.driver[r]) env.driver[r].enable = 1'b0;
+    for (int writer = 0; writer < NUM_REQ; writer++) begin
+      for (int gap = 1; gap <= 2; gap++) begin
+        for (int partial = 0; partial < 2; partial++) begin
+          int bank = int'(env.rng.below(DTCM_BANKS));
+          int reader = (writer + 1) % NUM_REQ;
+          env.reg_write(SYS_ECC_INJ_DATA, 32'h1 << env.rng.below(32));
+          env.reg_write(SYS_ECC_INJ_CTRL, {15'd0, 1'b1, 6'd0, 2'(reader), 8'd0});
+          env.issue(reader, bank, row, 2'b00, 8'hFF, env.rng.word());
+          env.issue(reader, bank, row, 2'b11, 8'h00, '0);
+          repeat (gap - 1) env.step();
+          env.issue(writer, bank, row, 2'b00, partial ? 8'h01 : 8'h0F, env.rng.word());
+          repeat (6) env.step();
+          env.issue(REQ_HOST, bank, row, 2'b11, 8'h00, '0);
+          env.step();
+        end
+      end
+    end
+  endtask
+
+  task automatic inject_traffic(int injections);
+    foreach (env.driver[r]) env.driver[r].enable = 1'b1;
+    repeat (injections) begin
+      logic [38:0] mask = random_flips();
+      env.reg_write(SYS_ECC_INJ_DATA, mask[31:0]);
+      env.reg_write(SYS_ECC_INJ_CTRL, {15'd0, 1'b1, 6'd0, 2'(env.rng.below(NUM_REQ)), 1'b0,
+                                       mask[38:32]});
+      env.run(5 + int'(env.rng.below(40)));
+    end
+  endtask
+
+  task automatic test_ecc(int phases);
+    dtcm_profile profile = new();
+    reset_cfg();
+    profile.idle_percent    = 20;
+    profile.row_span        = 6;
+    profile.far_row_percent = 0;
+    profile.kind_weight     = '{4, 2, 3, 3};
+    env.set_profile(profile);
+    env.fill(profile.row_span + 1);
+    env.reg_write(SYS_ECC_CTRL, 32'h1);
+    ecc_write_after_read();
+    env.drain();
+
+    for (int phase = 0; phase < phases; phase++) begin
+      inject_traffic(40);
+      env.drain();
+      check_log($sformatf("ecc phase %0d", phase));
+      env.reg_write(SYS_ECC_STATUS, 32'h3);
+      env.reg_write(SYS_ECC_COUNT, 32'h0);
+      env.ecc_clear_log();
+      env.reg_expect(SYS_ECC_STATUS, 32'h0, "ECC_STATUS after clear");
+      env.reg_expect(SYS_ECC_COUNT, 32'h0, "ECC_COUNT after clear");
+
+      // Stored bits pass unchanged with the check off. The rows are written
+      // whole first, so that no write-back is left from the phase before.
+      if (phase == 1) begin
+        env.fill(profile.row_span + 1);
+        env.reg_write(SYS_ECC_CTRL, 32'h0);
+        inject_traffic(10);
+        env.drain();
+        check_log("check off");
+        env.reg_write(SYS_ECC_CTRL, 32'h1);
+      end
+    end
+    if (env.injections == 0) env.fail("no flip was injected");
+
+    // A read in every cycle leaves the bank no idle cycle for the write-back,
+    // so each read counts until the count saturates
+    env.reg_write(SYS_ECC_STATUS, 32'h3);
+    env.reg_write(SYS_ECC_COUNT, 32'h0);
+    env.reg_write(SYS_ECC_INJ_DATA, 32'h0000_0008);
+    env.reg_write(SYS_ECC_INJ_CTRL, {15'd0, 1'b1, 6'd0, 2'(REQ_LS0), 8'd0});
+    env.issue(REQ_LS0, 0, 0, 2'b00, 8'h0F, env.rng.word());
+    repeat ((1 << ECC_COUNT_W) + 16) env.issue(REQ_LS0, 0, 0, 2'b01, 8'h00, '0);
+    env.reg_expect(SYS_ECC_COUNT, 32'h0000_FFFF, "ECC_COUNT after 65,552 corrected reads");
+    env.ecc_clear_log();
+
+    // Locked against the host, open to the core
+    ctl.lock = 1'b1;
+    env.reg_access(1'b1, SYS_ECC_CTRL, 32'h0);
+    if (!env.rb_err) env.fail("host write to ECC_CTRL accepted while locked");
+    env.reg_expect(SYS_ECC_CTRL, 32'h1, "ECC_CTRL after a locked host write");
+    env.reg_access(1'b1, SYS_ECC_INJ_CTRL, 32'h0001_0000);
+    if (!env.rb_err) env.fail("host write to ECC_INJ_CTRL accepted while locked");
+    env.reg_access(1'b1, SYS_ECC_CTRL, 32'h0, 1'b0);
+    if (env.rb_err) env.fail("core write to ECC_CTRL refused while locked");
+    env.reg_expect(SYS_ECC_CTRL, 32'h0, "ECC_CTRL after a core write");
+    ctl.lock = 1'b0;
+    env.reg_access(1'b1, SYS_ECC_ADDR, 32'h0);
+    if (!env.rb_err) env.fail("write to ECC_ADDR accepted");
+    env.reg_access(1'b0, 12'h0FC, 32'h0);
+    if (!env.rb_err) env.fail("read of an unmapped error register accepted");
+  endtask
+
+  // --------------------------------------------------------------------------
   // Weighted round-robin order
   // --------------------------------------------------------------------------
   // Every requester asks for the same bank in every cycle, so exactly one is
@@ -238,8 +386,10 @@ module tb_dtcm
     if (!$value$plusargs("test=%s", test)) test = "random";
     $display("tb_dtcm: test %s, seed %0d", test, seed);
 
-    ctl.rst = 1'b1;
-    env     = new(ctl, seed);
+    ctl.rst    = 1'b1;
+    ctl.lock   = 1'b0;
+    ctl.rb_req = 1'b0;
+    env        = new(ctl, seed);
     env.attach(REQ_LS0, ls0_if);
     env.attach(REQ_LS1, ls1_if);
     env.attach(REQ_DMA, dma_if);
@@ -254,6 +404,7 @@ module tb_dtcm
       "reset":  test_reset();
       "share":  test_share();
       "wrr":    test_wrr(8);
+      "ecc":    test_ecc(6);
       "all": begin
         test_random(4);
         test_stress();

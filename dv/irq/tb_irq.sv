@@ -27,6 +27,7 @@ module tb_irq;
   trap_req_t               trap_req;
   trap_sts_t               trap_sts;
   logic      [IRQ_EXT-1:0] ext;
+  logic                    ecc;
   logic      [        3:0] dma_done;
   logic      [        3:0] dma_err;
   logic                    doorbell;
@@ -52,6 +53,7 @@ module tb_irq;
       .dma_done    (dma_done),
       .dma_err     (dma_err),
       .doorbell    (doorbell),
+      .ecc_irq     (ecc),
       .ls_pending  (1'b0),
       .host_pending(1'b0),
       .dma_pending (1'b0),
@@ -89,7 +91,7 @@ module tb_irq;
   // --------------------------------------------------------------------------
   // Reference model: latched sources, settings and an ordered stack
   // --------------------------------------------------------------------------
-  logic [IRQ_SOURCES-1:IRQ_EXT] m_latched;
+  logic [IRQ_ECC-1:IRQ_EXT] m_latched;
   logic [      IRQ_SOURCES-1:0] m_enable;
   logic [                  3:0] m_prio      [IRQ_SOURCES];
   logic [                  3:0] m_level;
@@ -135,8 +137,8 @@ module tb_irq;
     logic [31:0] value;
     value = '0;
     case (offset)
-      12'h000: value = {7'd0, m_latched, ext};
-      12'h004: value = {7'd0, m_enable};
+      12'h000: value = {6'd0, ecc, m_latched, ext};
+      12'h004: value = {6'd0, m_enable};
       12'h008: value = {20'd0, 4'(m_saved.size()), 4'd0, m_level};
       12'h00C: value = m_active();
       default: begin
@@ -174,6 +176,7 @@ module tb_irq;
     doorbell      = 1'b0;
 
     for (int n = 0; n < IRQ_EXT; n++) if (chance(p_ext)) ext[n] = !ext[n];
+    if (chance(p_ext)) ecc = !ecc;
     if (chance(p_event)) dma_done[$urandom_range(3, 0)] = 1'b1;
     if (chance(p_event)) dma_err[$urandom_range(3, 0)] = 1'b1;
     if (chance(p_event)) doorbell = 1'b1;
@@ -253,7 +256,7 @@ module tb_irq;
               m_enable,
               u_dut.u_irq.pending,
               {
-                m_latched, ext
+                ecc, m_latched, ext
               },
               exp_source,
               u_dut.u_irq.quiet_q
@@ -294,7 +297,7 @@ module tb_irq;
       best    = '0;
       for (int s = 0; s < IRQ_SOURCES; s++) begin
         bit pending;
-        pending = (s < IRQ_EXT) ? ext[s] : m_latched[s];
+        pending = (s < IRQ_EXT) ? ext[s] : ((s == IRQ_ECC) ? ecc : m_latched[s]);
         if (pending && m_enable[s] && m_prio[s] > m_level && (!offered || m_prio[s] > best)) begin
           offered    = 1'b1;
           best       = m_prio[s];
@@ -308,7 +311,7 @@ module tb_irq;
       entry_prio = m_prio[trap_req.irq_source];
       if (page_write) begin
         case (offset)
-          IRQ_PENDING: m_latched &= ~mpu_rb.wdata[IRQ_SOURCES-1:IRQ_EXT];
+          IRQ_PENDING: m_latched &= ~mpu_rb.wdata[IRQ_ECC-1:IRQ_EXT];
           IRQ_ENABLE:  m_enable = mpu_rb.wdata[IRQ_SOURCES-1:0];
           default: begin
             for (int k = 0; k < 8; k++) begin
@@ -372,6 +375,7 @@ module tb_irq;
     rst        = 1'b1;
     core_rst   = 1'b1;
     ext        = '0;
+    ecc        = 1'b0;
     model_reset(1'b1);
     @(negedge clk);
     drive_cycle();

@@ -154,7 +154,7 @@ module tb_lsu
   logic         [1:0]                            d_req;
   logic         [1:0][DTCM_BANKS-1:0]            d_sel;
   logic         [1:0][DTCM_BANKS-1:0][ROW_W-1:0] d_row;
-  logic         [1:0][DTCM_BANKS-1:0]            d_rd;
+  logic         [1:0][DTCM_BANKS-1:0][      1:0] d_rd;
   logic         [1:0][DTCM_BANKS-1:0][      7:0] d_be;
   logic         [1:0][DTCM_BANKS-1:0][     63:0] d_wdata;
 
@@ -162,6 +162,7 @@ module tb_lsu
     assign dtcm_if[port].gnt    = gnt[port];
     assign dtcm_if[port].rvalid = rvalid[port];
     assign dtcm_if[port].rdata  = rdata[port];
+    assign dtcm_if[port].rerr   = '0;
     assign d_req[port]          = dtcm_if[port].req;
     assign d_sel[port]          = dtcm_if[port].bank_sel;
     assign d_row[port]          = dtcm_if[port].row;
@@ -190,6 +191,10 @@ module tb_lsu
     assign lk_allow[port]            = mpu_if[port+2].allow;
   end
 
+  function automatic logic [DTCM_BANKS-1:0] read_banks(logic [DTCM_BANKS-1:0][1:0] halves);
+    for (int b = 0; b < DTCM_BANKS; b++) read_banks[b] = |halves[b];
+  endfunction
+
   function automatic int unsigned word_addr(int unsigned bank, logic [ROW_W-1:0] row);
     return (row * DTCM_BANKS + bank) * 8;
   endfunction
@@ -199,7 +204,7 @@ module tb_lsu
       rvalid <= '0;
     end else begin
       for (int port = 0; port < 2; port++) begin
-        rvalid[port] <= d_req[port] && gnt[port] && |(d_sel[port] & d_rd[port]);
+        rvalid[port] <= d_req[port] && gnt[port] && |(d_sel[port] & read_banks(d_rd[port]));
         for (int bank = 0; bank < DTCM_BANKS; bank++) begin
           if (d_req[port] && gnt[port] && d_sel[port][bank]) begin
             for (int n = 0; n < 8; n++) begin

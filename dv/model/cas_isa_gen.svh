@@ -1675,14 +1675,14 @@ class cas_gen;
   endfunction
 
   // Enable and priorities written by the core
-  static function void irq_config(cas_prog p, logic [24:0] enable, logic [31:0] prio[4]);
+  static function void irq_config(cas_prog p, logic [25:0] enable, logic [31:0] prio[4]);
     p.li(R_ADDR, cas_pkg::CTRL_BASE + 32'h6000 + 32'(cas_pkg::IRQ_PRIO));
     foreach (prio[index]) begin
       p.li(R_SCRATCH, prio[index]);
       p.one(cas_enc::m_imm("SW", R_SCRATCH, R_ADDR, 1));
     end
     p.li(R_ADDR, cas_pkg::CTRL_BASE + 32'h6000 + 32'(cas_pkg::IRQ_ENABLE));
-    p.li(R_SCRATCH, {7'd0, enable});
+    p.li(R_SCRATCH, {6'd0, enable});
     p.one(cas_enc::m_imm("SW", R_SCRATCH, R_ADDR, 0));
   endfunction
 
@@ -1692,7 +1692,7 @@ class cas_gen;
   // The prologue sets up the stack, writes an action word for every source
   // and random priorities, and enables a random set of sources. The body
   // re-enables that set now and then, because handlers mask their sources.
-  logic [24:0] irq_enable_set;
+  logic [25:0] irq_enable_set;
   logic [31:0] irq_prio_set  [4];
   logic [31:0] irq_action_set[25];
 
@@ -1721,7 +1721,7 @@ class cas_gen;
 
   function void irq_reenable_bundle();
     prog.li(R_ADDR, cas_pkg::CTRL_BASE + 32'h6000 + 32'(cas_pkg::IRQ_ENABLE));
-    prog.li(R_SCRATCH, {7'd0, irq_enable_set});
+    prog.li(R_SCRATCH, {6'd0, irq_enable_set});
     prog.one(cas_enc::m_imm("SW", R_SCRATCH, R_ADDR, 0));
     bundle_done();
   endfunction

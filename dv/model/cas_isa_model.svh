@@ -174,8 +174,8 @@ class cas_isa_model;
   // Interrupt controller. The external lines follow the bench's drive and
   // are kept across resets, because they belong to the devices.
   logic  [ 15:0] irq_lines;
-  logic  [ 24:0] irq_latched;
-  logic  [ 24:0] irq_enable;
+  logic  [ 25:0] irq_latched;
+  logic  [ 25:0] irq_enable;
   logic  [ 31:0] irq_prio    [    4];
   logic  [  3:0] irq_level;
   logic  [  3:0] irq_stack   [    $];
@@ -639,7 +639,7 @@ class cas_isa_model;
           end
           cas_pkg::SYS_HIRQ_ENABLE: begin
             rdata = hirq_enable;
-            if (write && apply) hirq_enable = wdata & 32'h0000_0FF7;
+            if (write && apply) hirq_enable = wdata & 32'h0000_3FF7;
             return 1;
           end
           cas_pkg::SYS_DOORBELL_H: begin
@@ -650,12 +650,15 @@ class cas_isa_model;
             if (write && apply && wdata[0]) irq_latched[cas_pkg::IRQ_DOORBELL] = 1'b1;
             return 1;
           end
-          cas_pkg::SYS_CTRL, cas_pkg::SYS_HIRQ_STATUS, cas_pkg::SYS_HOST_DOMAIN: begin
+          cas_pkg::SYS_CTRL, cas_pkg::SYS_HIRQ_STATUS, cas_pkg::SYS_HOST_DOMAIN,
+          cas_pkg::SYS_ECC_CTRL, cas_pkg::SYS_ECC_STATUS, cas_pkg::SYS_ECC_COUNT,
+          cas_pkg::SYS_ECC_INJ_DATA, cas_pkg::SYS_ECC_INJ_CTRL: begin
             // Host-side state the model does not follow
             any_value = 1;
             return 1;
           end
-          cas_pkg::SYS_STATUS, cas_pkg::SYS_FAULT_ADDR, cas_pkg::SYS_FAULT_SYND: begin
+          cas_pkg::SYS_STATUS, cas_pkg::SYS_FAULT_ADDR, cas_pkg::SYS_FAULT_SYND,
+          cas_pkg::SYS_ECC_ADDR, cas_pkg::SYS_ECC_INFO: begin
             any_value = 1;
             return !write;
           end
@@ -766,12 +769,12 @@ class cas_isa_model;
       cas_pkg::PAGE_IRQ: begin
         case (reg_offset)
           cas_pkg::IRQ_PENDING: begin
-            rdata = {7'd0, irq_pending()};
+            rdata = {6'd0, irq_pending()};
             if (write && apply) irq_latched[24:16] &= ~wdata[24:16];
           end
           cas_pkg::IRQ_ENABLE: begin
-            rdata = {7'd0, irq_enable};
-            if (write && apply) irq_enable = wdata[24:0];
+            rdata = {6'd0, irq_enable};
+            if (write && apply) irq_enable = wdata[25:0];
           end
           cas_pkg::IRQ_LEVEL: begin
             rdata = irq_level_value();
@@ -786,7 +789,7 @@ class cas_isa_model;
             if (reg_offset < cas_pkg::IRQ_PRIO || reg_offset > cas_pkg::IRQ_PRIO + 12'h00C)
               return 0;
             rdata = irq_prio[index];
-            if (write && apply) irq_prio[index] = (index == 3) ? (wdata & 32'hF) : wdata;
+            if (write && apply) irq_prio[index] = (index == 3) ? (wdata & 32'hFF) : wdata;
           end
         endcase
         return 1;
@@ -809,8 +812,9 @@ class cas_isa_model;
   // --------------------------------------------------------------------------
   // Interrupt controller
   // --------------------------------------------------------------------------
-  function logic [24:0] irq_pending();
-    return {irq_latched[24:16], irq_lines};
+  // The ECC source stays low, because the model makes no DTCM error
+  function logic [25:0] irq_pending();
+    return {1'b0, irq_latched[24:16], irq_lines};
   endfunction
 
   function logic [3:0] irq_priority(int source);
@@ -830,8 +834,8 @@ class cas_isa_model;
   endfunction
 
   // Sources that are pending in the given set, enabled and above the level
-  function logic [24:0] irq_eligible(logic [24:0] pending);
-    logic [24:0] eligible = '0;
+  function logic [25:0] irq_eligible(logic [25:0] pending);
+    logic [25:0] eligible = '0;
     for (int source = 0; source < cas_pkg::IRQ_SOURCES; source++) begin
       eligible[source] = pending[source] && irq_enable[source] && irq_priority(source) > irq_level;
     end
@@ -839,7 +843,7 @@ class cas_isa_model;
   endfunction
 
   // Highest priority wins, the lowest number breaks a tie
-  function int irq_winner(logic [24:0] eligible);
+  function int irq_winner(logic [25:0] eligible);
     int best = -1;
     for (int source = 0; source < cas_pkg::IRQ_SOURCES; source++) begin
       if (eligible[source] && (best < 0 || irq_priority(source) > irq_priority(best)))

@@ -663,7 +663,7 @@ module tb_model_selftest;
 
     rec = step_to(level_write);
     expect_value("IRQ_ENABLE", model.r[10], 32'h01FF_FFFF);
-    expect_value("IRQ_PRIO[3] keeps source 24 only", model.r[11], 32'h3);
+    expect_value("IRQ_PRIO[3] keeps sources 24 and 25 only", model.r[11], 32'hF3);
     expect_value("IRQ_PRIO[0]", model.r[12], 32'h8765_4321);
     expect_value("doorbell and lines pending", model.r[13], 32'h0100_8001);
     expect_value("W1C clears the doorbell, not the lines", model.r[14], 32'h0000_8001);

@@ -56,6 +56,8 @@ module sys_dtcm_model #(
     if (rst && reset_taken && port.req) $display("[ERROR] DTCM host request during reset");
   end
 
+  assign port.rerr = '0;
+
   always @(posedge clk) begin
     if (rst) begin
       port.rvalid <= 1'b0;

@@ -23,6 +23,7 @@ module tb_sys #(
   cas_regbus_if loop_rb ();
   cas_regbus_if mpu_rb ();
   cas_regbus_if dma_rb ();
+  cas_regbus_if ecc_rb ();
   cas_dtcm_if #(.ROW_W(ROW_W)) dtcm_host ();
   cas_itcm_host_if itcm_host ();
   cas_mpu_if mpu_host ();
@@ -91,6 +92,7 @@ module tb_sys #(
       .loop_rb      (loop_rb),
       .mpu_rb       (mpu_rb),
       .dma_rb       (dma_rb),
+      .ecc_rb       (ecc_rb),
       .dtcm_host    (dtcm_host),
       .itcm_host    (itcm_host),
       .mpu_host     (mpu_host),
@@ -105,6 +107,8 @@ module tb_sys #(
       .dbg_rdata    (dbg_rdata),
       .dma_done     (dma_done),
       .dma_err      (dma_err),
+      .ecc_corrected    (1'b0),
+      .ecc_uncorrectable(1'b0),
       .doorbell     (doorbell),
       .host_irq     (host_irq),
       .halted       (halted),
@@ -153,6 +157,16 @@ module tb_sys #(
       .clk          (clk),
       .rst          (rst),
       .port         (mpu_rb),
+      .ready_percent(rb_ready_percent)
+  );
+
+  sys_rb_slave_model #(
+      .PAGE    (PAGE_SYS),
+      .RESERVED(1'b1)
+  ) u_ecc_page (
+      .clk          (clk),
+      .rst          (rst),
+      .port         (ecc_rb),
       .ready_percent(rb_ready_percent)
   );
 
@@ -603,7 +617,7 @@ module tb_sys #(
 
     // Host interrupt sources
     expect_write(32'h000F_0014, 32'hFFFF_FFFF, OKAY, "SYS_HIRQ_ENABLE");
-    expect_read(32'h000F_0014, 32'h0000_0FF7, OKAY, "SYS_HIRQ_ENABLE bits");
+    expect_read(32'h000F_0014, 32'h0000_3FF7, OKAY, "SYS_HIRQ_ENABLE bits");
     run_sts.halted = 1'b1;
     wait_cycles(2);
     expect_read(32'h000F_0010, 32'h0000_0004, OKAY, "HALTED event");

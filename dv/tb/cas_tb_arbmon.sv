@@ -14,7 +14,7 @@ module cas_tb_arbmon
     input logic [NUM_REQ-1:0]                                          req,
     input logic [NUM_REQ-1:0][DTCM_BANKS-1:0]                          bank_sel,
     input logic [NUM_REQ-1:0][DTCM_BANKS-1:0][             ROW_W-1:0] row,
-    input logic [NUM_REQ-1:0][DTCM_BANKS-1:0]                          rd,
+    input logic [NUM_REQ-1:0][DTCM_BANKS-1:0][DTCM_HALVES-1:0]         rd,
     input logic [NUM_REQ-1:0][DTCM_BANKS-1:0][                   7:0] be,
     input logic [NUM_REQ-1:0][DTCM_BANKS-1:0][                  63:0] wdata,
     input logic [NUM_REQ-1:0]                                          gnt,
@@ -114,7 +114,7 @@ module cas_tb_arbmon
               for (int b = 0; b < DTCM_BANKS; b++) begin
                 if (bank_sel[r][b])
                   record.note_ls(r, stamp_now[r], wait_now[r],
-                                 DTCM_BASE + 32'({row[r][b], BANK_W'(b), 3'b000}), rd[r][b],
+                                 DTCM_BASE + 32'({row[r][b], BANK_W'(b), 3'b000}), |rd[r][b],
                                  be[r][b], wdata[r][b]);
               end
             end
@@ -166,7 +166,7 @@ module cas_tb_arbmon
   // One word of one bank, every byte enable set for a write
   a_dma_word :
   assert property (@(posedge clk) live[REQ_DMA] && req[REQ_DMA] |->
-      $onehot(bank_sel[REQ_DMA]) && (rd[REQ_DMA][dma_bank] || &be[REQ_DMA][dma_bank]))
+      $onehot(bank_sel[REQ_DMA]) && (&rd[REQ_DMA][dma_bank] || &be[REQ_DMA][dma_bank]))
   else $error("DMA request is not one whole word: banks %b", bank_sel[REQ_DMA]);
 
   // An LS request is first presented in the cycle its bundle enters EX3, so

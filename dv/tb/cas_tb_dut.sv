@@ -167,7 +167,7 @@ module cas_tb_dut #(
   logic [REQUESTERS-1:0]                        arb_req;
   logic [REQUESTERS-1:0][BANKS-1:0]             arb_bank_sel;
   logic [REQUESTERS-1:0][BANKS-1:0][ROW_W-1:0]  arb_row;
-  logic [REQUESTERS-1:0][BANKS-1:0]             arb_rd;
+  logic [REQUESTERS-1:0][BANKS-1:0][1:0]        arb_rd;
   logic [REQUESTERS-1:0][BANKS-1:0][      7:0]  arb_be;
   logic [REQUESTERS-1:0][BANKS-1:0][     63:0]  arb_wdata;
   logic [REQUESTERS-1:0]                        arb_gnt;

@@ -23,5 +23,6 @@ package cas_tb_pkg;
   `include "cas_tb_tests_fft.svh"
   `include "cas_tb_tests_qpp.svh"
   `include "cas_tb_tests_refusal.svh"
+  `include "cas_tb_tests_ecc.svh"
 
 endpackage

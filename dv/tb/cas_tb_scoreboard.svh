@@ -58,7 +58,7 @@ class cas_scoreboard;
     bit          known;
     bit          valid;
     int          winner;
-    logic [24:0] possible;
+    logic [25:0] possible;
     bit          withheld;
     bit          ie;
   } offer_t;
@@ -103,11 +103,11 @@ class cas_scoreboard;
 
   // Interrupt stimulus and history
   longint               now;
-  logic         [ 24:0] irq_armed;
-  logic         [ 24:0] irq_claimed;
-  logic         [ 24:0] sure_history     [IRQ_HISTORY];
-  logic         [ 24:0] pending_history  [IRQ_HISTORY];
-  logic         [ 24:0] allowed_history  [IRQ_HISTORY];
+  logic         [ 25:0] irq_armed;
+  logic         [ 25:0] irq_claimed;
+  logic         [ 25:0] sure_history     [IRQ_HISTORY];
+  logic         [ 25:0] pending_history  [IRQ_HISTORY];
+  logic         [ 25:0] allowed_history  [IRQ_HISTORY];
   bit                   ie_history       [IRQ_HISTORY];
   int                   history_fill;
   int                   history_head;
@@ -125,7 +125,7 @@ class cas_scoreboard;
   bit                   line_base        [16];
   longint               line_cycle       [16]         [$];
   bit                   line_value       [16]         [$];
-  logic         [ 24:0] armed_before     [ 2];
+  logic         [ 25:0] armed_before     [ 2];
   offer_t               offer_now;
   offer_t               offer_next;
   int                   host_irq_writes;
@@ -365,9 +365,9 @@ class cas_scoreboard;
   // predecessor. Its IE and withholding are added once this cycle is applied.
   function offer_t select_next();
     offer_t      offer;
-    logic [24:0] uncertain = irq_armed | armed_before[0] | armed_before[1];
-    logic [24:0] sure = {model.irq_latched[24:16], lines_at(now - longint'(LINE_DELAY) + 1)};
-    logic [24:0] maybe = model.irq_eligible(uncertain & ~sure);
+    logic [25:0] uncertain = irq_armed | armed_before[0] | armed_before[1];
+    logic [25:0] sure = {model.irq_latched[24:16], lines_at(now - longint'(LINE_DELAY) + 1)};
+    logic [25:0] maybe = model.irq_eligible(uncertain & ~sure);
     armed_before[1] = armed_before[0];
     armed_before[0] = irq_armed;
     offer.known    = history_fill >= LINE_DELAY && host_irq_writes == 0 &&
@@ -419,7 +419,7 @@ class cas_scoreboard;
   endfunction
 
   function void record_history();
-    logic [24:0] sure = model.irq_pending();
+    logic [25:0] sure = model.irq_pending();
     history_head                  = (history_head + 1) % IRQ_HISTORY;
     sure_history[history_head]    = model.irq_eligible(sure);
     pending_history[history_head] = sure | irq_armed;
@@ -565,8 +565,8 @@ class cas_scoreboard;
   // halts the core in WFI clears the model's wait itself.
   function void wfi_wake();
     int depth = (history_fill < IRQ_WINDOW + 1) ? history_fill : IRQ_WINDOW + 1;
-    logic [24:0] was_pending = '0;
-    logic [24:0] was_allowed = '0;
+    logic [25:0] was_pending = '0;
+    logic [25:0] was_allowed = '0;
     bit possible;
     for (int age = 0; age < depth; age++) begin
       was_pending |= pending_history[history_index(age)];

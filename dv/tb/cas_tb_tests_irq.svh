@@ -15,7 +15,7 @@ class cas_irq_tests extends cas_dma_tests;
 
   logic [31:0] actions [SOURCES];
   int          prio    [SOURCES];
-  logic [24:0] enable;
+  logic [25:0] enable;
 
   function new(cas_env env, int seed);
     super.new(env, seed);
@@ -61,9 +61,9 @@ class cas_irq_tests extends cas_dma_tests;
     prog.one(cas_enc::m_imm("SW", R_SCRATCH, R_ADDR, 0));
   endfunction
 
-  function void write_enable(cas_prog prog, logic [24:0] value);
+  function void write_enable(cas_prog prog, logic [25:0] value);
     prog.li(R_ADDR, IRQ + 32'(cas_pkg::IRQ_ENABLE));
-    prog.li(R_SCRATCH, {7'd0, value});
+    prog.li(R_SCRATCH, {6'd0, value});
     prog.one(cas_enc::m_imm("SW", R_SCRATCH, R_ADDR, 0));
   endfunction
 
@@ -296,7 +296,8 @@ class cas_irq_tests extends cas_dma_tests;
     wait_entry("irq_sources", DOORBELL, 1, STEP_CYCLES, seen);
     cycles(300);
 
-    for (int source = 0; source < SOURCES; source++) begin
+    // The ECC source needs a DTCM error, which the model does not make
+    for (int source = 0; source < cas_pkg::IRQ_ECC; source++) begin
       env.expect_equal($sformatf("entries of source %0d", source), entries_of(source), 1);
     end
     halt_and_compare("irq_sources");
@@ -772,7 +773,7 @@ class cas_irq_tests extends cas_dma_tests;
     prog.li(11, 32'h000A_0000);
     for (int gap = 0; gap < 5; gap++) begin
       for (int kind = 0; kind < 3; kind++) begin
-        logic [24:0] lines = '0;
+        logic [25:0] lines = '0;
         lines[2] = 1;
         prog.one(cas_enc::u("MOVI", R_SKIP, (kind == 0) ? 4 : 8));
         write_enable(prog, lines);
@@ -825,7 +826,7 @@ class cas_irq_tests extends cas_dma_tests;
     cas_prog prog;
     logic [31:0] wake_ie;
     logic [31:0] wake_quiet;
-    logic [24:0] lines;
+    logic [25:0] lines;
     int commits;
     bit seen;
     enable    = '0;
@@ -1176,7 +1177,7 @@ class cas_irq_tests extends cas_dma_tests;
     logic [11:0] unmapped[4] = '{12'h020, 12'h024, 12'h100, 12'hFFC};
     logic [31:0] value;
     logic [1:0] resp;
-    logic [24:0] latched;
+    logic [25:0] latched;
     bit seen;
     foreach (prio_offset[index]) prio_offset[index] = cas_pkg::IRQ_PRIO + 12'(4 * index);
     env.irq_used = 1;
@@ -1190,19 +1191,19 @@ class cas_irq_tests extends cas_dma_tests;
 
     // Enable and priorities, masks taken from the register table
     host_irq_write("IRQ_ENABLE all ones", cas_pkg::IRQ_ENABLE, 32'hFFFF_FFFF, RESP_OKAY);
-    host_irq_read("IRQ_ENABLE all ones", cas_pkg::IRQ_ENABLE, 32'h01FF_FFFF);
+    host_irq_read("IRQ_ENABLE all ones", cas_pkg::IRQ_ENABLE, 32'h03FF_FFFF);
     foreach (prio_offset[index]) begin
       host_irq_write("IRQ_PRIO all ones", prio_offset[index], 32'hFFFF_FFFF, RESP_OKAY);
-      host_irq_read("IRQ_PRIO all ones", prio_offset[index], (index == 3) ? 32'hF : 32'hFFFF_FFFF);
+      host_irq_read("IRQ_PRIO all ones", prio_offset[index], (index == 3) ? 32'hFF : 32'hFFFF_FFFF);
     end
     for (int round = 0; round < 8; round++) begin
       logic [31:0] data = env.host.next();
       int index = gen.range(0, 3);
       host_irq_write("IRQ_ENABLE", cas_pkg::IRQ_ENABLE, data, RESP_OKAY);
-      host_irq_read("IRQ_ENABLE", cas_pkg::IRQ_ENABLE, data & 32'h01FF_FFFF);
+      host_irq_read("IRQ_ENABLE", cas_pkg::IRQ_ENABLE, data & 32'h03FF_FFFF);
       data = env.host.next();
       host_irq_write("IRQ_PRIO", prio_offset[index], data, RESP_OKAY);
-      host_irq_read("IRQ_PRIO", prio_offset[index], (index == 3) ? (data & 32'hF) : data);
+      host_irq_read("IRQ_PRIO", prio_offset[index], (index == 3) ? (data & 32'hFF) : data);
     end
     env.compare_irq();
 
@@ -1237,16 +1238,16 @@ class cas_irq_tests extends cas_dma_tests;
     latched[DONE_BASE]        = 1;
     latched[DONE_BASE+2]      = 1;
     latched[ERR_BASE+1]       = 1;
-    host_irq_read("latched sources", cas_pkg::IRQ_PENDING, {7'd0, latched | 25'h0A5C3});
+    host_irq_read("latched sources", cas_pkg::IRQ_PENDING, {6'd0, latched | 26'h0A5C3});
     env.compare_irq();
 
     // W1C: zeros and EXT bits change nothing, then one bit at a time
     host_irq_write("IRQ_PENDING zeros", cas_pkg::IRQ_PENDING, 32'h0, RESP_OKAY);
     host_irq_write("IRQ_PENDING EXT bits", cas_pkg::IRQ_PENDING, 32'h0000_FFFF, RESP_OKAY);
-    host_irq_read("after EXT writes", cas_pkg::IRQ_PENDING, {7'd0, latched | 25'h0A5C3});
+    host_irq_read("after EXT writes", cas_pkg::IRQ_PENDING, {6'd0, latched | 26'h0A5C3});
     host_irq_write("IRQ_PENDING DMA_DONE(2)", cas_pkg::IRQ_PENDING, 32'h0004_0000, RESP_OKAY);
     latched[DONE_BASE+2] = 0;
-    host_irq_read("after clearing DMA_DONE(2)", cas_pkg::IRQ_PENDING, {7'd0, latched | 25'h0A5C3});
+    host_irq_read("after clearing DMA_DONE(2)", cas_pkg::IRQ_PENDING, {6'd0, latched | 26'h0A5C3});
     host_irq_write("IRQ_PENDING every bit", cas_pkg::IRQ_PENDING, 32'hFFFF_FFFF, RESP_OKAY);
     latched = '0;
     host_irq_read("after clearing all", cas_pkg::IRQ_PENDING, 32'h0000_A5C3);
@@ -1308,7 +1309,7 @@ class cas_irq_tests extends cas_dma_tests;
       env.load_random_data(gen);
       env.run_and_compare(prog);
       env.expect_equal("core write of IRQ_ENABLE under the lock", env.model.r[21], 32'h0123_4567 &
-                       32'h01FF_FFFF);
+                       32'h03FF_FFFF);
     end
   endtask
 

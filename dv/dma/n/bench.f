@@ -8,7 +8,10 @@ rtl/common/cas_regbus_if.sv
 rtl/common/cas_sysbus_if.sv
 rtl/common/cas_ram_sp.sv
 rtl/common/cas_ram_1r1w.sv
+rtl/dtcm/cas_ecc_enc.sv
+rtl/dtcm/cas_ecc_dec.sv
 rtl/dtcm/cas_dtcm_bank.sv
+rtl/dtcm/cas_dtcm_ecc.sv
 rtl/dtcm/cas_dtcm_arb.sv
 rtl/dtcm/cas_dtcm.sv
 rtl/dma/cas_dma_pkg.sv
@@ -25,6 +28,9 @@ rtl/dma/cas_dma_ahb.sv
 rtl/chk/cas_chk_reset_gate.sv
 rtl/chk/cas_dtcm_chk.sv
 rtl/chk/cas_dtcm_bind.sv
+rtl/chk/cas_dtcm_bank_chk.sv
+rtl/chk/cas_dtcm_ecc_chk.sv
+rtl/chk/cas_dtcm_ecc_bind.sv
 rtl/chk/cas_dma_chk.sv
 rtl/chk/cas_dma_bind.sv
 rtl/chk/cas_dma_ahb_chk.sv

@@ -20,6 +20,7 @@ module tb_regbus_arb;
   cas_regbus_if loop_rb ();
   cas_regbus_if mpu_rb ();
   cas_regbus_if dma_rb ();
+  cas_regbus_if ecc_rb ();
 
   cas_regbus_arb u_dut (
       .clk             (clk),
@@ -31,6 +32,7 @@ module tb_regbus_arb;
       .loop_rb         (loop_rb.master),
       .mpu_rb          (mpu_rb.master),
       .dma_rb          (dma_rb.master),
+      .ecc_rb          (ecc_rb.master),
       .host_mem_pending(host_mem_pending),
       .mpu_drain       (mpu_drain)
   );
@@ -62,6 +64,9 @@ module tb_regbus_arb;
   assign dma_rb.ready  = 1'b1;
   assign dma_rb.err    = 1'b0;
   assign dma_rb.rdata  = 32'h8;
+  assign ecc_rb.ready  = 1'b1;
+  assign ecc_rb.err    = 1'b0;
+  assign ecc_rb.rdata  = 32'h9;
 
   // ==========================================================================
   // Core, as the LSU drives it

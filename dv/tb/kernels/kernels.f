@@ -3,6 +3,7 @@
 +incdir+dv/tb/kernels
 dv/tb/bench.vlt
 dv/tb/kernels/kernels.vlt
+dv/common/cas_ecc_ref_pkg.sv
 dv/model/cas_isa_pkg.sv
 dv/tb/cas_tb_ctl_if.sv
 dv/tb/cas_tb_axi_if.sv

@@ -5,6 +5,7 @@
 dv/tb/bench.vlt
 -f rtl/cas_n.f
 -f rtl/chk/cas_chk_n.f
+dv/common/cas_ecc_ref_pkg.sv
 dv/model/cas_isa_pkg.sv
 dv/tb/cas_tb_ctl_if.sv
 dv/tb/cas_tb_axi_if.sv

@@ -1,0 +1,587 @@
+// ============================================================================
+// cas_tb_tests_ecc.svh : DTCM error correction at the ports
+// ============================================================================
+// The ISA model keeps no check bits, so these runs leave the scoreboard off
+// and take their expected values from the interface specification (section
+// 9) and the Instruction Set (section 9.7), with the code of cas_ecc_ref_pkg.
+class cas_ecc_tests extends cas_refusal_tests;
+  localparam logic [31:0] AREA = 32'h0000_3000;
+  localparam int AREA_WORDS = 64;
+  localparam logic [31:0] LOG_AREA = 32'h0000_3800;
+  localparam int REQ_HOST = 3;
+  localparam int REQ_LS0 = 0;
+  localparam int WINDOW = 10;
+  localparam int TRAILER = 16;
+  localparam logic [31:0] TVEC_PLACEHOLDER = cas_pkg::ITCM_BASE + 32'h4;
+
+  logic [31:0] stored[int];
+
+  function new(cas_env env, int seed);
+    super.new(env, seed);
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Register and memory helpers
+  // --------------------------------------------------------------------------
+  task automatic sys_write(logic [11:0] offset, logic [31:0] value, logic [1:0] expected = 2'b00);
+    logic [1:0] resp;
+    env.host.write32(env.SYS + 32'(offset), value, resp);
+    env.expect_equal($sformatf("SYS %03h write response", offset), resp, expected);
+  endtask
+
+  task automatic sys_expect(logic [11:0] offset, logic [31:0] expected, string what);
+    logic [31:0] value;
+    env.host.peek(env.SYS + 32'(offset), value);
+    env.expect_equal(what, value, expected);
+  endtask
+
+  task automatic arm(int requester, logic [38:0] flips);
+    sys_write(cas_pkg::SYS_ECC_INJ_DATA, flips[31:0]);
+    sys_write(cas_pkg::SYS_ECC_INJ_CTRL, {15'd0, 1'b1, 6'd0, 2'(requester), 1'b0, flips[38:32]});
+  endtask
+
+  task automatic expect_read(logic [31:0] addr, logic [31:0] data, logic [1:0] resp, string what);
+    logic [31:0] value;
+    logic [ 1:0] seen;
+    env.host.read32(addr, value, seen);
+    env.expect_equal(what, {seen, value}, {resp, data});
+  endtask
+
+  task automatic expect_log(logic [31:0] addr, bit uncorrectable, int requester,
+                            logic [38:0] flips, string what);
+    sys_expect(cas_pkg::SYS_ECC_ADDR, addr, {what, ": ECC_ADDR"});
+    sys_expect(cas_pkg::SYS_ECC_INFO, {15'd0, uncorrectable, 6'd0, 2'(requester), 1'b0,
+                                       cas_ecc_ref_pkg::ecc_syndrome(flips)}, {what, ": ECC_INFO"});
+  endtask
+
+  function logic [38:0] one_flip();
+    logic [38:0] flips = '0;
+    flips[gen.range(0, 38)] = 1'b1;
+    return flips;
+  endfunction
+
+  function logic [38:0] two_flips();
+    logic [38:0] flips = '0;
+    int first = gen.range(0, 38);
+    int second = (first + gen.range(1, 38)) % 39;
+    flips[first]  = 1'b1;
+    flips[second] = 1'b1;
+    return flips;
+  endfunction
+
+  // Whole writes of the area with the check off, then the check on
+  task automatic ecc_setup();
+    logic [31:0] words[$];
+    for (int index = 0; index < AREA_WORDS; index++) begin
+      logic [31:0] word = env.host.next();
+      words.push_back(word);
+      stored[index] = word;
+    end
+    env.host.write_words(AREA, words);
+    sys_write(cas_pkg::SYS_ECC_CTRL, 32'h1);
+  endtask
+
+  // One word written by the host with flips injected
+  task automatic plant(int index, logic [38:0] flips, output logic [31:0] word);
+    word = env.host.next();
+    arm(REQ_HOST, flips);
+    env.host.poke(AREA + 32'(4 * index), word);
+    stored[index] = word ^ flips[31:0];
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Host port
+  // --------------------------------------------------------------------------
+  task automatic ecc_host();
+    logic [38:0] flips;
+    logic [38:0] bad_flips;
+    logic [31:0] word;
+    logic [31:0] value;
+    logic [31:0] data[$];
+    logic [3:0] strobes[$];
+    logic [1:0] resp;
+
+    ecc_setup();
+    sys_expect(cas_pkg::SYS_ECC_STATUS, 32'h0, "ECC_STATUS after whole writes");
+
+    // A corrected half is returned corrected, logged, counted and repaired
+    flips = one_flip();
+    plant(2, flips, word);
+    expect_read(AREA + 32'd8, word, RESP_OKAY, "corrected host read");
+    sys_expect(cas_pkg::SYS_ECC_STATUS, 32'h1, "ECC_STATUS after a corrected read");
+    sys_expect(cas_pkg::SYS_ECC_COUNT, 32'h1, "ECC_COUNT after a corrected read");
+    expect_log(AREA + 32'd8, 1'b0, REQ_HOST, flips, "corrected host read");
+    env.host.peek(env.SYS + 32'(cas_pkg::SYS_HIRQ_STATUS), value);
+    env.expect_equal("SYS_HIRQ_STATUS ECC bits", value[13:12], 2'b01);
+    env.host.peek(env.IRQ + 32'(cas_pkg::IRQ_PENDING), value);
+    env.expect_equal("IRQ_PENDING ECC source", value[cas_pkg::IRQ_ECC], 1'b1);
+    repeat (20) @(negedge env.ctl.clk);
+    sys_write(cas_pkg::SYS_ECC_CTRL, 32'h0);
+    expect_read(AREA + 32'd8, word, RESP_OKAY, "stored bits after the write-back");
+    sys_write(cas_pkg::SYS_ECC_CTRL, 32'h1);
+    expect_read(AREA + 32'd8, word, RESP_OKAY, "read after the write-back");
+    sys_expect(cas_pkg::SYS_ECC_COUNT, 32'h1, "ECC_COUNT after a clean read");
+
+    // An uncorrectable half answers SLVERR with the stored bits and wins the log
+    bad_flips = two_flips();
+    plant(4, bad_flips, word);
+    expect_read(AREA + 32'd16, stored[4], RESP_SLVERR, "uncorrectable host read");
+    sys_expect(cas_pkg::SYS_ECC_STATUS, 32'h3, "ECC_STATUS after an uncorrectable read");
+    expect_log(AREA + 32'd16, 1'b1, REQ_HOST, bad_flips, "uncorrectable host read");
+
+    // A byte write into it is refused and leaves it as it is
+    data.push_back(32'h0000_00A5);
+    strobes.push_back(4'h1);
+    env.host.write_burst(AREA + 32'd16, data, strobes, resp);
+    env.expect_equal("byte write over an uncorrectable half", resp, RESP_SLVERR);
+    sys_write(cas_pkg::SYS_ECC_CTRL, 32'h0);
+    expect_read(AREA + 32'd16, stored[4], RESP_OKAY, "stored bits after the refused byte write");
+    sys_write(cas_pkg::SYS_ECC_CTRL, 32'h1);
+
+    // A corrected error does not replace the logged uncorrectable one
+    flips = one_flip();
+    plant(6, flips, word);
+    expect_read(AREA + 32'd24, word, RESP_OKAY, "corrected read behind an uncorrectable one");
+    expect_log(AREA + 32'd16, 1'b1, REQ_HOST, bad_flips, "log kept over a corrected error");
+
+    // Clear, then the next error is logged
+    sys_write(cas_pkg::SYS_ECC_STATUS, 32'h3);
+    sys_write(cas_pkg::SYS_ECC_COUNT, 32'h0);
+    sys_expect(cas_pkg::SYS_ECC_STATUS, 32'h0, "ECC_STATUS after W1C");
+    sys_expect(cas_pkg::SYS_ECC_COUNT, 32'h0, "ECC_COUNT after its clear");
+    env.host.peek(env.IRQ + 32'(cas_pkg::IRQ_PENDING), value);
+    env.expect_equal("IRQ_PENDING ECC source after W1C", value[cas_pkg::IRQ_ECC], 1'b0);
+    flips = one_flip();
+    plant(8, flips, word);
+    expect_read(AREA + 32'd32, word, RESP_OKAY, "corrected read after the clear");
+    expect_log(AREA + 32'd32, 1'b0, REQ_HOST, flips, "log after the clear");
+
+    // A whole write repairs the uncorrectable half
+    word = env.host.next();
+    env.host.poke(AREA + 32'd16, word);
+    stored[4] = word;
+    expect_read(AREA + 32'd16, word, RESP_OKAY, "read after a whole write");
+    sys_expect(cas_pkg::SYS_ECC_STATUS, 32'h1, "ECC_STATUS after the repaired read");
+
+    // A byte write into a corrected half merges the corrected bytes
+    flips = one_flip();
+    plant(10, flips, word);
+    data = '{32'h0000_5A00};
+    strobes = '{4'h2};
+    env.host.write_burst(AREA + 32'd40, data, strobes, resp);
+    env.expect_equal("byte write over a corrected half", resp, RESP_OKAY);
+    expect_read(AREA + 32'd40, {word[31:16], 8'h5A, word[7:0]}, RESP_OKAY,
+                "merged byte over a corrected half");
+
+    // Injection into the check bits alone
+    flips = '0;
+    flips[32+gen.range(0, 6)] = 1'b1;
+    sys_write(cas_pkg::SYS_ECC_STATUS, 32'h3);
+    plant(12, flips, word);
+    expect_read(AREA + 32'd48, word, RESP_OKAY, "read with a flipped check bit");
+    expect_log(AREA + 32'd48, 1'b0, REQ_HOST, flips, "flipped check bit");
+    sys_expect(cas_pkg::SYS_ECC_INJ_CTRL, {15'd0, 1'b0, 6'd0, 2'(REQ_HOST), 1'b0, flips[38:32]},
+               "ECC_INJ_CTRL after its use");
+
+    // Stored bits pass with the check off
+    bad_flips = two_flips();
+    sys_write(cas_pkg::SYS_ECC_STATUS, 32'h3);
+    sys_write(cas_pkg::SYS_ECC_CTRL, 32'h0);
+    plant(14, bad_flips, word);
+    expect_read(AREA + 32'd56, stored[14], RESP_OKAY, "stored bits with the check off");
+    sys_expect(cas_pkg::SYS_ECC_STATUS, 32'h0, "ECC_STATUS with the check off");
+
+    // The firmware's settings are locked against the host
+    env.host.poke(env.MPU + 32'(cas_pkg::MPU_CTRL), 32'h2);
+    sys_write(cas_pkg::SYS_ECC_CTRL, 32'h1, RESP_SLVERR);
+    sys_write(cas_pkg::SYS_ECC_INJ_DATA, 32'h1, RESP_SLVERR);
+    sys_write(cas_pkg::SYS_ECC_INJ_CTRL, 32'h0001_0000, RESP_SLVERR);
+    sys_expect(cas_pkg::SYS_ECC_CTRL, 32'h0, "ECC_CTRL after a locked write");
+    sys_write(cas_pkg::SYS_ECC_STATUS, 32'h3);
+    sys_write(cas_pkg::SYS_ECC_ADDR, 32'h0, RESP_SLVERR);
+
+    // A block reset clears the registers and leaves the memory
+    env.block_reset();
+    sys_expect(cas_pkg::SYS_ECC_CTRL, 32'h0, "ECC_CTRL after a block reset");
+    sys_expect(cas_pkg::SYS_ECC_STATUS, 32'h0, "ECC_STATUS after a block reset");
+    expect_read(AREA + 32'd56, stored[14], RESP_OKAY, "memory after a block reset");
+    sys_write(cas_pkg::SYS_ECC_CTRL, 32'h1);
+    expect_read(AREA + 32'd56, stored[14], RESP_SLVERR, "uncorrectable half after a block reset");
+    smoke();
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Core loads and stores
+  // --------------------------------------------------------------------------
+  // The program sets TVEC to the end bundle, where the breakpoint halts the
+  // core, and counts the younger bundles that commit after the access in r5.
+  function cas_prog error_program(logic [31:0] word_addr, bit ie, string access);
+    cas_prog prog = new();
+    prog.li(1, word_addr);
+    prog.li(5, 32'h0);
+    prog.li(R_ADDR, env.TRAP + 32'(cas_pkg::TRAP_TVEC));
+    prog.label("tvec_value");
+    prog.li(R_SCRATCH, TVEC_PLACEHOLDER);
+    prog.one(cas_enc::m_imm("SW", R_SCRATCH, R_ADDR, 0));
+    prog.li(R_ADDR, env.TRAP + 32'(cas_pkg::TRAP_STATUS));
+    prog.one(cas_enc::u("MOVI", R_SCRATCH, ie ? 1 : 0));
+    prog.one(cas_enc::m_imm("SW", R_SCRATCH, R_ADDR, 0));
+    prog.li(7, 32'h0000_00C3);
+    prog.label("access");
+    case (access)
+      "LW":  prog.one(cas_enc::m_imm("LW", 6, 1, 0));
+      "SB":  prog.one(cas_enc::m_imm("SB", 7, 1, 0));
+      "VLD": prog.one(cas_enc::m_imm("VLD", 8, 1, 0));
+      default: prog.one(cas_enc::nop());
+    endcase
+    prog.label("trailer");
+    for (int index = 0; index < TRAILER; index++) prog.one(cas_enc::i("ADDI", 5, 5, 1));
+    finish(prog);
+    return prog;
+  endfunction
+
+  // The address of the end bundle goes into the TVEC write. The placeholder
+  // takes the two words that any ITCM address takes.
+  function void point_tvec(cas_prog prog);
+    logic [31:0] handler = prog.addr_of("end");
+    int index = int'((prog.addr_of("tvec_value") - prog.base) >> 2);
+    cas_prog load = new();
+    load.li(R_SCRATCH, handler);
+    foreach (load.words[word]) prog.words[index+word] = load.words[word];
+  endfunction
+
+  // Runs to the breakpoint or the fault state with the scoreboard off
+  task automatic run_free(cas_prog prog, output bit reached);
+    bit left_halt;
+    env.host.write_words(prog.base, prog.words);
+    env.host.poke(env.SYS + 32'(cas_pkg::SYS_START_PC), prog.base);
+    env.host.poke(env.DBG + 32'(cas_pkg::DBG_PC), prog.base);
+    env.host.poke(env.DBG + 32'(cas_pkg::DBG_BP_ADDR), prog.addr_of("end"));
+    env.host.poke(env.DBG + 32'(cas_pkg::DBG_BP_CTRL), 32'd1);
+    env.host.poke(env.TRAP + 32'(cas_pkg::TRAP_CAUSE), 32'h0);
+    env.sb.armed = 0;
+    env.sb.quiet = 1;
+    env.host.poke(env.DBG + 32'(cas_pkg::DBG_CTRL), 32'd2);
+    env.wait_stop(20000, left_halt);
+    repeat (8) @(negedge env.ctl.clk);
+    env.sb.quiet = 0;
+    reached = left_halt && (env.ctl.halted || env.ctl.fault);
+    if (!reached) env.error("cycle watchdog: the ECC program did not stop");
+  endtask
+
+  task automatic trap_regs(output logic [31:0] epc, output logic [31:0] cause,
+                           output logic [31:0] tval, output logic [31:0] status);
+    env.host.peek(env.TRAP + 32'(cas_pkg::TRAP_EPC), epc);
+    env.host.peek(env.TRAP + 32'(cas_pkg::TRAP_CAUSE), cause);
+    env.host.peek(env.TRAP + 32'(cas_pkg::TRAP_TVAL), tval);
+    env.host.peek(env.TRAP + 32'(cas_pkg::TRAP_STATUS), status);
+  endtask
+
+  // A DATA_ERROR replaces a bundle of the trailer, and r5 counts the trailer
+  // bundles that committed before it
+  task automatic expect_data_error(cas_prog prog, logic [31:0] tval_expected, string what);
+    logic [31:0] epc;
+    logic [31:0] cause;
+    logic [31:0] tval;
+    logic [31:0] status;
+    logic [31:0] count;
+    logic [31:0] trailer = prog.addr_of("trailer");
+    trap_regs(epc, cause, tval, status);
+    env.reg_read(0, 5, 0, count);
+    env.expect_equal({what, ": TRAP_CAUSE"}, cause, 32'(cas_pkg::CAUSE_DATA_ERROR));
+    env.expect_equal({what, ": TRAP_TVAL"}, tval, tval_expected);
+    env.expect_equal({what, ": EPC against the committed trailer"}, epc, trailer + 4 * count);
+    env.expect_equal({what, ": STATUS.IE and PIE"}, status[1:0], 2'b10);
+    env.checks++;
+    if (count > WINDOW) begin
+      env.error($sformatf("%s: %0d younger bundles committed before DATA_ERROR, bound %0d", what,
+                          count, WINDOW));
+    end
+    $display("%s: DATA_ERROR after %0d younger bundles", what, count);
+  endtask
+
+  task automatic ecc_core();
+    logic [38:0] flips;
+    logic [31:0] word;
+    logic [31:0] value;
+    logic [31:0] cause;
+    logic [31:0] epc;
+    logic [31:0] tval;
+    logic [31:0] status;
+    cas_prog     prog;
+    bit          reached;
+
+    ecc_setup();
+
+    // Corrected load: the data is corrected and nothing is taken
+    flips = one_flip();
+    plant(1, flips, word);
+    prog = error_program(AREA + 32'd4, 1'b1, "LW");
+    point_tvec(prog);
+    run_free(prog, reached);
+    env.reg_read(0, 6, 0, value);
+    env.expect_equal("corrected LW destination", value, word);
+    env.reg_read(0, 5, 0, value);
+    env.expect_equal("corrected LW runs the whole trailer", value, 32'(TRAILER));
+    trap_regs(epc, cause, tval, status);
+    env.expect_equal("corrected LW takes no trap", cause, 32'h0);
+    expect_log(AREA + 32'd4, 1'b0, REQ_LS0, flips, "corrected LW");
+
+    // Uncorrectable load: the destination holds the stored bits
+    sys_write(cas_pkg::SYS_ECC_STATUS, 32'h3);
+    flips = two_flips();
+    plant(3, flips, word);
+    prog = error_program(AREA + 32'd12, 1'b1, "LW");
+    point_tvec(prog);
+    run_free(prog, reached);
+    env.reg_read(0, 6, 0, value);
+    env.expect_equal("uncorrectable LW destination", value, stored[3]);
+    expect_data_error(prog, AREA + 32'd12, "uncorrectable LW");
+    expect_log(AREA + 32'd12, 1'b1, REQ_LS0, flips, "uncorrectable LW");
+
+    // Uncorrectable old half of a byte store: the half is not written
+    sys_write(cas_pkg::SYS_ECC_STATUS, 32'h3);
+    flips = two_flips();
+    plant(5, flips, word);
+    prog = error_program(AREA + 32'd20, 1'b1, "SB");
+    point_tvec(prog);
+    run_free(prog, reached);
+    expect_data_error(prog, AREA + 32'd20, "uncorrectable SB");
+    sys_write(cas_pkg::SYS_ECC_CTRL, 32'h0);
+    expect_read(AREA + 32'd20, stored[5], RESP_OKAY, "half left by the refused SB");
+    sys_write(cas_pkg::SYS_ECC_CTRL, 32'h1);
+
+    // A vector load whose unused half is bad stays silent, and one whose
+    // used half is bad reports that half
+    sys_write(cas_pkg::SYS_ECC_STATUS, 32'h3);
+    flips = two_flips();
+    plant(32, flips, word);
+    prog = error_program(AREA + 32'd132, 1'b1, "VLD");
+    point_tvec(prog);
+    run_free(prog, reached);
+    trap_regs(epc, cause, tval, status);
+    env.expect_equal("VLD beside a bad half takes no trap", cause, 32'h0);
+    sys_expect(cas_pkg::SYS_ECC_STATUS, 32'h0, "ECC_STATUS for a half the VLD does not use");
+    prog = error_program(AREA + 32'd130, 1'b1, "VLD");
+    point_tvec(prog);
+    run_free(prog, reached);
+    expect_data_error(prog, AREA + 32'd128, "unaligned VLD over a bad half");
+
+    // With STATUS.IE at 0 the error is a double fault
+    flips = two_flips();
+    plant(7, flips, word);
+    prog = error_program(AREA + 32'd28, 1'b0, "LW");
+    point_tvec(prog);
+    run_free(prog, reached);
+    env.checks++;
+    if (!env.ctl.fault) env.error("an uncorrectable load with IE at 0 did not stop the core");
+    env.expect_equal("fault_synd on a DATA_ERROR double fault", {env.ctl.fault_synd[31],
+                     env.ctl.fault_synd[4:0]}, {1'b1, 5'(cas_pkg::CAUSE_DATA_ERROR)});
+    env.block_reset();
+    smoke();
+  endtask
+
+  // --------------------------------------------------------------------------
+  // DATA_ERROR against TRAP and WFI
+  // --------------------------------------------------------------------------
+  // A TRAP in the bundle of the access clears IE, so the error waits for the
+  // RETT and is taken at the first bundle after it. The handler logs every
+  // cause and returns unless the cause is DATA_ERROR.
+  task automatic ecc_trap_wfi();
+    logic [38:0] flips;
+    logic [31:0] word;
+    logic [31:0] value;
+    logic [31:0] epc;
+    logic [31:0] cause;
+    logic [31:0] tval;
+    logic [31:0] status;
+    cas_prog     prog;
+    bit          reached;
+    logic [31:0] resume;
+
+    ecc_setup();
+    flips = two_flips();
+    plant(9, flips, word);
+
+    prog = new();
+    prog.add_ref(cas_enc::j("J", 0), "start", FIX_J);
+    prog.stop();
+    prog.label("handler");
+    prog.li(R_ADDR, env.TRAP + 32'(cas_pkg::TRAP_CAUSE));
+    prog.one(cas_enc::m_imm("LW", 20, R_ADDR, 0));
+    prog.one(cas_enc::m_imm("SW", 20, 21, 0));
+    prog.one(cas_enc::i("ADDI", 21, 21, 4));
+    prog.one(cas_enc::u("MOVI", 22, int'(cas_pkg::CAUSE_DATA_ERROR)));
+    prog.add_ref(cas_enc::b("BEQ", 20, 22, 0), "end", FIX_B);
+    prog.stop();
+    prog.one(cas_enc::rett());
+    prog.label("start");
+    prog.li(21, LOG_AREA);
+    prog.li(1, AREA + 32'd36);
+    prog.li(R_ADDR, env.TRAP + 32'(cas_pkg::TRAP_TVEC));
+    prog.li(R_SCRATCH, prog.addr_of("handler"));
+    prog.one(cas_enc::m_imm("SW", R_SCRATCH, R_ADDR, 0));
+    prog.li(R_ADDR, env.TRAP + 32'(cas_pkg::TRAP_STATUS));
+    prog.one(cas_enc::u("MOVI", R_SCRATCH, 1));
+    prog.one(cas_enc::m_imm("SW", R_SCRATCH, R_ADDR, 0));
+    prog.add(cas_enc::m_imm("LW", 6, 1, 0));
+    prog.add(cas_enc::trap(5));
+    prog.stop();
+    prog.label("after_trap");
+    for (int index = 0; index < 4; index++) prog.one(cas_enc::i("ADDI", 5, 5, 1));
+    finish(prog);
+
+    run_free(prog, reached);
+    trap_regs(epc, cause, tval, status);
+    env.expect_equal("DATA_ERROR after TRAP and RETT: TRAP_CAUSE", cause,
+                     32'(cas_pkg::CAUSE_DATA_ERROR));
+    env.expect_equal("DATA_ERROR after TRAP and RETT: EPC", epc, prog.addr_of("after_trap"));
+    env.expect_equal("DATA_ERROR after TRAP and RETT: TVAL", tval, AREA + 32'd36);
+    env.host.peek(LOG_AREA, value);
+    env.expect_equal("first cause logged by the handler", value, 32'(cas_pkg::CAUSE_TRAP));
+    env.host.peek(LOG_AREA + 32'd4, value);
+    env.expect_equal("second cause logged by the handler", value, 32'(cas_pkg::CAUSE_DATA_ERROR));
+
+    // An uncorrectable load followed by WFI with IE at 1 ends the wait
+    flips = two_flips();
+    plant(11, flips, word);
+    prog = new();
+    prog.add_ref(cas_enc::j("J", 0), "start", FIX_J);
+    prog.stop();
+    prog.label("start");
+    prog.li(1, AREA + 32'd44);
+    prog.li(R_ADDR, env.TRAP + 32'(cas_pkg::TRAP_TVEC));
+    prog.label("tvec_value");
+    prog.li(R_SCRATCH, TVEC_PLACEHOLDER);
+    prog.one(cas_enc::m_imm("SW", R_SCRATCH, R_ADDR, 0));
+    prog.li(R_ADDR, env.TRAP + 32'(cas_pkg::TRAP_STATUS));
+    prog.one(cas_enc::u("MOVI", R_SCRATCH, 1));
+    prog.one(cas_enc::m_imm("SW", R_SCRATCH, R_ADDR, 0));
+    prog.one(cas_enc::m_imm("LW", 6, 1, 0));
+    prog.one(cas_enc::wfi());
+    prog.label("after_wfi");
+    for (int index = 0; index < 4; index++) prog.one(cas_enc::i("ADDI", 5, 5, 1));
+    finish(prog);
+    point_tvec(prog);
+    run_free(prog, reached);
+    trap_regs(epc, cause, tval, status);
+    env.expect_equal("DATA_ERROR ends WFI: TRAP_CAUSE", cause, 32'(cas_pkg::CAUSE_DATA_ERROR));
+    env.expect_equal("DATA_ERROR ends WFI: EPC", epc, prog.addr_of("after_wfi"));
+    env.block_reset();
+    smoke();
+  endtask
+
+  // --------------------------------------------------------------------------
+  // DMA reads
+  // --------------------------------------------------------------------------
+  task automatic plant_at(logic [31:0] addr, logic [31:0] word, logic [38:0] flips,
+                          int requester = REQ_HOST);
+    arm(requester, flips);
+    env.host.poke(addr, word);
+  endtask
+
+  // Channel c moves one 64-byte row from the DTCM to system memory
+  task automatic dma_row(int channel, logic [31:0] desc_addr, logic [31:0] src,
+                         logic [31:0] dst, output logic [31:0] status);
+    desc_t desc;
+    desc.src        = src;
+    desc.dst        = dst;
+    desc.row_len    = 32'd64;
+    desc.row_count  = 32'd1;
+    desc.src_stride = 32'd64;
+    desc.dst_stride = 32'd64;
+    desc.dir        = 1'b0;
+    desc.irq        = 1'b0;
+    desc.last       = 1'b1;
+    desc.next       = 32'h0;
+    write_desc(desc_addr, desc);
+    setup_channel(channel, desc_addr, 1, 0);
+    start_channel(channel);
+    wait_channel(channel, 4000, status);
+  endtask
+
+  task automatic ecc_dma();
+    localparam logic [31:0] SOURCE = AREA + 32'h100;
+    localparam logic [31:0] TARGET = SYSTEM_AREA + 32'h400;
+    logic [38:0] flips;
+    logic [31:0] status;
+    logic [31:0] value;
+    logic [31:0] words[$];
+    logic [63:0] seen;
+    logic [63:0] marker = 64'h5A5A_A5A5_0F0F_F0F0;
+
+    env.dma_used = 1;
+    ecc_setup();
+    for (int index = 0; index < 16; index++) words.push_back(env.host.next());
+    env.host.write_words(SOURCE, words);
+    for (int index = 0; index < 8; index++) env.sysmem.write64(TARGET + 32'(8 * index), marker, '1);
+
+    // A corrected word is moved corrected and logged as the DMA's
+    flips = one_flip();
+    plant_at(SOURCE + 32'h14, words[5], flips);
+    dma_row(0, DESC_AREA, SOURCE, TARGET, status);
+    env.expect_equal("DMA with a corrected word: STATUS", status[11:0], 12'h002);
+    seen = env.sysmem.read64(TARGET + 32'h10);
+    env.expect_equal("DMA with a corrected word: data", seen, {words[5], words[4]});
+    expect_log(SOURCE + 32'h14, 1'b0, 2, flips, "DMA read of a corrected word");
+
+    // An uncorrectable word stops the channel and never leaves the block
+    sys_write(cas_pkg::SYS_ECC_STATUS, 32'h3);
+    for (int index = 0; index < 8; index++) env.sysmem.write64(TARGET + 32'(8 * index), marker, '1);
+    flips = two_flips();
+    plant_at(SOURCE + 32'h18, words[6], flips);
+    dma_row(1, DESC_AREA + 32'h40, SOURCE, TARGET, status);
+    env.expect_equal("DMA with an uncorrectable word: ERROR and cause", {status[11:8], status[2]},
+                     {4'd9, 1'b1});
+    env.host.peek(chan_reg(1, DMA_ERR_ADDR), value);
+    env.expect_equal("DMA with an uncorrectable word: ERR_ADDR", value, SOURCE + 32'h18);
+    seen = env.sysmem.read64(TARGET + 32'h18);
+    env.expect_equal("uncorrectable word kept out of system memory", seen, marker);
+    expect_log(SOURCE + 32'h18, 1'b1, 2, flips, "DMA read of an uncorrectable word");
+
+    // An uncorrectable descriptor word stops the channel at the descriptor
+    sys_write(cas_pkg::SYS_ECC_STATUS, 32'h3);
+    env.host.poke(SOURCE + 32'h18, words[6]);
+    begin
+      desc_t desc;
+      desc.src        = SOURCE;
+      desc.dst        = TARGET;
+      desc.row_len    = 32'd64;
+      desc.row_count  = 32'd1;
+      desc.src_stride = 32'd64;
+      desc.dst_stride = 32'd64;
+      desc.dir        = 1'b0;
+      desc.irq        = 1'b0;
+      desc.last       = 1'b1;
+      desc.next       = 32'h0;
+      write_desc(DESC_AREA + 32'h80, desc);
+    end
+    flips = two_flips();
+    plant_at(DESC_AREA + 32'h88, 32'd64, flips);
+    setup_channel(2, DESC_AREA + 32'h80, 1, 0);
+    start_channel(2);
+    wait_channel(2, 4000, status);
+    env.expect_equal("uncorrectable descriptor word: ERROR and cause", {status[11:8], status[2]},
+                     {4'd9, 1'b1});
+    env.host.peek(chan_reg(2, DMA_ERR_ADDR), value);
+    env.expect_equal("uncorrectable descriptor word: ERR_ADDR", value, DESC_AREA + 32'h88);
+    env.host.peek(env.SYS + 32'(cas_pkg::SYS_HIRQ_STATUS), value);
+    env.expect_equal("SYS_HIRQ_STATUS DMA_ERR(2) and ECC_UNCORRECTABLE", {value[13], value[10]},
+                     2'b11);
+    smoke();
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Dispatch
+  // --------------------------------------------------------------------------
+  virtual task automatic run_test(string name, output bit known);
+    known = 1;
+    case (name)
+      "ecc_host": ecc_host();
+      "ecc_core": ecc_core();
+      "ecc_trap_wfi": ecc_trap_wfi();
+      "ecc_dma": ecc_dma();
+      default: super.run_test(name, known);
+    endcase
+  endtask
+endclass
