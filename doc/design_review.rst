@@ -344,3 +344,88 @@ reviewed in the same way before their design. The findings are listed below.
        generator covers E not 0 and H that differs across lanes.
      - ``turbo_decode_k1008`` and the cover points for E not 0 and for
        lane-varying H in the random tests
+
+6 Review of the SECDED plan
+===========================
+
+The error correction of the DTCM (Cascais-DSP Interface Specification,
+section 9, and Instruction Set, section 9.7) was reviewed in the same way
+before its design, against the present bank, arbiter, DMA staging and merge
+logic. The findings are listed below. Where the covering tests are not all in
+place yet, the column says which are missing.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - E1
+     - A load reads half H of word X with one bad bit in cycle T. In T+1 the
+       write-back entry is loaded while a store granted in T+1 writes X. A
+       cancel that compares writes only with a loaded entry misses it, and
+       the write-back in the next idle cycle restores the old word. The
+       merge write of a read-modify-write in T+2 escapes a comparison made
+       at the grant in the same way.
+     - High
+     - Every macro write to the row and half of the entry cancels it, from
+       the read-data cycle on, and a write in the read-data cycle stops the
+       load.
+     - ``dtcm_ecc`` (a write to the half one and two cycles after the
+       corrected read, from each requester, direct and read-modify-write,
+       then a read) and the bank checker ``a_wb_not_stale``. The top-level
+       form of the case is not written yet.
+   * - E2
+     - User code with IE = 1 runs {LW; TRAP 5} on an uncorrectable half. The
+       trap entry clears IE before the error arrives, so a check of the
+       current IE stops the core, while the same code without TRAP recovers.
+       A restore load in a RETT bundle lands as a recoverable error in the
+       interrupted code.
+     - Medium
+     - Each access carries the STATUS.IE under which its bundle committed.
+       A 0 makes the error a double fault, otherwise it waits until IE is 1.
+     - ``top_ecc_trap_wfi`` (LW beside TRAP) and ``top_ecc_core`` (load with
+       IE at 0). The cases before a precise fault, before an interrupt and
+       in a RETT bundle are not written yet.
+   * - E3
+     - An uncorrectable LW in bundle n commits n with the stored bits, and
+       n+1 and n+2 commit before the trap, which breaks exceptions precise
+       per bundle.
+     - Medium
+     - DATA_ERROR is an asynchronous machine-check event outside the
+       per-bundle rule, taken as an interrupt is, with at most B + 2 younger
+       bundles committed first.
+     - ``top_ecc_core`` counts the committed bundles for a load, a partial
+       store and an unaligned vector load against the bound. Gathers and
+       scatters are not counted yet.
+   * - E4
+     - A VST at bank-word offset 2 writes half 0 partly and half 1 whole.
+       Reading every half with an enabled byte reads half 1, and an
+       uncorrectable half 1 blocks a store that replaces it.
+     - Medium
+     - A read-modify-write reads only the halves that keep old bytes and
+       those a merged load uses. A half written whole is never read.
+     - The bank checker ``a_whole_half_unread`` in every DTCM and top-level
+       run, and ``dtcm_ecc`` with whole and partial halves over
+       uncorrectable ones. The top-level VST cases are not written yet.
+   * - E5
+     - An uncorrectable load followed by WFI with IE = 1 sleeps with the
+       error pending, and a single step never takes it.
+     - Low
+     - A pending DATA_ERROR ends WFI, goes ahead of interrupts, and is taken
+       by a single step before the step's bundle.
+     - ``top_ecc_trap_wfi`` (WFI). Single step and an interrupt pending
+       together are not written yet.
+   * - E6
+     - A corrected load half of a merged LS0 and LS1 request got no
+       write-back, because the merge rewrites only the store halves. A core
+       reset cleared a latched ECC interrupt while the log kept its entry.
+     - Low
+     - Only the halves the merge writes skip the write-back. The ECC source
+       is a level of the status bits.
+     - ``dtcm_ecc`` (read-write requests with corrected load halves, the
+       write-backs judged by ``a_wb_corrected_word``). The top-level merged
+       request and the core reset with a logged error are not written yet.

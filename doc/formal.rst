@@ -37,6 +37,9 @@ Task                                  Mode and depth        Property
 ``mpu/cas_mpu:bmc``                   bounded, 8            The same properties, from reset
 ``loop/cas_loop:prove``               k-induction, 4        Loop counter sequencing and pass count
 ``loop/cas_loop:bmc``                 bounded, 9            The same properties, from reset
+``ecc/cas_ecc:prove``                 k-induction, 1        Every data word decodes as clean, every
+                                                            flip of one of the 39 bits is corrected
+                                                            and every flip of two is uncorrectable
 ====================================  ====================  ===========================================
 
 The lookup harness holds no state, so its bounded check of depth 2 covers every
@@ -159,6 +162,30 @@ Cover                   Case                                                    
                         cycles
 ======================  ===========================================================  ====
 
+The harness covers the arbiter alone. The write-backs of corrected halves
+(Interface Specification, section 9.3) sit in the banks behind it and use a
+bank only in a cycle in which no requester presents it, so they take no
+requested bank cycle and change no input of the arbiter. The bank checker
+``a_wb_unrequested`` asserts this in every DTCM and top-level simulation.
+
+1.5 DTCM code
+-------------
+
+The code harness feeds one free data word through ``cas_ecc_enc`` and three
+``cas_ecc_dec`` instances: the code word as it is, with one free bit of the 39
+flipped, and with a second, different free bit flipped as well. The code has
+no state, so depth 1 covers every data word and every flip pattern of weight
+0, 1 and 2. The properties are listed below.
+
+=========================  ====================================================================
+Property                   Claim
+=========================  ====================================================================
+``a_clean``                A code word decodes to its data, unchanged, neither corrected nor
+                           uncorrectable
+``a_single``               One flipped bit decodes to the data and the original code word,
+                           corrected and not uncorrectable
+``a_double``               Two flipped bits decode as uncorrectable and not corrected
+=========================  ====================================================================
 2 Assumptions
 =============
 
@@ -177,6 +204,7 @@ MPU registers      Starts in reset. Register bus, trap requests, the DMA lookup 
 Loop counters      Starts in reset. Commits and register bus requests are free in every cycle,
                    including sequences the pipeline never makes. A register write is a request
                    that the slave accepts (ready high, err low).
+DTCM code          None. The flip positions only select which property applies.
 =================  ===============================================================================
 
 The Instruction Set does not order a loop register write and a commit that
@@ -202,7 +230,13 @@ Run                    Bench         Top and test           Seed    Checkers
 ``sva/mpu_random``     ``dv/lsu``    ``tb_lsu``             1       ``cas_mpu_sva``,
                                                                     ``cas_mpu_lookup_sva``
                                                                     (five ports)
+``sva/ecc_code``       ``formal/``   ``cas_ecc_sva``        1       ``cas_ecc_sva``
+                       ``ecc``
 =====================  ============  =====================  ======  =====================
+
+The code copy is a bench of its own. It walks both flip positions over all
+39 bits with random data words for 20,000 cycles and asserts the three
+properties of section 1.5 as concurrent SVA.
 
 The induction helpers ``a_passes_count`` and ``a_state_model`` have no copy.
 
@@ -275,13 +309,19 @@ MPU lookup          Wrapping ranges not refused                  ``a_allow_conta
 MPU lookup          Read permission taken from the W bit         ``a_deny_exact``
 MPU lookup          Region limit compared with ``<``             ``a_deny_exact``
 MPU registers       ``dma_pending`` left out of the write wait   ``a_no_write_while_pending``
-MPU registers       Lock refuses host writes to MPU_CTRL only    ``a_locked_host_write``
+MPU registers       Lock refuses host writes to the IRQ page     ``a_locked_host_write``
+                    only
 MPU registers       Fault state not held                         ``a_fault_held``
 MPU registers       DMA answer taken in the cycle of the lookup  ``a_dma_answer``
 Loop counters       Loop 0 evaluated when loop 1 goes back       ``a_state_model``
 Loop counters       Loop-back with COUNT equal to the step       ``a_back_above_step``
 Loop counters       Loop 0 goes back to its END                  ``a_next_pc``
 Loop counters       Tail mask one lane too wide                  ``a_tail_mask``
+DTCM code           Data columns compared on 6 of the 7          ``a_double``
+                    syndrome bits
+DTCM code           A check-bit flip also reported               ``a_single``
+                    uncorrectable
+DTCM code           A data bit added to each check bit           ``a_clean``
 ==================  ===========================================  ============================
 
 A tail mask one lane too wide in the loop checker was also reported by the
@@ -289,9 +329,12 @@ simulator on the fetch bench.
 
 After the loop and MPU register proofs moved to bitwuzla, ``formal/planted.py``
 was run again. Each bug of those two proofs was reported by the property named
-above, except the lock bug, whose text is no longer in ``cas_mpu.sv``, so it
-could not be applied. The wrapping-range bug of the lookup now fails
-``a_window_exact`` first, with yices as with bitwuzla.
+above. The wrapping-range bug of the lookup now fails ``a_window_exact``
+first, with yices as with bitwuzla, so the script counts it as missed. The
+lock bug, whose first text is no longer in ``cas_mpu.sv``, was replaced by
+the one in the table, which narrows the lock to the IRQ page, and the last
+run of the script, with the three DTCM code bugs, reported 14 of the 15 bugs
+by their named properties and the wrapping-range bug as above.
 
 5 Limits
 ========

@@ -205,13 +205,15 @@ RW      Read and write
 RO      Read only, a write is refused
 W1C     A 1 written to a bit clears it, a 0 leaves it unchanged
 W1S     A 1 written to a bit sets it or starts its action, reads as 0
+WC      A write of any value clears the register
 ======  ================================================================
 
 4.1 SYS page
 ------------
 
 The system page holds identification, core reset, run status, the host
-interrupt and the DTCM arbiter settings. Core accesses need supervisor mode.
+interrupt, the DTCM arbiter settings and the DTCM error registers (section
+9). Core accesses need supervisor mode.
 
 =========  =====================  ======  ===============  =================================
 Offset     Name                   Access  Reset            Fields
@@ -222,7 +224,9 @@ Offset     Name                   Access  Reset            Fields
                                                            2 CORE_IN_RESET, 5:4 HALT_CAUSE
 0x00C      ``SYS_START_PC``       RW      ``0x0004_0000``  31:2 start address, 1:0 zero
 0x010      ``SYS_HIRQ_STATUS``    W1C     0                0 FAULT, 1 DOORBELL, 2 HALTED,
-                                                           7:4 DMA_DONE, 11:8 DMA_ERR
+                                                           7:4 DMA_DONE, 11:8 DMA_ERR,
+                                                           12 ECC_CORRECTED,
+                                                           13 ECC_UNCORRECTABLE
 0x014      ``SYS_HIRQ_ENABLE``    RW      0                Same bits as SYS_HIRQ_STATUS
 0x018      ``SYS_DOORBELL_H``     W1S     0                0 DOORBELL
 0x01C      ``SYS_DOORBELL_C``     W1S     0                0 DOORBELL
@@ -232,6 +236,15 @@ Offset     Name                   Access  Reset            Fields
 0x028      ``SYS_HOST_DOMAIN``    RW      0                2:0 host MPU domain
 0x040+4r   ``SYS_ARB_WEIGHT[r]``  RW      1                3:0 weight of requester r
 0x050+4r   ``SYS_ARB_BOUND[r]``   RW      8                5:0 wait bound of requester r
+0x080      ``SYS_ECC_CTRL``       RW      0                0 CHECK
+0x084      ``SYS_ECC_STATUS``     W1C     0                0 CORRECTED, 1 UNCORRECTABLE
+0x088      ``SYS_ECC_COUNT``      WC      0                15:0 corrected half reads
+0x08C      ``SYS_ECC_ADDR``       RO      0                31:0 byte address of the logged half
+0x090      ``SYS_ECC_INFO``       RO      0                6:0 SYNDROME, 9:8 REQUESTER,
+                                                           16 UNCORRECTABLE
+0x094      ``SYS_ECC_INJ_DATA``   RW      0                31:0 flips of data bits 31:0
+0x098      ``SYS_ECC_INJ_CTRL``   RW      0                6:0 flips of check bits 6:0,
+                                                           9:8 REQUESTER, 16 ARM
 =========  =====================  ======  ===============  =================================
 
 While ``SYS_CTRL.CORE_RESET`` is 1 the core is held in reset. The core reset
@@ -255,8 +268,10 @@ enters the fault state. DOORBELL is set when 1 is written to
 ``SYS_STATUS.HALTED`` changes from 0 to 1, so a block reset or a core reset
 does not set it. DMA_DONE(n) is set when channel n completes
 a descriptor whose IRQ bit is set, and DMA_ERR(n) when the channel stops with
-an error or an abort (section 4.7). A source that is set in the same cycle as a W1C clears it stays
-set.
+an error or an abort (section 4.7). ECC_CORRECTED and ECC_UNCORRECTABLE are set
+in the cycle after the DTCM error log sees a corrected or an uncorrectable
+half (section 9). A source that is set in the same cycle as a W1C clears it
+stays set.
 
 ``SYS_DOORBELL_C`` raises the DOORBELL source of the core interrupt
 controller (section 4.6). It is meant for the host, and the core may write it
@@ -468,7 +483,7 @@ synchronizing writes.
 4.6 IRQ page
 ------------
 
-The IRQ page holds the core interrupt controller. Its 25 sources, the rules
+The IRQ page holds the core interrupt controller. Its 26 sources, the rules
 for eligibility and priority, and the priority stack are defined in the
 Cascais-DSP Instruction Set (sections 9.4 and 9.5). Source s has bit s in
 ``IRQ_PENDING`` and ``IRQ_ENABLE`` and a 4-bit priority in ``IRQ_PRIO[s / 8]``
@@ -478,16 +493,16 @@ at bits ``4 * (s % 8) + 3`` to ``4 * (s % 8)``.
 Offset       Name                Access  Reset  Fields
 ===========  ==================  ======  =====  =================================================
 0x000        ``IRQ_PENDING``     RO/W1C  0      15:0 EXT (RO), 19:16 DMA_DONE, 23:20 DMA_ERR,
-                                                24 DOORBELL (W1C)
-0x004        ``IRQ_ENABLE``      RW      0      24:0 enable of each source
+                                                24 DOORBELL (W1C), 25 ECC (RO)
+0x004        ``IRQ_ENABLE``      RW      0      25:0 enable of each source
 0x008        ``IRQ_LEVEL``       RO      0      3:0 LEVEL, 11:8 DEPTH of the priority stack
 0x00C        ``IRQ_ACTIVE``      RO      0      15:1 bit p set while an interrupt of priority p
                                                 is being served
 0x010+4n     ``IRQ_PRIO[n]``     RW      0      Eight 4-bit priorities, sources 8n to 8n+7
 ===========  ==================  ======  =====  =================================================
 
-``IRQ_PRIO[3]`` holds only source 24 in bits 3:0, and its other bits read as
-zero. Writes to the EXT bits of ``IRQ_PENDING`` are ignored. ``IRQ_ACTIVE``
+``IRQ_PRIO[3]`` holds only sources 24 and 25 in bits 7:0, and its other bits
+read as zero. Writes to the EXT and ECC bits of ``IRQ_PENDING`` are ignored. ``IRQ_ACTIVE``
 shows the saved levels of the priority stack together with the current
 level, because every entry raises the level. LEVEL is its highest set bit and
 DEPTH its number of set bits.
@@ -595,6 +610,8 @@ Cause  Name                 Condition                                   ``DMAn_E
 6      MPU_SYSTEM           A system burst denied by the MPU            First address of the burst
 7      BUS_READ             Error response to a read burst              First address of the burst
 8      BUS_WRITE            Error response to a write burst             First address of the burst
+9      DATA_ERROR           An uncorrectable half in a DTCM read        Address of the 64-bit word
+                            (section 9)
 =====  ===================  ==========================================  ==========================
 
 The range is checked row by row as the channel reaches each row, so rows
@@ -786,7 +803,8 @@ and the other beats of the burst proceed.
 Response   Cause
 =========  ================================================================
 OKAY       Beat performed
-SLVERR     Denied by the MPU, locked register, write to a read-only
+SLVERR     Denied by the MPU, uncorrectable DTCM half (section 9), locked
+           register, write to a read-only
            register, unmapped offset inside a page, ``DBG_PC`` written or
            ``DBG_REG_DATA`` accessed while the core is not halted,
            partial write to a control register, illegal burst or size
@@ -886,6 +904,15 @@ Core and host on one IRQ register    The register bus passes one access at a tim
 event of the same source
 DMA event or doorbell while the      The event is lost, because the controller is in reset.
 core is in reset
+Corrected read and a write to the    The write wins. The write-back entry is cancelled, or not
+same half                            loaded when the write is in the read-data cycle (section 9.3).
+``SYS_ECC_CTRL`` write and DTCM      Accesses granted in the cycle of the write use the old
+accesses                             CHECK, later ones the new.
+``SYS_ECC_INJ_CTRL`` write and a     The grant takes the old mask and ARM, and ARM then takes the
+write grant of the selected          written value.
+requester
+``SYS_ECC_STATUS`` clear and a new   The bit stays set, and the log takes the new error as if the
+error                                status were clear.
 ===================================  ===========================================================
 
 8. DTCM arbitration
@@ -913,7 +940,206 @@ so no later requester takes them. Every request is granted within its bound
 as long as every bound is at least 7, which is the smallest legal bound.
 With the reset settings no requester waits more than 8 cycles. The wait of an
 LS request is counted from the cycle its bundle enters EX3. These bounds hold
-for gather and scatter requests as for any other.
+for gather and scatter requests as for any other. A write-back of a corrected
+half (section 9.3) uses a bank only in a cycle in which no requester presents
+it, so it changes no grant and no wait.
+
+9. DTCM error correction
+========================
+
+Every 32-bit half of a DTCM bank word is stored with seven check bits of a
+(39,32) Hsiao code in one 39-bit macro word. Reads are checked and single-bit
+errors corrected while ``SYS_ECC_CTRL.CHECK`` is 1. The ITCM, the loop buffer
+and the DMA pools are not protected.
+
+9.1 Code
+--------
+
+Data bit d of a half is bit d of the macro word, and check bit c is bit 32 + c.
+Check bit c is the XOR of the data bits whose row below lists c. Every data
+bit has three check bits and every check bit stands alone, so every column of
+the check matrix has odd weight. The word of all zeros is a code word.
+
+The check bits of each data bit are listed below.
+
+=========  ==============  =========  ==============
+Data bit   Check bits      Data bit   Check bits
+=========  ==============  =========  ==============
+0          0, 1, 3         16         1, 2, 6
+1          0, 1, 4         17         1, 3, 4
+2          0, 1, 5         18         1, 3, 5
+3          0, 1, 6         19         1, 3, 6
+4          0, 2, 3         20         1, 4, 5
+5          0, 2, 4         21         1, 4, 6
+6          0, 2, 5         22         1, 5, 6
+7          0, 2, 6         23         2, 3, 4
+8          0, 3, 4         24         2, 3, 5
+9          0, 3, 5         25         2, 3, 6
+10         0, 4, 5         26         2, 4, 5
+11         0, 4, 6         27         2, 4, 6
+12         0, 5, 6         28         2, 5, 6
+13         1, 2, 3         29         3, 4, 6
+14         1, 2, 4         30         3, 5, 6
+15         1, 2, 5         31         4, 5, 6
+=========  ==============  =========  ==============
+
+A read recomputes the check bits from the stored data bits, and the syndrome
+is their XOR with the stored check bits. The outcome of the syndrome is listed
+below.
+
+==============================================  ==================================
+Syndrome                                        Outcome
+==============================================  ==================================
+Zero                                            Clean
+The check bits of data bit d                    Corrected, data bit d inverted
+One bit set                                     Corrected, the data bits unchanged
+Any other value                                 Uncorrectable
+==============================================  ==================================
+
+Every single-bit error of the 39 bits is therefore corrected, and every
+double-bit error is reported as uncorrectable.
+
+9.2 Accesses
+------------
+
+Every half written gets its check bits, whatever the value of CHECK. The
+halves that an access reads and writes are listed below.
+
+===================================  ==============================================================
+Access                               Halves
+===================================  ==============================================================
+Core load, VLDQ lane                 Reads each half that holds an enabled byte
+DMA read (descriptor or data)        Reads both halves of its 64-bit word
+Host read beat                       Reads the half of the beat
+Write of whole halves                Writes them directly and reads nothing
+Write of part of a half              Read-modify-write. The old half is read, decoded, merged with
+(SB, SH, a masked or unaligned VST,  the new bytes and written with fresh check bits in the next
+a VSTQ lane, a host byte or          cycle. Halves of the same word that the write covers whole
+halfword beat)                       are written from the new data and never read.
+Merged LS0 and LS1 request           A read-modify-write that also reads every half the load uses
+===================================  ==============================================================
+
+While CHECK is 0, reads return the stored data bits, and nothing is detected,
+corrected, counted, logged or written back. A read-modify-write then merges
+the stored bits. A write of ``SYS_ECC_CTRL`` applies to every access granted
+in the cycles after the write takes effect, and an access granted in the
+cycle of the write uses the old value.
+
+The macros power up with arbitrary contents. Firmware (or the host) must
+write every half that will be read, with CHECK at 0 or with whole-half
+writes, before it sets CHECK. A partial write with CHECK at 1 reads the old
+half, so on a half never written it is likely to fail as uncorrectable.
+
+9.3 Write-back
+--------------
+
+A corrected half is returned corrected, and the memory is repaired by a
+write-back. Each macro (one half of a bank) has one write-back entry that
+holds a row and the corrected code word.
+
+* The entry is loaded in the read-data cycle of a read that finds the half
+  corrected, when the entry is empty and the same request does not write that
+  half. A half that the merge of a read-modify-write writes gets fresh check
+  bits instead.
+* Every other write to the same row of the macro cancels the entry. A write
+  in the read-data cycle itself, such as a request granted in the cycle after
+  the read, stops the entry from being loaded.
+* The write-back is made in a cycle in which no requester presents a request
+  for that bank, no read-modify-write holds the bank and CHECK is 1. It never
+  takes a bank cycle that a requester asks for.
+* A corrected half found while the entry is full is returned and logged but
+  not written back. It is corrected again by the next read.
+
+9.4 Errors seen by the requesters
+---------------------------------
+
+The outcome of a corrected and of an uncorrectable half for each requester is
+listed below. A corrected half behaves as a clean one in every case.
+
+==================================  ================================================================
+Access                              Uncorrectable half
+==================================  ================================================================
+Core load (LS0, LS1, merged         The destination is written with the stored bits, and the core
+request, VLDQ)                      takes a DATA_ERROR (Cascais-DSP Instruction Set, section 9.7).
+Core write of part of a half        The half is not written, the other halves and banks of the
+(LS0, LS1, merged request, VSTQ)    request are, and the core takes a DATA_ERROR.
+DMA read (descriptor or data)       The word is discarded and the channel stops with cause
+                                    DATA_ERROR (section 4.7). No burst that would carry the word is
+                                    issued.
+Host read beat                      SLVERR, with the stored bits as read data
+Host write of part of a half        SLVERR, and the half is not written. The response follows the
+                                    check of the old half, one cycle later than for a whole write.
+==================================  ================================================================
+
+``TRAP_TVAL`` of a DATA_ERROR is the byte address of the failing half. Where
+one request has several, it is the lowest bank and then the lower half of the
+LS0 request, and otherwise of the LS1 request. ``DMAn_ERR_ADDR`` is the
+address of the 64-bit word.
+
+9.5 Status, log and interrupts
+------------------------------
+
+``SYS_ECC_STATUS.CORRECTED`` and ``UNCORRECTABLE`` are set by every half read
+with CHECK at 1 that is corrected or uncorrectable. That covers loads, DMA and
+host reads and the old half of a read-modify-write. They are cleared by
+writing 1 (W1C), and an error in the cycle of the clear leaves its bit set.
+``SYS_ECC_COUNT`` counts the corrected half reads, saturates at 0xFFFF and is
+cleared by any write.
+
+The log (``SYS_ECC_ADDR`` and ``SYS_ECC_INFO``) holds one half. It takes the
+first error after the status was clear, and it takes an uncorrectable error
+while it holds a corrected one, but it never replaces an uncorrectable error
+until UNCORRECTABLE is cleared. An error in the cycle of a clear is taken as
+if the status were clear. Of several halves in one cycle, an uncorrectable
+one goes first, then the lowest bank and then the lower half.
+
+The log fields are listed below.
+
+==============  ===============================================================================
+Field           Meaning
+==============  ===============================================================================
+ADDR 31:0       Byte address of the half: row, bank (address bits 5:3) and half (bit 2)
+SYNDROME 6:0    Syndrome of the read (section 9.1)
+REQUESTER 9:8   0 LS0 (a merged request included), 1 LS1, 2 DMA, 3 host
+UNCORRECTABLE   1 for an uncorrectable half, 0 for a corrected one
+==============  ===============================================================================
+
+The status, the count and the log show an error from the third cycle after
+the grant of its request. ``SYS_HIRQ_STATUS`` bits ECC_CORRECTED and
+ECC_UNCORRECTABLE are set in the same cycle. The core interrupt source 25
+(ECC) is pending while either status bit is 1. It is a level, like an
+external line, so a core reset does not lose it while the status keeps the
+error.
+
+9.6 Injection
+-------------
+
+``SYS_ECC_INJ_DATA`` and ``SYS_ECC_INJ_CTRL`` hold a 39-bit flip mask (data
+bits 31:0, check bits 6:0), a requester numbered as in REQUESTER and ARM.
+While ARM is 1, the next write granted to that requester has the mask XORed
+into the code word of every half it writes, in both builds and whatever
+CHECK is, and ARM clears at that grant. A read-modify-write takes the mask in
+its merge. A write of ``SYS_ECC_INJ_CTRL`` in the cycle of that grant sets
+ARM to the written value after the grant has used the old settings.
+
+While ``MPU_CTRL.LOCK`` is 1, a host write to ``SYS_ECC_CTRL``,
+``SYS_ECC_INJ_DATA`` or ``SYS_ECC_INJ_CTRL`` gets SLVERR and changes nothing.
+Core writes are accepted, and the host may still clear the status and the
+count.
+
+9.7 Resets
+----------
+
+A block reset sets CHECK, ARM, the status, the count, the log and the
+injection mask to 0, drops every write-back entry and every DATA_ERROR not
+yet taken, and leaves the memory alone. A dropped write-back only leaves the
+error for the next read to correct.
+
+A core reset leaves the error registers, the log, the write-back entries and
+the memory alone. It drops a DATA_ERROR that the core has not taken, and an
+error of a core access granted before the core reset is logged but not
+reported to the core. The ECC interrupt source stays pending through a core
+reset, and is taken once the restarted firmware enables it.
 
 Appendix A. Control register bus
 ================================

@@ -1096,10 +1096,13 @@ Code   Name          Condition
 7      MMIO_FAULT    An unmapped or refused control-register access, or two in one bundle
 9      MPU_CONFLICT  An MPU control-register write and a DTCM access in one bundle
 8      TRAP          A TRAP syllable (not a fault, see below)
+12     DATA_ERROR    An uncorrectable DTCM half in an access of an older bundle (section 9.7)
 =====  ============  ===========================================================================
 
 An interrupt sets ``TRAP_CAUSE`` to bit 31 (INTERRUPT) plus its source number
-in bits 4:0 (section 9.4). Interrupts are not faults.
+in bits 4:0 (section 9.4). Interrupts are not faults. DATA_ERROR is not a
+fault of the bundle it replaces, and it is not ranked with the faults above
+(section 9.7).
 
 9.3 Trap entry and return
 -------------------------
@@ -1134,7 +1137,7 @@ bundle does not count.
 9.4 Interrupt sources
 ---------------------
 
-The interrupt controller has the 25 sources below. Each has an enable bit and
+The interrupt controller has the 26 sources below. Each has an enable bit and
 a 4-bit priority in the IRQ page (Cascais-DSP Interface Specification, section
 4.6).
 
@@ -1145,12 +1148,15 @@ Source      Name            Pending while
 16 to 19    DMA_DONE(n)     Latched when DMA channel n completes a descriptor with IRQ set
 20 to 23    DMA_ERR(n)      Latched when DMA channel n stops on an error or an abort
 24          DOORBELL        Latched when 1 is written to ``SYS_DOORBELL_C``
+25          ECC             ``SYS_ECC_STATUS.CORRECTED`` or ``UNCORRECTABLE`` is 1. Not
+                            latched.
 ==========  ==============  ===============================================================
 
 A latched source stays pending until 1 is written to its bit of
 ``IRQ_PENDING``. An event in the same cycle as that write leaves the bit set.
 An external source follows its line and cannot be cleared by a write, so a
-handler must quiet the device that drives the line before it returns.
+handler must quiet the device that drives the line before it returns. The ECC
+source is cleared through ``SYS_ECC_STATUS``.
 
 A source is eligible when it is pending and enabled and its priority is
 greater than the current interrupt level. A priority of 0 therefore never
@@ -1201,7 +1207,8 @@ Loop-end bundle                         The bundle is replaced. The loop count i
                                         return runs the same iteration with the same tail mask.
 Loop-buffer capture or replay           A capture cut by the redirect is dropped. Replay resumes
                                         after the return when the buffer's tags match.
-Single step                             Interrupts are not taken while a step is in progress.
+Single step                             Interrupts are not taken while a step is in progress. A
+                                        pending DATA_ERROR is (section 9.7).
 Fault state or halted                   Interrupts are not taken. Sources stay pending.
 ======================================  ============================================================
 
@@ -1228,7 +1235,47 @@ loop start. If STATUS.IE is 0, execution continues at that address and no
 interrupt is taken. A WFI executed
 while a source is already eligible does not wait. A debug halt request during
 the wait halts the core with that address as its next bundle. A
-single step of a WFI bundle completes the bundle and halts.
+single step of a WFI bundle completes the bundle and halts. A pending
+DATA_ERROR ends the wait as an eligible source does (section 9.7).
+
+9.7 Data errors
+---------------
+
+A core access that reads an uncorrectable half of the DTCM with checking on
+(Cascais-DSP Interface Specification, section 9) raises DATA_ERROR, a
+machine-check event. The error is found in the read-data cycle, after the
+bundle of the access has committed, so the load destination already holds
+the stored bits and a partial store has left the failing half unwritten.
+DATA_ERROR is therefore asynchronous. It is taken at a bundle boundary as an
+interrupt is, outside the rule that exceptions are precise per bundle: it
+replaces the bundle then in EX2, which commits nothing and whose address
+becomes ``EPC``, and every older bundle has committed. Between the bundle of
+the access and the bundle replaced, at most B + 2 younger bundles commit,
+where B is the wait bound of the access's port (``SYS_ARB_BOUND``), so at
+most 10 with the reset settings.
+
+Entry is fault entry with ``CAUSE = 12`` and INTERRUPT 0, ``TVAL`` the byte
+address of the failing half, and no change to the interrupt level. Each
+access carries the STATUS.IE under which its bundle committed, and that bit
+decides the outcome:
+
+* IE was 1. DATA_ERROR is pending and is taken at the first commit point at
+  which STATUS.IE is 1, ahead of any interrupt and whatever the interrupt
+  level. A bundle that cleared IE, such as a TRAP in the same bundle as the
+  access, or a trap or interrupt taken in between, delays it until IE is set
+  again.
+* IE was 0, as in a handler whose trap registers are live, or in the bundle
+  of a RETT. The error is a double fault at the next commit point, whatever
+  STATUS.IE is by then. The core stops in the fault state with
+  ``SYS_FAULT_ADDR`` set to the address of the bundle replaced and
+  ``SYS_FAULT_SYND`` to the first cause and DATA_ERROR.
+
+Only the first DATA_ERROR is kept until it is taken, and later ones are
+dropped, though the DTCM error log still sees them. A pending DATA_ERROR ends
+WFI. With STATUS.IE at 1 it is then taken with ``EPC`` the address of the
+next bundle, and with IE at 0 execution continues. A single step takes a
+pending DATA_ERROR before the step's bundle and halts at the handler's first
+bundle. A debug halt leaves it pending, and a core reset drops it.
 
 10 Timing (informative)
 =======================

@@ -39,8 +39,9 @@ MPU and the system unit. ``cas_core`` groups the pipeline.
      - Two address generators, MPU lookups, control-register access, DTCM
        request formation, EX3 hold and skid, load alignment
    * - ``cas_dtcm``
-     - Eight interleaved 64-bit banks and the arbiter for LS0, LS1, DMA and
-       host
+     - Eight interleaved 64-bit banks with SECDED on each half, their
+       write-back entries, the arbiter for LS0, LS1, DMA and host, and the
+       error registers and log
    * - ``cas_mpu``
      - 16 regions, five lookup ports, privilege, domain and trap registers,
        and the interrupt controller ``cas_irq``
@@ -484,7 +485,47 @@ in the check stage, and a word that the check stage cannot take asks again.
 Every access from its lookup to its grant or bus transfer counts in the DMA's
 ``pending``.
 
-4.1 QPP address engines
+4.1 Error correction in the banks
+---------------------------------
+
+Each bank half has an encoder after the bank's write-data select and a
+decoder at its macro output. A request names the halves it reads (``rd`` of
+``cas_dtcm_if``, two bits a bank), so a half that no enabled byte uses is not
+read. In the read-data cycle (EX4 for the load-store slots) the decoder gives
+the corrected half, its syndrome and a status, and the crossbar returns the
+corrected half when CHECK was 1 at the grant. The decoder is a tree of about
+four XOR levels and a 7-bit compare for each data bit, in front of the
+existing load alignment.
+
+The second cycle of a read-modify-write merges the new bytes into the
+decoded half and encodes the result, so decoder, merge and encoder are in
+series from the macro output to its input. An uncorrectable half that keeps
+old bytes is not written. A direct write encodes the write data selected by
+the grant, and an armed injection XORs its mask behind the encoder, where the
+late grant gates only one AND and one XOR level.
+
+Each macro has a write-back entry of a row and a 39-bit word. The corrected
+word comes from the decoder, which inverts the check bit named by a syndrome
+of weight one, so no second encoder is needed. The entry writes when the
+bank is idle, which ``cas_dtcm`` forms from the requesters' presented
+requests and bank masks, not from the grant, so the write-back stays off the
+arbitration path. The cancel compares every macro write but the write-back
+with the entry's row, and in the loading cycle with the row being loaded.
+
+The log takes the half outcomes of all 16 halves from a register stage, so
+its priority select, the count adder and the status update run in the cycle
+after the read-data cycle and add nothing behind the decoders. The uncorrectable
+flags of each requester's banks go back on its port in the read-data cycle.
+The LSU registers them with the row of each granted bank and the STATUS.IE
+that the EX3 entry carries from its commit, and passes the first error, with
+the failing half's address, to the commit stage one cycle later. The commit
+stage holds a pending or a stopping DATA_ERROR and takes it at a commit point
+like an interrupt, ahead of any interrupt. The DMA drops an uncorrectable
+word at its read return and raises the channel error there, and the host
+port holds a partial write's response for the cycle in which the old half is
+checked.
+
+4.2 QPP address engines
 -----------------------
 
 ``cas_qpp`` in the LSU holds the two QPP engines. Each engine has a working
@@ -555,7 +596,7 @@ its engine, so the committed copy equals the working copy that EX1 saw. The
 value travels to EX4 in the load record without a DTCM request and is written
 back with the load latency. Setups write no register.
 
-4.1.1 Flush reload
+4.2.1 Flush reload
 ~~~~~~~~~~~~~~~~~~
 
 A flush loads both working copies from the committed copies' next value, the
@@ -582,7 +623,7 @@ Resume, step, start after reset, wake from WFI, halt in WFI      no
 The halt after a single step is a flush of its own in a later cycle, after the
 stepped bundle has committed without a flush unless it redirects.
 
-4.1.2 Debug access and checks
+4.2.2 Debug access and checks
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The debug path reaches the committed copies through the LSU ports below.
@@ -606,7 +647,7 @@ the bank, row and byte enables of each lane, the access with no enabled lane
 and the value each readback writes back. They are listed in the Cascais-DSP
 Top-Level Verification, section 1.6.1.
 
-4.1.3 Timing and state
+4.2.3 Timing and state
 ~~~~~~~~~~~~~~~~~~~~~~
 
 Every QPP step starts from registers. The EX1 lane units read the working
@@ -626,7 +667,7 @@ build N), two range bits and 26 bits in each of the six load records of EX3,
 the skid register and EX4. The same synthesis counts 6,118 registers in the
 LSU of build M.
 
-4.2 MPU window lookup
+4.3 MPU window lookup
 ---------------------
 
 The two load-store lookup ports of ``cas_mpu`` take ``window`` from the

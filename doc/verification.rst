@@ -2208,8 +2208,9 @@ M056   EX2 QPP valid loaded when EX1   lsu_random_m     killed    A faulting bun
        does not advance
 M057   TVAL of a lane fault stuck at   lsu_random_m     killed    Wrong TVAL of QPP_FAULT
        all ones
-M058   Read enable of every bank set   lsu_random_m_s2  SURVIVED  Waived (``mutants/README.rst``,
-       for a QPP access                                           section 4)
+M058   Read enable of every bank set   lsu_random_m_s2  SURVIVED  Waived then. The row has left
+       for a QPP access                                           the table, because its line is
+                                                                  gone
 M059   Halfword of each bank for the   lsu_random_m_s2  killed    Wrong gathered lanes
        gather stuck at all ones
 M060   MPU allow stuck at 1            lsu_random_m     killed    A refused range allowed
@@ -2476,6 +2477,85 @@ The held wait is the longest wait of a held load, and the last four columns
 the longest wait of each requester. The bench does not observe that the skid
 bundle commits in the cycle the held bundle is refused. That follows from the
 program only, and a stall between the two bundles would go unnoticed.
+
+3.14 DTCM error correction
+--------------------------
+
+The error correction of the DTCM (Interface Specification, section 9) is
+checked on the DTCM bench, at the top level in both builds, by the bank and
+log checkers and by a proof of the code. The expected values come from the
+check matrix as typed into ``dv/common/cas_ecc_ref_pkg.sv`` from the
+specification's table, never from the RTL, whose own table is a row form of
+the same matrix.
+
+``dtcm_ecc`` keeps a 39-bit code word for each half in the bench's model. It
+writes the first seven rows of every bank whole, sets CHECK, and runs all four
+requesters with random reads, whole and partial writes and read-write
+requests, while the bench arms the injection register at random times for a
+random requester with a flip mask of weight 0, 1 or 2 over the 39 bits. Every
+read half is compared with the model's decode, every ``rerr`` bit with the
+model's uncorrectable halves, and after each phase the status, the log and
+the count are read. The count must lie between 1 and the number of corrected
+half reads the model saw, because the model does not follow write-backs.
+Before the random phases the bench runs the write-after-read case of review
+finding E1: a corrected read, then a write of the same half one or two
+cycles later from each requester, direct and as a read-modify-write, then a
+read that must return the new data. One phase runs with CHECK at 0 after the
+rows are written whole again, and the stored bits must then pass unchanged.
+The test also checks the lock against host writes, a core write under the
+lock, and refused writes and unmapped offsets.
+
+The top-level tests are listed below. Each runs in both builds
+(``top_ecc_*`` and ``top_n_ecc_*``). The ISA model keeps no check bits, so
+these runs keep the scoreboard off and take their expected values from the
+specifications. They plant errors with the injection register on host writes.
+
+==================  ========================================================================
+Test                Checks
+==================  ========================================================================
+``ecc_host``        Corrected host read, its log, count, ``SYS_HIRQ_STATUS`` and
+                    ``IRQ_PENDING`` bits, and the repair seen with CHECK at 0. Uncorrectable
+                    read with SLVERR and the stored bits, a refused byte write, the log
+                    kept over a later corrected error, W1C and the next error, a whole
+                    write over a bad half, a byte write merged over a corrected half, a
+                    flipped check bit, CHECK at 0, the lock, and a block reset.
+``ecc_core``        Corrected LW with no trap. Uncorrectable LW, SB and unaligned VLD,
+                    each with CAUSE, TVAL, EPC and the number of younger bundles that
+                    committed against the bound of 10, the stored bits in the LW
+                    destination, and the half the SB left. A VLD beside a bad half that
+                    it does not use stays silent. A LW with IE at 0 stops the core with
+                    DATA_ERROR in the syndrome.
+``ecc_trap_wfi``    {LW; TRAP 5} on a bad half: TRAP entry first, DATA_ERROR at the bundle
+                    after the RETT. An uncorrectable LW followed by WFI with IE at 1 ends
+                    the wait with EPC at the bundle after the WFI.
+``ecc_dma``         A corrected source word is moved corrected and logged as the DMA's. An
+                    uncorrectable source word stops the channel with cause 9, its word
+                    address and no write of that word to system memory. An
+                    uncorrectable descriptor word stops the channel the same way.
+==================  ========================================================================
+
+The bank checker ``cas_dtcm_bank_chk`` runs in every DTCM, DMA and top-level
+run. It decodes each write-back's read again by itself and asserts that a
+write-back goes only into an unrequested and unheld bank cycle, only with the
+corrected word of its read and never after a newer write to its half, that a
+half overwritten whole is never read, and that an uncorrectable old half of
+a partial write is not written. The log checker ``cas_dtcm_ecc_chk`` asserts
+the priority rule of the log, the sticky bits and the use of the injection
+only while armed. Each checker was seen to fire on a deliberate test bug in
+a copy of the RTL (the write-back with the idle condition removed, and with
+the load-cycle compare removed).
+
+The following are not covered yet: the ISA model's code words, a CHECK-on
+mode of the random tests, the full-load test with CHECK on and random flips,
+a flip written into the SRAM models' arrays by the testbench, the E2 cases
+before a precise fault, before an interrupt and in a RETT bundle, the E3
+count for a gather and a scatter, the unaligned and masked VST of E4 at the
+top level, single step and DATA_ERROR with an interrupt pending (E5), the
+merged request with a corrected load half and the core reset with a logged
+error (E6), a core reset and a block reset with a pending write-back or a
+pending DATA_ERROR at the top level, the saturation of the count, a CHECK
+toggle under traffic, and the injection register for the core and DMA
+requesters at the top level.
 
 4 Cover points
 ==============

@@ -41,6 +41,13 @@
 #define CAS_SYS_HOST_DOMAIN       0x028u
 #define CAS_SYS_ARB_WEIGHT(r)     (0x040u + 4u * (r))
 #define CAS_SYS_ARB_BOUND(r)      (0x050u + 4u * (r))
+#define CAS_SYS_ECC_CTRL          0x080u
+#define CAS_SYS_ECC_STATUS        0x084u
+#define CAS_SYS_ECC_COUNT         0x088u
+#define CAS_SYS_ECC_ADDR          0x08Cu
+#define CAS_SYS_ECC_INFO          0x090u
+#define CAS_SYS_ECC_INJ_DATA      0x094u
+#define CAS_SYS_ECC_INJ_CTRL      0x098u
 
 #define CAS_SYS_ID_VALUE          0xCA5D0100u
 #define CAS_SYS_START_PC_RESET    0x00040000u
@@ -58,6 +65,26 @@
 #define CAS_HIRQ_HALTED           (1u << 2)
 #define CAS_HIRQ_DMA_DONE(n)      (1u << (4 + (n)))
 #define CAS_HIRQ_DMA_ERR(n)       (1u << (8 + (n)))
+#define CAS_HIRQ_ECC_CORRECTED    (1u << 12)
+#define CAS_HIRQ_ECC_UNCORRECTABLE (1u << 13)
+
+/* DTCM error correction */
+#define CAS_ECC_CTRL_CHECK        (1u << 0)
+#define CAS_ECC_STATUS_CORRECTED  (1u << 0)
+#define CAS_ECC_STATUS_UNCORRECTABLE (1u << 1)
+#define CAS_ECC_COUNT_MAX         0xFFFFu
+#define CAS_ECC_INFO_SYNDROME_MASK 0x7Fu
+#define CAS_ECC_INFO_REQ_SHIFT    8
+#define CAS_ECC_INFO_REQ_MASK     (3u << 8)
+#define CAS_ECC_INFO_UNCORRECTABLE (1u << 16)
+#define CAS_ECC_INJ_CHECK_MASK    0x7Fu
+#define CAS_ECC_INJ_REQ_SHIFT     8
+#define CAS_ECC_INJ_REQ_MASK      (3u << 8)
+#define CAS_ECC_INJ_ARM           (1u << 16)
+#define CAS_ECC_REQ_LS0           0u
+#define CAS_ECC_REQ_LS1           1u
+#define CAS_ECC_REQ_DMA           2u
+#define CAS_ECC_REQ_HOST          3u
 
 #define CAS_DOORBELL              (1u << 0)
 
@@ -201,6 +228,7 @@
 #define CAS_CAUSE_MPU_CONFLICT    9u
 #define CAS_CAUSE_NEST_FAULT      10u
 #define CAS_CAUSE_QPP_FAULT       11u
+#define CAS_CAUSE_DATA_ERROR      12u
 
 /* -------------------------------------------------------------------------- */
 /* IRQ page                                                                   */
@@ -211,14 +239,16 @@
 #define CAS_IRQ_ACTIVE            0x00Cu
 #define CAS_IRQ_PRIO(n)           (0x010u + 4u * (n))
 
-#define CAS_IRQ_SOURCES           25
+#define CAS_IRQ_SOURCES           26
 #define CAS_IRQ_SRC_EXT(n)        (n)
 #define CAS_IRQ_SRC_DMA_DONE(n)   (16 + (n))
 #define CAS_IRQ_SRC_DMA_ERR(n)    (20 + (n))
 #define CAS_IRQ_SRC_DOORBELL      24
+#define CAS_IRQ_SRC_ECC           25
 #define CAS_IRQ_BIT(s)            (1u << (s))
 #define CAS_IRQ_EXT_MASK          0x0000FFFFu
 #define CAS_IRQ_LATCHED_MASK      0x01FF0000u
+#define CAS_IRQ_ECC_MASK          0x02000000u
 
 #define CAS_IRQ_LEVEL_MASK        0xFu
 #define CAS_IRQ_DEPTH_SHIFT       8
@@ -261,6 +291,7 @@
 #define CAS_DMA_CAUSE_MPU_SYSTEM  6u
 #define CAS_DMA_CAUSE_BUS_READ    7u
 #define CAS_DMA_CAUSE_BUS_WRITE   8u
+#define CAS_DMA_CAUSE_DATA_ERROR  9u
 
 #define CAS_DMA_DOMAIN_MASK       0x7u
 #define CAS_DMA_WEIGHT_MASK       0xFu

@@ -8,7 +8,9 @@ at a target clock of 307.2 MHz.
 
 This is release 1.0 with three items of later work, the Viterbi
 add-compare-select VVACS, the radix-4 FFT butterfly VFFT4 and the QPP address
-generator of the load-store unit with its gather VLDQ and scatter VSTQ. The features
+generator of the load-store unit with its gather VLDQ and scatter VSTQ, and
+the RTL of a fourth, SECDED on the data TCM, whose verification and layout
+are not complete (see Known issues). The features
 below work in both builds unless a build is named, every figure under
 "Measured results" names the make target that measured it, and what is missed
 or untested is listed under "Known issues". Build M has a 128 KiB DTCM, the
@@ -74,6 +76,15 @@ AHB5 master, and takes the turbo instructions as illegal.
   bit-exact with the fixed-point model at K = 40, 1,008, 1,024 and 6,144.
 - Eight-bank DTCM with a weighted round-robin arbiter, urgency and per
   requester wait bounds.
+- SECDED on the DTCM in both builds (Interface Specification, section 9): a
+  (39,32) Hsiao code on each bank half, correction on every read while
+  ``SYS_ECC_CTRL.CHECK`` is 1, reads of only the halves an access uses,
+  a write-back entry per macro that repairs a corrected half in an idle bank
+  cycle and is cancelled by any newer write, a status, count and error log on
+  the SYS page, an injection register, the ECC core interrupt source and two
+  host interrupt bits. An uncorrectable half gives the core DATA_ERROR, an
+  asynchronous machine-check trap (Instruction Set, section 9.7), stops a DMA
+  channel with cause DATA_ERROR, and answers the host with SLVERR.
 - ITCM fetch with alignment across lines, two nested hardware loops with
   element-mode tail masks, and a 64-bundle loop buffer.
 - MPU with 16 regions, supervisor and per-domain user permissions, lock, and
@@ -93,7 +104,7 @@ AHB5 master, and takes the turbo instructions as illegal.
 | Document | Contents |
 |---|---|
 | `doc/isa.rst` | Instruction set, encodings, semantics, turbo kernel schedule |
-| `doc/interface.rst` | Ports, address map, registers, host port, resets, ordering |
+| `doc/interface.rst` | Ports, address map, registers, host port, resets, ordering, DTCM error correction |
 | `doc/microarchitecture.rst` | Units, pipeline, stalls and commit |
 | `doc/design_review.rst` | Review findings, fixes and the tests that cover them |
 | `doc/verification.rst` | Testbench, tests, cover points and results |
@@ -187,7 +198,10 @@ ccache keeps one of two precompiled headers written at once under one key, and
 every build joins one make jobserver, so a mutant copy reuses the objects of
 `make test` and compiles its own units on every free slot.
 
-`make synth` maps build M to 255,034 cells (111,831 um2 with the SRAM macros)
+The synthesis, layout, equivalence and gate-level figures below were
+measured on the RTL with the QPP address generator, before SECDED on the
+DTCM, and none of these runs has been repeated on the present RTL (see Known
+issues). On that RTL, `make synth` mapped build M to 255,034 cells (111,831 um2 with the SRAM macros)
 and build N to 252,414 cells (111,379 um2) at the slow corner. Timed with
 ideal clocks and wires by fan-out, before any buffering, the worst setup
 slack is -418.8 ps in build M, from the align stage's output register to the
@@ -200,7 +214,7 @@ the engines' working copies (-103.7 ps and -61.3 ps). The request, gather
 select and MPU window logic have no endpoint among the 2,000 worst. Before
 the QPP address generator the two builds mapped to 237,564 and 232,126 cells
 at -258 ps and -508 ps (+54 ps and +6 ps by the estimate). `make
-equiv-synth` proved the present netlists equal to their RTL in 1,564 s
+equiv-synth` proved those netlists equal to their RTL in 1,564 s
 (build M) and 6,087 s (build N), on a loaded machine. A first run for build
 M ended undecided when the machine ran out of memory and one of its
 workers was stopped.
@@ -210,7 +224,7 @@ netlist, once for each SRAM fill seed of `GATE_SEEDS` (1, 2 and 3 by
 default), and `make gate-reset` finds `host_irq`, `halted`, `fault`,
 `fault_addr`, `fault_synd` and every valid and ready of the host port and the
 system master known after a reset from X. Both passed in both builds on the
-netlists of the present RTL, `make gate-test` with all three fill seeds. In
+netlists of that RTL, `make gate-test` with all three fill seeds. In
 `make gate-test` the SRAM models start with random words, as SRAM does at
 power-up, because the fetch unit scans a whole two-line ITCM window for a
 loop of no trips, and unwritten words past the program carried X into the
@@ -242,8 +256,8 @@ pin is past its maximum slew, capacitance or fan-out at either corner unless
 libraries' own (a slew of 320 ps at the standard cells and 227 ps at the
 SRAM macros), and no library sets a fan-out limit. No violation is waived.
 `make equiv` proves the routed netlist equal to the RTL from any
-power-up state. The results on the present RTL, with the QPP address
-generator, are listed below. Both builds were laid out at once on a loaded
+power-up state. The results on the RTL with the QPP address
+generator are listed below. Both builds were laid out at once on a loaded
 machine, in 1 h 29 min (M) and 1 h 27 min (N).
 
 | Build | Cells after routing | Area (um2) | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) | Slew, capacitance and fan-out pins | Unrouted nets | DRC violations | Layout | Equivalence |
@@ -278,6 +292,32 @@ which is now 50 ps in build N.
 ## Known issues
 
 The known issues are listed below, one line each with its reason.
+
+- SECDED on the DTCM is not finished. The RTL, the specification and the
+  tests below are in place, and the following are missing: the ISA model's
+  code words (so the random tests never set CHECK, and the top-level ECC
+  tests run with the scoreboard off and take their expected values from the
+  specifications), a CHECK-on mode of the random tests, the full-load test
+  with CHECK on and random flips, flips written into the SRAM models by the
+  testbench, and the top-level tests that `doc/design_review.rst` (section 6)
+  and `doc/verification.rst` (section 3.14) list as not written.
+- `make synth`, `make pnr`, `make equiv`, `make equiv-synth`, `make
+  gate-test` and `make gate-reset` have not been run on the RTL with SECDED,
+  so the timing of the decoder in EX4, of the read-modify-write merge and of
+  the grant-to-macro write data is not known, and the layout figures above
+  are for the RTL before it.
+- No mutant rows have been drawn from the SECDED RTL lines yet.
+- The ECC core interrupt source is checked by the interrupt-controller bench
+  and by `IRQ_PENDING` reads at the top level, but no top-level test takes it
+  as an interrupt, and `top_irq_sources` leaves it out because the model
+  makes no DTCM error.
+- The decode bench ties the DATA_ERROR input of the commit stage to 0, so
+  the take and stop paths of DATA_ERROR are checked only by the top-level
+  ECC tests.
+- `cas_pipe` still decodes the QPP syllables from the opcode range for its
+  operand routing, because the load-store package is compiled after the
+  decode unit. The readback decode of `cas_lsu` now uses a flag of
+  `ls_kind_t`.
 
 - At the top level the channel of a DMA grant is not a port of the DTCM
   interface. The full-load share is taken from the DTCM address each channel
@@ -340,10 +380,10 @@ The known issues are listed below, one line each with its reason.
 - The DMA testbench compiles into one C++ function of about 78,000 lines, so
   the two DMA benches are built without optimization, and their tests take
   about 4.6 times the CPU time they took at `-Os`.
-- The mutant rows M049 (VMUL marked as a sticky writer) and M058 (every bank
-  read enable set for a gather or scatter) survive and are waived with their
-  reasons in `mutants/README.rst`, which uses both waivers. Neither was
-  proved equivalent by a formal tool.
+- The mutant row M049 (VMUL marked as a sticky writer) survives and is
+  waived with its reason in `mutants/README.rst`. It was not proved
+  equivalent by a formal tool. The waived row M058 left the table, because
+  its line is gone: a DTCM request now names the halves it reads.
 - The planted lock bug of the MPU register proof (`formal/planted.py`) can
   no longer be applied, because its line is gone from `cas_mpu.sv`, so no
   planted bug shows that the lock property can fail.
