@@ -1041,9 +1041,11 @@ holds a row and the corrected code word.
   corrected, when the entry is empty and the same request does not write that
   half. A half that the merge of a read-modify-write writes gets fresh check
   bits instead.
-* Every other write to the same row of the macro cancels the entry. A write
-  in the read-data cycle itself, such as a request granted in the cycle after
-  the read, stops the entry from being loaded.
+* A write of the half at the same row cancels the entry from the first cycle
+  in which a requester presents it, whether or not it is granted then, and
+  the merge of a read-modify-write cancels it in its write cycle. A write
+  presented in the read-data cycle itself, such as a request granted in the
+  cycle after the read, stops the entry from being loaded.
 * The write-back is made in a cycle in which no requester presents a request
   for that bank, no read-modify-write holds the bank and CHECK is 1. It never
   takes a bank cycle that a requester asks for.

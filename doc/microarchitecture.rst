@@ -509,8 +509,13 @@ word comes from the decoder, which inverts the check bit named by a syndrome
 of weight one, so no second encoder is needed. The entry writes when the
 bank is idle, which ``cas_dtcm`` forms from the requesters' presented
 requests and bank masks, not from the grant, so the write-back stays off the
-arbitration path. The cancel compares every macro write but the write-back
-with the entry's row, and in the loading cycle with the row being loaded.
+arbitration path. The cancel takes the presented requests too: each
+requester's row for the bank is compared with the entry's row, and in the
+loading cycle with the row being loaded, for every half it writes. A write
+that is presented and not yet granted therefore also cancels, which costs
+only the write-back. A first version compared the macro writes after the
+grant, and synthesis of build N put that compare 61.8 ps short of the clock
+behind the host request and the arbiter (ideal clocks, before repair).
 
 The log takes the half outcomes of all 16 halves from a register stage, so
 its priority select, the count adder and the status update run in the cycle

@@ -164,6 +164,8 @@ module cas_dtcm
   // follows from the requesters' registered requests and not from the grant.
   ecc_cfg_t                                          ecc_cfg;
   logic      [DTCM_BANKS-1:0]                        bank_idle;
+  logic      [DTCM_BANKS-1:0][NUM_REQ-1:0][DTCM_HALVES-1:0] presented_write;
+  logic      [DTCM_BANKS-1:0][NUM_REQ-1:0][      ROW_W-1:0] presented_row;
   logic      [DTCM_BANKS-1:0]                        bank_inject;
   ecc_half_t [DTCM_BANKS-1:0][DTCM_HALVES-1:0]       bank_status;
   logic      [DTCM_BANKS-1:0][      ROW_W-1:0]       bank_status_row;
@@ -174,6 +176,10 @@ module cas_dtcm
       bank_idle[b] = 1'b1;
       for (int r = 0; r < NUM_REQ; r++) begin
         bank_idle[b] &= !(req[r] && bank_sel[r][b]);
+        for (int h = 0; h < DTCM_HALVES; h++) begin
+          presented_write[b][r][h] = req[r] && bank_sel[r][b] && |be[r][b][h*4+:4];
+        end
+        presented_row[b][r] = row[r][b];
       end
       bank_inject[b] = ecc_cfg.inject && owner[b][ecc_cfg.inject_req];
     end
@@ -202,6 +208,8 @@ module cas_dtcm
         .inject     (bank_inject[b]),
         .inject_mask(ecc_cfg.inject_mask),
         .idle       (bank_idle[b]),
+        .presented_write(presented_write[b]),
+        .presented_row  (presented_row[b]),
         .busy       (bank_busy[b]),
         .rdata      (bank_rdata[b]),
         .status     (bank_status[b]),

@@ -17,6 +17,8 @@ module cas_dtcm_bank
     input  logic                                   inject,
     input  logic      [ ECC_CODE_W-1:0]            inject_mask,
     input  logic                                   idle,
+    input  logic      [    NUM_REQ-1:0][DTCM_HALVES-1:0] presented_write,
+    input  logic      [    NUM_REQ-1:0][      ROW_W-1:0] presented_row,
     output logic                                   busy,
     output logic      [           63:0]            rdata,
     output ecc_half_t [DTCM_HALVES-1:0]            status,
@@ -174,16 +176,20 @@ module cas_dtcm_bank
   // One entry per macro. It is written only in a cycle in which no requester
   // presents this bank and no read-modify-write holds it, so it never takes a
   // cycle from a requester, and only while CHECK is 1, so that the check off
-  // leaves the stored bits alone. Every other write to its row cancels it, and a
-  // write to the row in the loading cycle stops the load, because the newer
-  // data must win.
+  // leaves the stored bits alone. The newer data must win, so a write that a
+  // requester presents to the entry's row cancels it, and one presented in the
+  // loading cycle stops the load. The compares take the presented requests
+  // and not the grant, which keeps them off the arbitration path, and a
+  // presented write that waits costs only the write-back. The merge of a
+  // read-modify-write cancels from its own registers.
   logic [HALVES-1:0]                   wb_valid_q;
   logic [HALVES-1:0][       ROW_W-1:0] wb_row_q;
   logic [HALVES-1:0][     MACRO_W-1:0] wb_code_q;
   logic [HALVES-1:0]                   wb_go;
   logic [HALVES-1:0]                   wb_load;
   logic [HALVES-1:0]                   wb_cancel;
-  logic [HALVES-1:0]                   other_write;
+  logic [HALVES-1:0]                   load_hit;
+  logic [HALVES-1:0]                   held_hit;
   logic [HALVES-1:0]                   macro_ce;
   logic [HALVES-1:0]                   macro_we;
   logic [HALVES-1:0][MACRO_ADDR_W-1:0] macro_addr;
@@ -191,11 +197,15 @@ module cas_dtcm_bank
 
   always_comb begin
     for (int h = 0; h < HALVES; h++) begin
-      wb_go[h] = wb_valid_q[h] && check && idle && !pending_q;
-      other_write[h] = macro_ce[h] && macro_we[h] && !wb_go[h];
-      wb_cancel[h] = other_write[h] && macro_addr[h] == MACRO_ADDR_W'(wb_row_q[h]);
-      wb_load[h] = status[h].corrected && !merge_half[h] && !wb_valid_q[h] &&
-          !(other_write[h] && macro_addr[h] == MACRO_ADDR_W'(row_q));
+      wb_go[h]    = wb_valid_q[h] && check && idle && !pending_q;
+      load_hit[h] = 1'b0;
+      held_hit[h] = merge_half[h] && row_q == wb_row_q[h];
+      for (int r = 0; r < NUM_REQ; r++) begin
+        load_hit[h] |= presented_write[r][h] && presented_row[r] == row_q;
+        held_hit[h] |= presented_write[r][h] && presented_row[r] == wb_row_q[h];
+      end
+      wb_cancel[h] = wb_valid_q[h] && held_hit[h];
+      wb_load[h] = status[h].corrected && !merge_half[h] && !wb_valid_q[h] && !load_hit[h];
     end
   end
 
