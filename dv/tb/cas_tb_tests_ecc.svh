@@ -472,6 +472,167 @@ class cas_ecc_tests extends cas_refusal_tests;
   endtask
 
   // --------------------------------------------------------------------------
+  // Single step
+  // --------------------------------------------------------------------------
+  // The core stops at the access on a breakpoint and steps it. The error
+  // arrives while the core is halted, and the next step takes it before its
+  // bundle: a DATA_ERROR entry with IE at 1, the fault state with IE at 0.
+  // A step can be over before the halted output is sampled low, so the step
+  // is judged by the halt cause it leaves
+  task automatic step_once();
+    bit          left_halt;
+    logic [31:0] value;
+    env.host.poke(env.DBG + 32'(cas_pkg::DBG_CTRL), 32'd4);
+    env.wait_stop(2000, left_halt);
+    repeat (12) @(negedge env.ctl.clk);
+    if (!env.ctl.fault) begin
+      env.host.peek(env.DBG + 32'(cas_pkg::DBG_STATUS), value);
+      env.expect_equal("halt cause after a single step", value[2:0], 3'b101);
+    end
+  endtask
+
+  task automatic step_case(bit ie);
+    logic [38:0] flips;
+    logic [31:0] word;
+    logic [31:0] value;
+    logic [31:0] epc;
+    logic [31:0] cause;
+    logic [31:0] tval;
+    logic [31:0] status;
+    cas_prog     prog;
+    bit          left_halt;
+    string       what = ie ? "step with IE at 1" : "step with IE at 0";
+
+    flips = two_flips();
+    plant(ie ? 13 : 15, flips, word);
+    prog = error_program(AREA + 32'(ie ? 52 : 60), ie, "LW");
+    point_tvec(prog);
+    env.host.write_words(prog.base, prog.words);
+    env.host.poke(env.TRAP + 32'(cas_pkg::TRAP_CAUSE), 32'h0);
+    env.host.poke(env.DBG + 32'(cas_pkg::DBG_PC), prog.base);
+    env.host.poke(env.DBG + 32'(cas_pkg::DBG_BP_ADDR), prog.addr_of("access"));
+    env.host.poke(env.DBG + 32'(cas_pkg::DBG_BP_CTRL), 32'd1);
+    env.sb.armed = 0;
+    env.sb.quiet = 1;
+    env.host.poke(env.DBG + 32'(cas_pkg::DBG_CTRL), 32'd2);
+    env.wait_stop(20000, left_halt);
+    env.host.peek(env.DBG + 32'(cas_pkg::DBG_PC), value);
+    env.expect_equal({what, ": halted at the access"}, value, prog.addr_of("access"));
+    step_once();
+    env.host.peek(env.DBG + 32'(cas_pkg::DBG_PC), value);
+    env.expect_equal({what, ": halted after the access"}, value, prog.addr_of("trailer"));
+    step_once();
+    env.sb.quiet = 0;
+    if (ie) begin
+      trap_regs(epc, cause, tval, status);
+      env.expect_equal({what, ": TRAP_CAUSE"}, cause, 32'(cas_pkg::CAUSE_DATA_ERROR));
+      env.expect_equal({what, ": EPC is the stepped bundle"}, epc, prog.addr_of("trailer"));
+      env.host.peek(env.DBG + 32'(cas_pkg::DBG_PC), value);
+      env.expect_equal({what, ": halted at the handler"}, value, prog.addr_of("end"));
+      env.reg_read(0, 5, 0, value);
+      env.expect_equal({what, ": the stepped bundle did not commit"}, value, 32'h0);
+    end else begin
+      env.checks++;
+      if (!env.ctl.fault) env.error({what, ": the core did not stop in the fault state"});
+      env.expect_equal({what, ": fault_synd"}, {env.ctl.fault_synd[31], env.ctl.fault_synd[4:0]},
+                       {1'b1, 5'(cas_pkg::CAUSE_DATA_ERROR)});
+      env.expect_equal({what, ": fault_addr"}, env.ctl.fault_addr, prog.addr_of("trailer"));
+    end
+  endtask
+
+  task automatic ecc_step();
+    ecc_setup();
+    step_case(1'b1);
+    step_case(1'b0);
+    env.block_reset();
+    smoke();
+  endtask
+
+  // --------------------------------------------------------------------------
+  // RETT and a precise fault
+  // --------------------------------------------------------------------------
+  // A load in a RETT bundle commits with IE at 0, so its error stops the core
+  // although the RETT has set IE again. A load followed by a precise fault
+  // leaves the fault to be taken first, and the error waits while IE is 0.
+  task automatic ecc_rett_fault();
+    logic [38:0] flips;
+    logic [31:0] word;
+    logic [31:0] epc;
+    logic [31:0] cause;
+    logic [31:0] tval;
+    logic [31:0] status;
+    cas_prog     prog;
+    bit          reached;
+
+    ecc_setup();
+
+    // Precise fault in the next bundle
+    flips = two_flips();
+    plant(17, flips, word);
+    prog = new();
+    prog.li(1, AREA + 32'd68);
+    prog.li(2, AREA + 32'd2);
+    prog.li(R_ADDR, env.TRAP + 32'(cas_pkg::TRAP_TVEC));
+    prog.label("tvec_value");
+    prog.li(R_SCRATCH, TVEC_PLACEHOLDER);
+    prog.one(cas_enc::m_imm("SW", R_SCRATCH, R_ADDR, 0));
+    prog.li(R_ADDR, env.TRAP + 32'(cas_pkg::TRAP_STATUS));
+    prog.one(cas_enc::u("MOVI", R_SCRATCH, 1));
+    prog.one(cas_enc::m_imm("SW", R_SCRATCH, R_ADDR, 0));
+    prog.one(cas_enc::m_imm("LW", 6, 1, 0));
+    prog.label("faulting");
+    prog.one(cas_enc::m_imm("LW", 7, 2, 0));
+    for (int index = 0; index < 4; index++) prog.one(cas_enc::i("ADDI", 5, 5, 1));
+    finish(prog);
+    point_tvec(prog);
+    run_free(prog, reached);
+    trap_regs(epc, cause, tval, status);
+    env.expect_equal("precise fault after an uncorrectable load: TRAP_CAUSE", cause,
+                     32'(cas_pkg::CAUSE_MISALIGNED));
+    env.expect_equal("precise fault after an uncorrectable load: EPC", epc,
+                     prog.addr_of("faulting"));
+    env.checks++;
+    if (env.ctl.fault) env.error("the error of a load made with IE at 1 stopped the core");
+
+    // Load in a RETT bundle
+    flips = two_flips();
+    plant(19, flips, word);
+    prog = new();
+    prog.li(1, AREA + 32'd76);
+    prog.li(R_ADDR, env.TRAP + 32'(cas_pkg::TRAP_TVEC));
+    prog.label("tvec_value");
+    prog.li(R_SCRATCH, TVEC_PLACEHOLDER);
+    prog.one(cas_enc::m_imm("SW", R_SCRATCH, R_ADDR, 0));
+    prog.li(R_ADDR, env.TRAP + 32'(cas_pkg::TRAP_EPC));
+    prog.label("epc_value");
+    prog.li(R_SCRATCH, TVEC_PLACEHOLDER);
+    prog.one(cas_enc::m_imm("SW", R_SCRATCH, R_ADDR, 0));
+    prog.li(R_ADDR, env.TRAP + 32'(cas_pkg::TRAP_STATUS));
+    prog.one(cas_enc::u("MOVI", R_SCRATCH, 10));
+    prog.one(cas_enc::m_imm("SW", R_SCRATCH, R_ADDR, 0));
+    prog.add(cas_enc::m_imm("LW", 6, 1, 0));
+    prog.add(cas_enc::rett());
+    prog.stop();
+    prog.label("after_rett");
+    for (int index = 0; index < 8; index++) prog.one(cas_enc::i("ADDI", 5, 5, 1));
+    finish(prog);
+    point_tvec(prog);
+    begin
+      cas_prog load = new();
+      int index = int'((prog.addr_of("epc_value") - prog.base) >> 2);
+      load.li(R_SCRATCH, prog.addr_of("after_rett"));
+      foreach (load.words[word_index]) prog.words[index+word_index] = load.words[word_index];
+    end
+    run_free(prog, reached);
+    env.checks++;
+    if (!env.ctl.fault) env.error("an uncorrectable load in a RETT bundle did not stop the core");
+    env.expect_equal("load in a RETT bundle: fault_synd", {env.ctl.fault_synd[31],
+                     env.ctl.fault_synd[4:0]}, {1'b1, 5'(cas_pkg::CAUSE_DATA_ERROR)});
+    env.block_reset();
+    smoke();
+  endtask
+
+  // --------------------------------------------------------------------------
   // DMA reads
   // --------------------------------------------------------------------------
   task automatic plant_at(logic [31:0] addr, logic [31:0] word, logic [38:0] flips,
@@ -581,6 +742,8 @@ class cas_ecc_tests extends cas_refusal_tests;
       "ecc_core": ecc_core();
       "ecc_trap_wfi": ecc_trap_wfi();
       "ecc_dma": ecc_dma();
+      "ecc_step": ecc_step();
+      "ecc_rett_fault": ecc_rett_fault();
       default: super.run_test(name, known);
     endcase
   endtask
