@@ -19,4 +19,12 @@ interface cas_tb_ctl_if;
   // DTCM arbiter probes
   logic   [REQUESTERS-1:0][7:0] arb_wait;
   logic   [REQUESTERS-1:0]      arb_urgent;
+
+  // One bit of a DTCM macro word inverted at the next falling edge, a test
+  // action on the SRAM model and never a port of the design
+  logic                         flip_req;
+  logic   [           2:0]      flip_bank;
+  logic                         flip_half;
+  logic   [          10:0]      flip_row;
+  logic   [           5:0]      flip_bit;
 endinterface

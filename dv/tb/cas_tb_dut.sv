@@ -234,6 +234,24 @@ module cas_tb_dut #(
     forever #(HALF_PERIOD) ctl.clk = !ctl.clk;
   end
 
+  // --------------------------------------------------------------------------
+  // Bit flips in the DTCM macro models
+  // --------------------------------------------------------------------------
+  // The flip lands between two rising edges, so it never meets a macro write
+  // in the same step. A netlist holds its macros under other names.
+`ifndef CAS_TB_GATE
+  for (genvar b = 0; b < cas_pkg::DTCM_BANKS; b++) begin : g_flip_bank
+    for (genvar h = 0; h < cas_pkg::DTCM_HALVES; h++) begin : g_flip_half
+      always @(negedge ctl.clk) begin
+        if (ctl.flip_req === 1'b1 && ctl.flip_bank == 3'(b) && ctl.flip_half == 1'(h)) begin
+          dut.u_dsp.u_dtcm.g_bank[b].u_bank.g_half[h].u_ram.mem[ctl.flip_row][ctl.flip_bit] ^=
+              1'b1;
+        end
+      end
+    end
+  end
+`endif
+
   initial ctl.cycle = 0;
   always @(posedge ctl.clk) ctl.cycle <= ctl.cycle + 1;
 

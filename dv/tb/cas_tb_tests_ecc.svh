@@ -16,6 +16,13 @@ class cas_ecc_tests extends cas_refusal_tests;
 
   logic [31:0] stored[int];
 
+  // Single-bit flips under traffic, at most one in each half
+  bit          flip_stop;
+  bit          flip_done;
+  int          flips_made;
+  int unsigned flip_state;
+  bit          flipped[int];
+
   function new(cas_env env, int seed);
     super.new(env, seed);
   endfunction
@@ -366,6 +373,45 @@ class cas_ecc_tests extends cas_refusal_tests;
     point_tvec(prog);
     run_free(prog, reached);
     expect_data_error(prog, AREA + 32'd128, "unaligned VLD over a bad half");
+
+    // A merged LS0 load and LS1 store of one bank word: the corrected load
+    // half, which the merge does not write, is written back
+    sys_write(cas_pkg::SYS_ECC_STATUS, 32'h3);
+    flips = one_flip();
+    plant(22, flips, word);
+    prog = new();
+    prog.li(1, AREA + 32'd88);
+    prog.li(2, AREA + 32'd92);
+    prog.li(7, 32'h1234_5678);
+    prog.add(cas_enc::m_imm("LW", 6, 1, 0));
+    prog.add(cas_enc::m_imm("SW", 7, 2, 0));
+    prog.stop();
+    for (int index = 0; index < 8; index++) prog.one(cas_enc::i("ADDI", 5, 5, 1));
+    finish(prog);
+    run_free(prog, reached);
+    env.reg_read(0, 6, 0, value);
+    env.expect_equal("merged request: corrected load half", value, word);
+    expect_log(AREA + 32'd88, 1'b0, REQ_LS0, flips, "merged request");
+    sys_write(cas_pkg::SYS_ECC_CTRL, 32'h0);
+    expect_read(AREA + 32'd88, word, RESP_OKAY, "merged request: load half written back");
+    expect_read(AREA + 32'd92, 32'h1234_5678, RESP_OKAY, "merged request: store half");
+    sys_write(cas_pkg::SYS_ECC_CTRL, 32'h1);
+
+    // A core store with the injection armed for LS0 stores the flips
+    sys_write(cas_pkg::SYS_ECC_STATUS, 32'h3);
+    flips = two_flips();
+    arm(REQ_LS0, flips);
+    prog = new();
+    prog.li(1, AREA + 32'd96);
+    prog.li(7, 32'hCAFE_0042);
+    prog.one(cas_enc::m_imm("SW", 7, 1, 0));
+    for (int index = 0; index < 4; index++) prog.one(cas_enc::i("ADDI", 5, 5, 1));
+    finish(prog);
+    run_free(prog, reached);
+    expect_read(AREA + 32'd96, 32'hCAFE_0042 ^ flips[31:0], RESP_SLVERR,
+                "read of a core store with injected flips");
+    sys_expect(cas_pkg::SYS_ECC_INJ_CTRL, {15'd0, 1'b0, 6'd0, 2'(REQ_LS0), 1'b0, flips[38:32]},
+               "ECC_INJ_CTRL after the core store");
 
     // With STATUS.IE at 0 the error is a double fault
     flips = two_flips();
@@ -733,6 +779,146 @@ class cas_ecc_tests extends cas_refusal_tests;
   endtask
 
   // --------------------------------------------------------------------------
+  // Core reset with a logged error
+  // --------------------------------------------------------------------------
+  // The log, the memory and the ECC source survive a core reset, and the
+  // restarted firmware takes the ECC interrupt once it enables the source.
+  task automatic ecc_core_reset();
+    logic [38:0] flips;
+    logic [31:0] word;
+    logic [31:0] value;
+    logic [31:0] epc;
+    logic [31:0] cause;
+    logic [31:0] tval;
+    logic [31:0] status;
+    cas_prog     prog;
+    bit          reached;
+
+    ecc_setup();
+    flips = one_flip();
+    plant(24, flips, word);
+    expect_read(AREA + 32'd96, word, RESP_OKAY, "corrected read before the core reset");
+    env.core_reset();
+    sys_expect(cas_pkg::SYS_ECC_STATUS, 32'h1, "ECC_STATUS after a core reset");
+    sys_expect(cas_pkg::SYS_ECC_CTRL, 32'h1, "ECC_CTRL after a core reset");
+    expect_log(AREA + 32'd96, 1'b0, REQ_HOST, flips, "log after a core reset");
+    env.host.peek(env.IRQ + 32'(cas_pkg::IRQ_PENDING), value);
+    env.expect_equal("ECC source after a core reset", value[cas_pkg::IRQ_ECC], 1'b1);
+    expect_read(AREA + 32'd96, word, RESP_OKAY, "first read after the core reset");
+
+    prog = new();
+    prog.li(R_ADDR, env.TRAP + 32'(cas_pkg::TRAP_TVEC));
+    prog.label("tvec_value");
+    prog.li(R_SCRATCH, TVEC_PLACEHOLDER);
+    prog.one(cas_enc::m_imm("SW", R_SCRATCH, R_ADDR, 0));
+    prog.li(R_ADDR, env.IRQ + 32'(cas_pkg::IRQ_PRIO) + 32'd12);
+    prog.li(R_SCRATCH, 32'h0000_0050);
+    prog.one(cas_enc::m_imm("SW", R_SCRATCH, R_ADDR, 0));
+    prog.li(R_ADDR, env.IRQ + 32'(cas_pkg::IRQ_ENABLE));
+    prog.li(R_SCRATCH, 32'h1 << cas_pkg::IRQ_ECC);
+    prog.one(cas_enc::m_imm("SW", R_SCRATCH, R_ADDR, 0));
+    prog.li(R_ADDR, env.TRAP + 32'(cas_pkg::TRAP_STATUS));
+    prog.one(cas_enc::u("MOVI", R_SCRATCH, 1));
+    prog.one(cas_enc::m_imm("SW", R_SCRATCH, R_ADDR, 0));
+    prog.label("spin");
+    for (int index = 0; index < 8; index++) prog.one(cas_enc::i("ADDI", 5, 5, 1));
+    prog.add_ref(cas_enc::j("J", 0), "spin", FIX_J);
+    prog.stop();
+    finish(prog);
+    point_tvec(prog);
+    run_free(prog, reached);
+    trap_regs(epc, cause, tval, status);
+    env.expect_equal("ECC interrupt after the core reset: TRAP_CAUSE", cause,
+                     32'h8000_0000 | 32'(cas_pkg::IRQ_ECC));
+    env.host.peek(env.IRQ + 32'(cas_pkg::IRQ_LEVEL), value);
+    env.expect_equal("ECC interrupt after the core reset: IRQ_LEVEL", value[3:0], 4'd5);
+    env.block_reset();
+    smoke();
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Random traffic with the check on
+  // --------------------------------------------------------------------------
+  // Every half is written whole before the run, and each half gets at most one
+  // flip, so no read can find two. Corrected reads change no architectural
+  // result, so the scoreboard and the final compare judge the run as with the
+  // check off, and no half may read uncorrectable.
+  function int unsigned flip_next();
+    flip_state ^= flip_state << 13;
+    flip_state ^= flip_state >> 17;
+    flip_state ^= flip_state << 5;
+    return flip_state;
+  endfunction
+
+  task automatic flipper(int gap_min, int gap_max);
+    int halves = int'(env.model.dtcm_size >> 2);
+    flip_state = 32'(seed) ^ 32'hEC0_0DD5;
+    if (flip_state == 0) flip_state = 1;
+    flips_made = 0;
+    flip_done  = 0;
+    while (!flip_stop) begin
+      int half_index;
+      repeat (gap_min + int'(flip_next() % 32'(gap_max - gap_min + 1))) @(negedge env.ctl.clk);
+      half_index = int'(flip_next() % 32'(halves));
+      if (flipped.exists(half_index) || flip_stop) continue;
+      flipped[half_index] = 1;
+      @(posedge env.ctl.clk);
+      #1;
+      env.ctl.flip_bank = 3'(half_index >> 1);
+      env.ctl.flip_half = 1'(half_index);
+      env.ctl.flip_row  = 11'(half_index >> 4);
+      env.ctl.flip_bit  = 6'(flip_next() % 32'd39);
+      env.ctl.flip_req  = 1'b1;
+      @(negedge env.ctl.clk);
+      #1;
+      env.ctl.flip_req = 1'b0;
+      flips_made++;
+    end
+    flip_done = 1;
+  endtask
+
+  task automatic with_flips_begin();
+    flip_stop = 0;
+    flipped.delete();
+    sys_write(cas_pkg::SYS_ECC_STATUS, 32'h3);
+    sys_write(cas_pkg::SYS_ECC_COUNT, 32'h0);
+    sys_write(cas_pkg::SYS_ECC_CTRL, 32'h1);
+    fork
+      flipper(100, 1500);
+    join_none
+  endtask
+
+  task automatic with_flips_end(string what);
+    logic [31:0] status;
+    logic [31:0] count;
+    flip_stop = 1;
+    wait (flip_done);
+    env.host.peek(env.SYS + 32'(cas_pkg::SYS_ECC_STATUS), status);
+    env.host.peek(env.SYS + 32'(cas_pkg::SYS_ECC_COUNT), count);
+    env.expect_equal({what, ": no uncorrectable half"}, status[1], 1'b0);
+    env.checks++;
+    if (flips_made == 0) env.error({what, ": no flip was made"});
+    $display("%s: %0d single-bit flips, %0d corrected half reads", what, flips_made, count);
+    sys_write(cas_pkg::SYS_ECC_CTRL, 32'h0);
+  endtask
+
+  task automatic ecc_random();
+    with_flips_begin();
+    random_program(400);
+    with_flips_end("ecc_random");
+  endtask
+
+  // The load test writes only its own areas, so the rest of the DTCM is
+  // written whole first
+  task automatic ecc_dma_load();
+    cas_fill fill = new(env, seed);
+    with_flips_begin();
+    fill.dtcm(32'h0);
+    dma_load();
+    with_flips_end("ecc_dma_load");
+  endtask
+
+  // --------------------------------------------------------------------------
   // Dispatch
   // --------------------------------------------------------------------------
   virtual task automatic run_test(string name, output bit known);
@@ -744,6 +930,9 @@ class cas_ecc_tests extends cas_refusal_tests;
       "ecc_dma": ecc_dma();
       "ecc_step": ecc_step();
       "ecc_rett_fault": ecc_rett_fault();
+      "ecc_random": ecc_random();
+      "ecc_core_reset": ecc_core_reset();
+      "ecc_dma_load": ecc_dma_load();
       default: super.run_test(name, known);
     endcase
   endtask

@@ -83,6 +83,7 @@ module tb_cas_top;
     if (!$value$plusargs("test=%s", name)) name = "smoke";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     ctl.irq   = '0;
+    ctl.flip_req = 1'b0;
     ctl.rst_n = 1'b0;
     axi.idle();
     dma.idle();
