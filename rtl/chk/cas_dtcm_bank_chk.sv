@@ -4,26 +4,26 @@
 module cas_dtcm_bank_chk
   import cas_pkg::*;
 #(
-    parameter int ROW_W  = DTCM_ROW_W_M,
+    parameter int ROW_W = DTCM_ROW_W_M,
     parameter int MACRO_ADDR_W = 11
 ) (
-    input logic                                    clk,
-    input logic                                    rst_in,
-    input logic                                    access,
-    input logic      [DTCM_HALVES-1:0]             rd,
-    input logic      [            7:0]             be,
-    input logic                                    idle,
-    input logic                                    pending,
-    input logic      [      ROW_W-1:0]             pending_row,
-    input logic      [            7:0]             pending_be,
-    input ecc_half_t [DTCM_HALVES-1:0]             status,
-    input logic      [DTCM_HALVES-1:0]             wb_go,
-    input logic      [DTCM_HALVES-1:0]             wb_load,
-    input logic      [DTCM_HALVES-1:0]             macro_ce,
-    input logic      [DTCM_HALVES-1:0]             macro_we,
+    input logic                                          clk,
+    input logic                                          rst_in,
+    input logic                                          access,
+    input logic      [DTCM_HALVES-1:0]                   rd,
+    input logic      [            7:0]                   be,
+    input logic                                          idle,
+    input logic                                          pending,
+    input logic      [      ROW_W-1:0]                   pending_row,
+    input logic      [            7:0]                   pending_be,
+    input ecc_half_t [DTCM_HALVES-1:0]                   status,
+    input logic      [DTCM_HALVES-1:0]                   wb_go,
+    input logic      [DTCM_HALVES-1:0]                   wb_load,
+    input logic      [DTCM_HALVES-1:0]                   macro_ce,
+    input logic      [DTCM_HALVES-1:0]                   macro_we,
     input logic      [DTCM_HALVES-1:0][MACRO_ADDR_W-1:0] macro_addr,
-    input logic      [DTCM_HALVES-1:0][ECC_CODE_W-1:0] macro_wdata,
-    input logic      [DTCM_HALVES-1:0][ECC_CODE_W-1:0] macro_rdata
+    input logic      [DTCM_HALVES-1:0][  ECC_CODE_W-1:0] macro_wdata,
+    input logic      [DTCM_HALVES-1:0][  ECC_CODE_W-1:0] macro_rdata
 );
 
   localparam int HALF_BYTES = 4;
@@ -42,7 +42,7 @@ module cas_dtcm_bank_chk
   // --------------------------------------------------------------------------
   function automatic logic [ECC_CODE_W-1:0] corrected_word(input logic [ECC_CODE_W-1:0] code);
     logic [ECC_CHECK_W-1:0] syndrome;
-    logic [ECC_CODE_W-1:0]  word;
+    logic [ ECC_CODE_W-1:0] word;
     for (int c = 0; c < ECC_CHECK_W; c++) begin
       syndrome[c] = code[ECC_DATA_W+c] ^ (^(code[ECC_DATA_W-1:0] & ECC_ROWS[c]));
     end
@@ -70,11 +70,11 @@ module cas_dtcm_bank_chk
   // --------------------------------------------------------------------------
   // The shadow is loaded with the bank's own load, and it records by itself
   // every later write to its row, in the loading cycle as well.
-  logic [DTCM_HALVES-1:0]                 shadow_valid;
-  logic [DTCM_HALVES-1:0]                 shadow_stale;
-  logic [DTCM_HALVES-1:0][MACRO_ADDR_W-1:0]     shadow_row;
-  logic [DTCM_HALVES-1:0][ECC_CODE_W-1:0] shadow_word;
-  logic [DTCM_HALVES-1:0]                 other_write;
+  logic [DTCM_HALVES-1:0]                   shadow_valid;
+  logic [DTCM_HALVES-1:0]                   shadow_stale;
+  logic [DTCM_HALVES-1:0][MACRO_ADDR_W-1:0] shadow_row;
+  logic [DTCM_HALVES-1:0][  ECC_CODE_W-1:0] shadow_word;
+  logic [DTCM_HALVES-1:0]                   other_write;
 
   always_comb begin
     for (int h = 0; h < DTCM_HALVES; h++) begin
@@ -114,7 +114,9 @@ module cas_dtcm_bank_chk
     a_wb_corrected_word :
     assert property (@(posedge clk) disable iff (rst)
         wb_go[h] && shadow_valid[h] |-> macro_addr[h] == shadow_row[h] &&
-        macro_wdata[h] == shadow_word[h] && clean(macro_wdata[h]))
+        macro_wdata[h] == shadow_word[h] && clean(
+        macro_wdata[h]
+    ))
     else $error("half %0d written back with a word other than its corrected read", h);
 
     a_wb_not_stale :

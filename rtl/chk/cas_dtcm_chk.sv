@@ -7,21 +7,21 @@ module cas_dtcm_chk
     parameter int ROW_W     = DTCM_ROW_W_M,
     parameter int BOUND_MIN = 7
 ) (
-    input logic                                              clk,
-    input logic                                              rst_in,
-    input logic [   NUM_REQ-1:0]                             req,
-    input logic [   NUM_REQ-1:0][ DTCM_BANKS-1:0]            bank_sel,
-    input logic [   NUM_REQ-1:0][ DTCM_BANKS-1:0][ROW_W-1:0] row,
+    input logic                                                    clk,
+    input logic                                                    rst_in,
+    input logic [   NUM_REQ-1:0]                                   req,
+    input logic [   NUM_REQ-1:0][ DTCM_BANKS-1:0]                  bank_sel,
+    input logic [   NUM_REQ-1:0][ DTCM_BANKS-1:0][      ROW_W-1:0] row,
     input logic [   NUM_REQ-1:0][ DTCM_BANKS-1:0][DTCM_HALVES-1:0] rd,
-    input logic [   NUM_REQ-1:0][ DTCM_BANKS-1:0][      7:0] be,
-    input logic [   NUM_REQ-1:0][ DTCM_BANKS-1:0][     63:0] wdata,
-    input logic [   NUM_REQ-1:0]                             gnt,
-    input logic [   NUM_REQ-1:0]                             rvalid,
-    input logic [DTCM_BANKS-1:0]                             bank_busy,
-    input logic [DTCM_BANKS-1:0]                             bank_access,
-    input logic [   NUM_REQ-1:0]                             urgent,
-    input logic [   NUM_REQ-1:0][            7:0]            wait_cycles,
-    input logic [   NUM_REQ-1:0][ARB_BOUND_W-1:0]            bound
+    input logic [   NUM_REQ-1:0][ DTCM_BANKS-1:0][            7:0] be,
+    input logic [   NUM_REQ-1:0][ DTCM_BANKS-1:0][           63:0] wdata,
+    input logic [   NUM_REQ-1:0]                                   gnt,
+    input logic [   NUM_REQ-1:0]                                   rvalid,
+    input logic [DTCM_BANKS-1:0]                                   bank_busy,
+    input logic [DTCM_BANKS-1:0]                                   bank_access,
+    input logic [   NUM_REQ-1:0]                                   urgent,
+    input logic [   NUM_REQ-1:0][            7:0]                  wait_cycles,
+    input logic [   NUM_REQ-1:0][ARB_BOUND_W-1:0]                  bound
 );
 
   // --------------------------------------------------------------------------

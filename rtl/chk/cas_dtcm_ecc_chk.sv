@@ -15,7 +15,7 @@ module cas_dtcm_ecc_chk
     input logic                   any_corrected,
     input logic                   any_uncorrectable,
     input logic                   log_kind_q,
-    input logic [ROW_W+3:0]       log_where,
+    input logic [      ROW_W+3:0] log_where,
     input logic [ECC_CHECK_W-1:0] log_syndrome_q,
     input logic [            1:0] log_req_q,
     input logic                   arm_q,
@@ -38,14 +38,18 @@ module cas_dtcm_ecc_chk
   // The first uncorrectable error since the clear stays in the log
   a_log_keeps_uncorrectable :
   assert property (@(posedge clk) disable iff (rst)
-      uncorrectable_q && !clear_uncorrectable |=> $stable(log_fields) && log_kind_q)
+      uncorrectable_q && !clear_uncorrectable |=> $stable(
+      log_fields
+  ) && log_kind_q)
   else $error("logged uncorrectable error replaced before its clear");
 
   // A corrected error stays in the log until an uncorrectable one or a clear
   a_log_keeps_corrected :
   assert property (@(posedge clk) disable iff (rst)
       corrected_q && !clear_corrected && !uncorrectable_q && !any_uncorrectable |=>
-      $stable(log_fields))
+      $stable(
+      log_fields
+  ))
   else $error("logged corrected error replaced by another corrected one");
 
   a_uncorrectable_wins :
@@ -56,7 +60,11 @@ module cas_dtcm_ecc_chk
   a_sticky_set :
   assert property (@(posedge clk) disable iff (rst)
       any_corrected || any_uncorrectable |=>
-      (corrected_q || !$past(any_corrected)) && (uncorrectable_q || !$past(any_uncorrectable)))
+      (corrected_q || !$past(
+      any_corrected
+  )) && (uncorrectable_q || !$past(
+      any_uncorrectable
+  )))
   else $error("error status bit not set by an event");
 
   a_inject_once :

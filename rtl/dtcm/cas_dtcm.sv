@@ -29,15 +29,15 @@ module cas_dtcm
   // --------------------------------------------------------------------------
   // Requester ports
   // --------------------------------------------------------------------------
-  logic [   NUM_REQ-1:0]                             req;
-  logic [   NUM_REQ-1:0][DTCM_BANKS-1:0]             bank_sel;
-  logic [   NUM_REQ-1:0][DTCM_BANKS-1:0][ ROW_W-1:0] row;
+  logic [   NUM_REQ-1:0]                                  req;
+  logic [   NUM_REQ-1:0][DTCM_BANKS-1:0]                  bank_sel;
+  logic [   NUM_REQ-1:0][DTCM_BANKS-1:0][      ROW_W-1:0] row;
   logic [   NUM_REQ-1:0][DTCM_BANKS-1:0][DTCM_HALVES-1:0] rd;
-  logic [   NUM_REQ-1:0][DTCM_BANKS-1:0][  BE_W-1:0] be;
-  logic [   NUM_REQ-1:0][DTCM_BANKS-1:0][DATA_W-1:0] wdata;
-  logic [   NUM_REQ-1:0]                             gnt;
-  logic [   NUM_REQ-1:0]                             rvalid_q;
-  logic [DTCM_BANKS-1:0][    DATA_W-1:0]             bank_rdata;
+  logic [   NUM_REQ-1:0][DTCM_BANKS-1:0][       BE_W-1:0] be;
+  logic [   NUM_REQ-1:0][DTCM_BANKS-1:0][     DATA_W-1:0] wdata;
+  logic [   NUM_REQ-1:0]                                  gnt;
+  logic [   NUM_REQ-1:0]                                  rvalid_q;
+  logic [DTCM_BANKS-1:0][    DATA_W-1:0]                  bank_rdata;
   logic [   NUM_REQ-1:0][DTCM_BANKS-1:0][DTCM_HALVES-1:0] rerr;
 
   assign req[REQ_LS0]       = ls0.req;
@@ -133,12 +133,12 @@ module cas_dtcm
   // --------------------------------------------------------------------------
   // Crossbar
   // --------------------------------------------------------------------------
-  logic [DTCM_BANKS-1:0][NUM_REQ-1:0] owner;
-  logic [DTCM_BANKS-1:0]              bank_access;
-  logic [DTCM_BANKS-1:0][  ROW_W-1:0] bank_row;
+  logic [DTCM_BANKS-1:0][    NUM_REQ-1:0] owner;
+  logic [DTCM_BANKS-1:0]                  bank_access;
+  logic [DTCM_BANKS-1:0][      ROW_W-1:0] bank_row;
   logic [DTCM_BANKS-1:0][DTCM_HALVES-1:0] bank_rd;
-  logic [DTCM_BANKS-1:0][   BE_W-1:0] bank_be;
-  logic [DTCM_BANKS-1:0][ DATA_W-1:0] bank_wdata;
+  logic [DTCM_BANKS-1:0][       BE_W-1:0] bank_be;
+  logic [DTCM_BANKS-1:0][     DATA_W-1:0] bank_wdata;
 
   always_comb begin
     for (int b = 0; b < DTCM_BANKS; b++) begin
@@ -162,14 +162,14 @@ module cas_dtcm
   // --------------------------------------------------------------------------
   // A write-back goes only into a bank that no requester presents, which
   // follows from the requesters' registered requests and not from the grant.
-  ecc_cfg_t                                          ecc_cfg;
-  logic      [DTCM_BANKS-1:0]                        bank_idle;
-  logic      [DTCM_BANKS-1:0][NUM_REQ-1:0][DTCM_HALVES-1:0] presented_write;
-  logic      [DTCM_BANKS-1:0][NUM_REQ-1:0][      ROW_W-1:0] presented_row;
-  logic      [DTCM_BANKS-1:0]                        bank_inject;
-  ecc_half_t [DTCM_BANKS-1:0][DTCM_HALVES-1:0]       bank_status;
-  logic      [DTCM_BANKS-1:0][      ROW_W-1:0]       bank_status_row;
-  logic      [DTCM_BANKS-1:0][    NUM_REQ-1:0]       owner_q;
+  ecc_cfg_t                                                     ecc_cfg;
+  logic      [DTCM_BANKS-1:0]                                   bank_idle;
+  logic      [DTCM_BANKS-1:0][    NUM_REQ-1:0][DTCM_HALVES-1:0] presented_write;
+  logic      [DTCM_BANKS-1:0][    NUM_REQ-1:0][      ROW_W-1:0] presented_row;
+  logic      [DTCM_BANKS-1:0]                                   bank_inject;
+  ecc_half_t [DTCM_BANKS-1:0][DTCM_HALVES-1:0]                  bank_status;
+  logic      [DTCM_BANKS-1:0][      ROW_W-1:0]                  bank_status_row;
+  logic      [DTCM_BANKS-1:0][    NUM_REQ-1:0]                  owner_q;
 
   always_comb begin
     for (int b = 0; b < DTCM_BANKS; b++) begin
@@ -197,23 +197,23 @@ module cas_dtcm
     cas_dtcm_bank #(
         .ROW_W(ROW_W)
     ) u_bank (
-        .clk        (clk),
-        .rst        (rst),
-        .access     (bank_access[b]),
-        .row        (bank_row[b]),
-        .rd         (bank_rd[b]),
-        .be         (bank_be[b]),
-        .wdata      (bank_wdata[b]),
-        .check      (ecc_cfg.check),
-        .inject     (bank_inject[b]),
-        .inject_mask(ecc_cfg.inject_mask),
-        .idle       (bank_idle[b]),
+        .clk            (clk),
+        .rst            (rst),
+        .access         (bank_access[b]),
+        .row            (bank_row[b]),
+        .rd             (bank_rd[b]),
+        .be             (bank_be[b]),
+        .wdata          (bank_wdata[b]),
+        .check          (ecc_cfg.check),
+        .inject         (bank_inject[b]),
+        .inject_mask    (ecc_cfg.inject_mask),
+        .idle           (bank_idle[b]),
         .presented_write(presented_write[b]),
         .presented_row  (presented_row[b]),
-        .busy       (bank_busy[b]),
-        .rdata      (bank_rdata[b]),
-        .status     (bank_status[b]),
-        .status_row (bank_status_row[b])
+        .busy           (bank_busy[b]),
+        .rdata          (bank_rdata[b]),
+        .status         (bank_status[b]),
+        .status_row     (bank_status_row[b])
     );
   end
 

@@ -6,23 +6,23 @@ module cas_dtcm_bank
 #(
     parameter int ROW_W = DTCM_ROW_W_M
 ) (
-    input  logic                                   clk,
-    input  logic                                   rst,
-    input  logic                                   access,
-    input  logic      [      ROW_W-1:0]            row,
-    input  logic      [DTCM_HALVES-1:0]            rd,
-    input  logic      [            7:0]            be,
-    input  logic      [           63:0]            wdata,
-    input  logic                                   check,
-    input  logic                                   inject,
-    input  logic      [ ECC_CODE_W-1:0]            inject_mask,
-    input  logic                                   idle,
+    input  logic                                         clk,
+    input  logic                                         rst,
+    input  logic                                         access,
+    input  logic      [      ROW_W-1:0]                  row,
+    input  logic      [DTCM_HALVES-1:0]                  rd,
+    input  logic      [            7:0]                  be,
+    input  logic      [           63:0]                  wdata,
+    input  logic                                         check,
+    input  logic                                         inject,
+    input  logic      [ ECC_CODE_W-1:0]                  inject_mask,
+    input  logic                                         idle,
     input  logic      [    NUM_REQ-1:0][DTCM_HALVES-1:0] presented_write,
     input  logic      [    NUM_REQ-1:0][      ROW_W-1:0] presented_row,
-    output logic                                   busy,
-    output logic      [           63:0]            rdata,
-    output ecc_half_t [DTCM_HALVES-1:0]            status,
-    output logic      [      ROW_W-1:0]            status_row
+    output logic                                         busy,
+    output logic      [           63:0]                  rdata,
+    output ecc_half_t [DTCM_HALVES-1:0]                  status,
+    output logic      [      ROW_W-1:0]                  status_row
 );
 
   // --------------------------------------------------------------------------
@@ -62,14 +62,14 @@ module cas_dtcm_bank
   // --------------------------------------------------------------------------
   // Read-data cycle state
   // --------------------------------------------------------------------------
-  logic                          pending_q;
-  logic                          inject_q;
-  logic                          check_q;
-  logic [    HALVES-1:0]         read_q;
-  logic [     ROW_W-1:0]         row_q;
-  logic [           7:0]         be_q;
-  logic [          63:0]         wdata_q;
-  logic [ECC_CODE_W-1:0]         inject_mask_q;
+  logic                  pending_q;
+  logic                  inject_q;
+  logic                  check_q;
+  logic [    HALVES-1:0] read_q;
+  logic [     ROW_W-1:0] row_q;
+  logic [           7:0] be_q;
+  logic [          63:0] wdata_q;
+  logic [ECC_CODE_W-1:0] inject_mask_q;
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -102,11 +102,11 @@ module cas_dtcm_bank
   // --------------------------------------------------------------------------
   // Decode at the macro output
   // --------------------------------------------------------------------------
-  logic      [HALVES-1:0][   MACRO_W-1:0] macro_rdata;
-  logic      [HALVES-1:0][    HALF_W-1:0] decoded;
-  logic      [HALVES-1:0][   MACRO_W-1:0] fixed;
-  logic      [HALVES-1:0][    HALF_W-1:0] good;
-  ecc_half_t [HALVES-1:0]                 found;
+  logic      [HALVES-1:0][MACRO_W-1:0] macro_rdata;
+  logic      [HALVES-1:0][ HALF_W-1:0] decoded;
+  logic      [HALVES-1:0][MACRO_W-1:0] fixed;
+  logic      [HALVES-1:0][ HALF_W-1:0] good;
+  ecc_half_t [HALVES-1:0]              found;
 
   for (genvar h = 0; h < HALVES; h++) begin : g_decode
     cas_ecc_dec u_dec (
@@ -205,7 +205,7 @@ module cas_dtcm_bank
         held_hit[h] |= presented_write[r][h] && presented_row[r] == wb_row_q[h];
       end
       wb_cancel[h] = wb_valid_q[h] && held_hit[h];
-      wb_load[h] = status[h].corrected && !merge_half[h] && !wb_valid_q[h] && !load_hit[h];
+      wb_load[h]   = status[h].corrected && !merge_half[h] && !wb_valid_q[h] && !load_hit[h];
     end
   end
 

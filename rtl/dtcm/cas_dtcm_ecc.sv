@@ -6,18 +6,18 @@ module cas_dtcm_ecc
 #(
     parameter int ROW_W = DTCM_ROW_W_M
 ) (
-    input  logic                                                   clk,
-    input  logic                                                   rst,
-           cas_regbus_if.slave                                     ecc_rb,
-    input  logic                                                   lock,
-    input  ecc_half_t          [ DTCM_BANKS-1:0][DTCM_HALVES-1:0]  status,
-    input  logic               [ DTCM_BANKS-1:0][      ROW_W-1:0]  status_row,
-    input  logic               [ DTCM_BANKS-1:0][    NUM_REQ-1:0]  status_owner,
-    input  logic               [    NUM_REQ-1:0]                   write_gnt,
-    output ecc_cfg_t                                               cfg,
-    output logic                                                   corrected,
-    output logic                                                   uncorrectable,
-    output logic                                                   pending
+    input  logic                                                 clk,
+    input  logic                                                 rst,
+           cas_regbus_if.slave                                   ecc_rb,
+    input  logic                                                 lock,
+    input  ecc_half_t          [DTCM_BANKS-1:0][DTCM_HALVES-1:0] status,
+    input  logic               [DTCM_BANKS-1:0][      ROW_W-1:0] status_row,
+    input  logic               [DTCM_BANKS-1:0][    NUM_REQ-1:0] status_owner,
+    input  logic               [   NUM_REQ-1:0]                  write_gnt,
+    output ecc_cfg_t                                             cfg,
+    output logic                                                 corrected,
+    output logic                                                 uncorrectable,
+    output logic                                                 pending
 );
 
   localparam int HALVES = DTCM_HALVES;
@@ -85,7 +85,7 @@ module cas_dtcm_ecc
     any_corrected     = |hit_corrected;
     any_uncorrectable = |hit_uncorrectable;
 
-    pick = '0;
+    pick              = '0;
     for (int e = EVENTS - 1; e >= 0; e--) begin
       if (any_uncorrectable ? hit_uncorrectable[e] : hit_corrected[e]) begin
         pick = EVENT_W'(e);
@@ -138,11 +138,11 @@ module cas_dtcm_ecc
   // --------------------------------------------------------------------------
   // Control and injection
   // --------------------------------------------------------------------------
-  logic                   check_q;
-  logic                   arm_q;
-  logic [      REQ_W-1:0] inject_req_q;
-  logic [ ECC_CODE_W-1:0] inject_mask_q;
-  logic                   inject_used;
+  logic                  check_q;
+  logic                  arm_q;
+  logic [     REQ_W-1:0] inject_req_q;
+  logic [ECC_CODE_W-1:0] inject_mask_q;
+  logic                  inject_used;
 
   assign inject_used = arm_q && write_gnt[inject_req_q];
 
@@ -189,18 +189,18 @@ module cas_dtcm_ecc
   logic                   kept_uncorrectable;
   logic                   log_load;
   logic [ECC_COUNT_W-1:0] count_q;
-  logic [ ECC_COUNT_W:0]  count_sum;
-  logic [     ROW_W-1:0]  log_row_q;
-  logic [    BANK_W-1:0]  log_bank_q;
+  logic [  ECC_COUNT_W:0] count_sum;
+  logic [      ROW_W-1:0] log_row_q;
+  logic [     BANK_W-1:0] log_bank_q;
   logic                   log_half_q;
   logic [ECC_CHECK_W-1:0] log_syndrome_q;
   logic [      REQ_W-1:0] log_req_q;
   logic                   log_kind_q;
 
-  assign clear_corrected     = write && offset == SYS_ECC_STATUS && ecc_rb.wdata[0];
+  assign clear_corrected = write && offset == SYS_ECC_STATUS && ecc_rb.wdata[0];
   assign clear_uncorrectable = write && offset == SYS_ECC_STATUS && ecc_rb.wdata[1];
-  assign kept_corrected      = corrected_q && !clear_corrected;
-  assign kept_uncorrectable  = uncorrectable_q && !clear_uncorrectable;
+  assign kept_corrected = corrected_q && !clear_corrected;
+  assign kept_uncorrectable = uncorrectable_q && !clear_uncorrectable;
   assign log_load = any_uncorrectable ? !kept_uncorrectable :
       (any_corrected && !kept_corrected && !kept_uncorrectable);
   assign count_sum = (ECC_COUNT_W + 1)'(count_q) + (ECC_COUNT_W + 1)'(corrected_count);
@@ -248,17 +248,17 @@ module cas_dtcm_ecc
   // --------------------------------------------------------------------------
   always_comb begin
     case (offset)
-      SYS_ECC_CTRL:     ecc_rb.rdata = {31'd0, check_q};
-      SYS_ECC_STATUS:   ecc_rb.rdata = {30'd0, uncorrectable_q, corrected_q};
-      SYS_ECC_COUNT:    ecc_rb.rdata = 32'(count_q);
-      SYS_ECC_ADDR:
-      ecc_rb.rdata = DTCM_BASE | 32'({log_row_q, log_bank_q, log_half_q, 2'b00});
-      SYS_ECC_INFO:
-      ecc_rb.rdata = {15'd0, log_kind_q, 6'd0, log_req_q, 1'b0, log_syndrome_q};
+      SYS_ECC_CTRL: ecc_rb.rdata = {31'd0, check_q};
+      SYS_ECC_STATUS: ecc_rb.rdata = {30'd0, uncorrectable_q, corrected_q};
+      SYS_ECC_COUNT: ecc_rb.rdata = 32'(count_q);
+      SYS_ECC_ADDR: ecc_rb.rdata = DTCM_BASE | 32'({log_row_q, log_bank_q, log_half_q, 2'b00});
+      SYS_ECC_INFO: ecc_rb.rdata = {15'd0, log_kind_q, 6'd0, log_req_q, 1'b0, log_syndrome_q};
       SYS_ECC_INJ_DATA: ecc_rb.rdata = inject_mask_q[ECC_DATA_W-1:0];
       SYS_ECC_INJ_CTRL:
-      ecc_rb.rdata = {15'd0, arm_q, 6'd0, inject_req_q, 1'b0, inject_mask_q[ECC_CODE_W-1:ECC_DATA_W]};
-      default:          ecc_rb.rdata = '0;
+      ecc_rb.rdata = {
+        15'd0, arm_q, 6'd0, inject_req_q, 1'b0, inject_mask_q[ECC_CODE_W-1:ECC_DATA_W]
+      };
+      default: ecc_rb.rdata = '0;
     endcase
   end
 

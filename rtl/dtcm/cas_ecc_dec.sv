@@ -4,9 +4,9 @@
 module cas_ecc_dec
   import cas_pkg::*;
 (
-    input  logic [ECC_CODE_W-1:0]  code,
-    output logic [ECC_DATA_W-1:0]  data,
-    output logic [ECC_CODE_W-1:0]  fixed,
+    input  logic [ ECC_CODE_W-1:0] code,
+    output logic [ ECC_DATA_W-1:0] data,
+    output logic [ ECC_CODE_W-1:0] fixed,
     output logic [ECC_CHECK_W-1:0] syndrome,
     output logic                   corrected,
     output logic                   uncorrectable
@@ -15,7 +15,7 @@ module cas_ecc_dec
   // --------------------------------------------------------------------------
   // Syndrome
   // --------------------------------------------------------------------------
-  logic [ECC_DATA_W-1:0]  stored;
+  logic [ ECC_DATA_W-1:0] stored;
   logic [ECC_CHECK_W-1:0] stored_check;
 
   assign stored       = code[ECC_DATA_W-1:0];

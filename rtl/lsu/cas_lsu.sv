@@ -566,7 +566,7 @@ module cas_lsu
   logic        [SLOTS-1:0][DTCM_BANKS-1:0][      ROW_W-1:0] checked_rows_q;
   logic        [SLOTS-1:0][DTCM_BANKS-1:0][DTCM_HALVES-1:0] port_rerr;
   logic        [SLOTS-1:0]                                  port_error;
-  logic        [SLOTS-1:0][     ADDR_W-1:0]                 port_tval;
+  logic        [SLOTS-1:0][    ADDR_W-1:0]                  port_tval;
   data_error_t                                              error_q;
 
   always_ff @(posedge clk) begin

@@ -65,10 +65,10 @@ package cas_lsu_pkg;
 
   // DTCM request of one slot, rows kept apart because ROW_W is a parameter
   typedef struct packed {
-    logic [DTCM_BANKS-1:0]                 sel;
+    logic [DTCM_BANKS-1:0]                  sel;
     logic [DTCM_BANKS-1:0][DTCM_HALVES-1:0] rd;
-    logic [DTCM_BANKS-1:0][WORD_BYTES-1:0] be;
-    logic [DTCM_BANKS-1:0][WORD_W-1:0]     wdata;
+    logic [DTCM_BANKS-1:0][WORD_BYTES-1:0]  be;
+    logic [DTCM_BANKS-1:0][WORD_W-1:0]      wdata;
   } bank_req_t;
 
   // --------------------------------------------------------------------------
@@ -79,18 +79,18 @@ package cas_lsu_pkg;
     kind = '0;
     kind.legal = 1'b1;
     case (opcode)
-      LS_LB:   {kind.load, kind.sign, kind.size_log} = {1'b1, 1'b1, 3'd0};
-      LS_LBU:  {kind.load, kind.sign, kind.size_log} = {1'b1, 1'b0, 3'd0};
-      LS_LH:   {kind.load, kind.sign, kind.size_log} = {1'b1, 1'b1, 3'd1};
-      LS_LHU:  {kind.load, kind.sign, kind.size_log} = {1'b1, 1'b0, 3'd1};
-      LS_LW:   {kind.load, kind.size_log} = {1'b1, 3'd2};
-      LS_LD:   {kind.load, kind.pair, kind.size_log} = {1'b1, 1'b1, 3'd3};
-      LS_VLD:  {kind.load, kind.vec, kind.size_log} = {1'b1, 1'b1, 3'd4};
-      LS_SB:   {kind.store, kind.size_log} = {1'b1, 3'd0};
-      LS_SH:   {kind.store, kind.size_log} = {1'b1, 3'd1};
-      LS_SW:   {kind.store, kind.size_log} = {1'b1, 3'd2};
-      LS_SD:   {kind.store, kind.pair, kind.size_log} = {1'b1, 1'b1, 3'd3};
-      LS_VST:  {kind.store, kind.vec, kind.size_log} = {1'b1, 1'b1, 3'd4};
+      LS_LB: {kind.load, kind.sign, kind.size_log} = {1'b1, 1'b1, 3'd0};
+      LS_LBU: {kind.load, kind.sign, kind.size_log} = {1'b1, 1'b0, 3'd0};
+      LS_LH: {kind.load, kind.sign, kind.size_log} = {1'b1, 1'b1, 3'd1};
+      LS_LHU: {kind.load, kind.sign, kind.size_log} = {1'b1, 1'b0, 3'd1};
+      LS_LW: {kind.load, kind.size_log} = {1'b1, 3'd2};
+      LS_LD: {kind.load, kind.pair, kind.size_log} = {1'b1, 1'b1, 3'd3};
+      LS_VLD: {kind.load, kind.vec, kind.size_log} = {1'b1, 1'b1, 3'd4};
+      LS_SB: {kind.store, kind.size_log} = {1'b1, 3'd0};
+      LS_SH: {kind.store, kind.size_log} = {1'b1, 3'd1};
+      LS_SW: {kind.store, kind.size_log} = {1'b1, 3'd2};
+      LS_SD: {kind.store, kind.pair, kind.size_log} = {1'b1, 1'b1, 3'd3};
+      LS_VST: {kind.store, kind.vec, kind.size_log} = {1'b1, 1'b1, 3'd4};
       LS_VLDQ: {kind.load, kind.vec, kind.qpp, kind.size_log} = {1'b1, 1'b1, 1'b1, 3'd4};
       LS_VSTQ: {kind.store, kind.vec, kind.qpp, kind.size_log} = {1'b1, 1'b1, 1'b1, 3'd4};
       // Readbacks take the load path with no memory access

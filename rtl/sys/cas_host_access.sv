@@ -213,10 +213,10 @@ module cas_host_access
   // --------------------------------------------------------------------------
   // DTCM request, one bank word per beat
   // --------------------------------------------------------------------------
-  logic [    BANK_W-1:0] bank;
-  logic [DTCM_BANKS-1:0] bank_onehot;
-  logic [     ROW_W-1:0] row;
-  logic [           7:0] word_be;
+  logic [     BANK_W-1:0] bank;
+  logic [ DTCM_BANKS-1:0] bank_onehot;
+  logic [      ROW_W-1:0] row;
+  logic [            7:0] word_be;
   logic [DTCM_HALVES-1:0] half;
 
   assign bank          = issue_addr[ROW_LSB-1:BANK_LSB];

@@ -126,12 +126,12 @@ module cas_sys_regs
   assign fault_event = status_fault && !fault_seen;
 
   always_comb begin
-    hirq_set                = '0;
-    hirq_set[HIRQ_FAULT]    = fault_event;
-    hirq_set[HIRQ_DOORBELL] = write && offset == SYS_DOORBELL_H && rb.wdata[0];
-    hirq_set[HIRQ_HALTED]   = status_halted && !halted_seen && !core_in_reset;
-    hirq_set[7:4]           = dma_done;
-    hirq_set[11:8]          = dma_err;
+    hirq_set                         = '0;
+    hirq_set[HIRQ_FAULT]             = fault_event;
+    hirq_set[HIRQ_DOORBELL]          = write && offset == SYS_DOORBELL_H && rb.wdata[0];
+    hirq_set[HIRQ_HALTED]            = status_halted && !halted_seen && !core_in_reset;
+    hirq_set[7:4]                    = dma_done;
+    hirq_set[11:8]                   = dma_err;
     hirq_set[HIRQ_ECC_CORRECTED]     = ecc_corrected;
     hirq_set[HIRQ_ECC_UNCORRECTABLE] = ecc_uncorrectable;
   end
