@@ -607,6 +607,13 @@ module tb_sys #(
     check(!err && rdata == 32'hCA5D_0100, "core reads SYS_ID");
     core_access(1'b0, 16'h0000, 0, 1'b0, err, rdata);
     check(err, "user mode SYS access refused");
+    // The page slaves below answer any mode, so the refusal is the arbiter's
+    core_access(1'b0, 16'h4000, 0, 1'b0, err, rdata);
+    check(err, "user mode MPU page access refused");
+    core_access(1'b0, 16'h8000, 0, 1'b0, err, rdata);
+    check(err, "user mode DMA page access refused");
+    core_access(1'b0, 16'h0080, 0, 1'b0, err, rdata);
+    check(err, "user mode DTCM error register access refused");
     core_access(1'b0, 16'h1004, 0, 1'b1, err, rdata);
     check(err, "core DBG access refused");
     core_access(1'b1, 16'h3008, 32'h0000_0055, 1'b0, err, rdata);

@@ -640,6 +640,10 @@ class cas_ecc_tests extends cas_refusal_tests;
     env.checks++;
     if (env.ctl.fault) env.error("the error of a load made with IE at 1 stopped the core");
 
+    // The error still pending from the run above would be taken first, so a
+    // core reset drops it
+    env.core_reset();
+
     // Load in a RETT bundle
     flips = two_flips();
     plant(19, flips, word);
@@ -674,6 +678,8 @@ class cas_ecc_tests extends cas_refusal_tests;
     if (!env.ctl.fault) env.error("an uncorrectable load in a RETT bundle did not stop the core");
     env.expect_equal("load in a RETT bundle: fault_synd", {env.ctl.fault_synd[31],
                      env.ctl.fault_synd[4:0]}, {1'b1, 5'(cas_pkg::CAUSE_DATA_ERROR)});
+    env.expect_equal("load in a RETT bundle: fault_addr", env.ctl.fault_addr,
+                     prog.addr_of("after_rett"));
     env.block_reset();
     smoke();
   endtask
