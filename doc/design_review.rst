@@ -376,8 +376,9 @@ place yet, the column says which are missing.
        load.
      - ``dtcm_ecc`` (a write to the half one and two cycles after the
        corrected read, from each requester, direct and read-modify-write,
-       then a read) and the bank checker ``a_wb_not_stale``. The top-level
-       form of the case is not written yet.
+       then a read) and the bank checker ``a_wb_not_stale``, which also runs
+       in ``ecc_random`` and ``ecc_dma_load`` under random single-bit flips.
+       The top-level directed form of the case is not written yet.
    * - E2
      - User code with IE = 1 runs {LW; TRAP 5} on an uncorrectable half. The
        trap entry clears IE before the error arrives, so a check of the
@@ -387,9 +388,9 @@ place yet, the column says which are missing.
      - Medium
      - Each access carries the STATUS.IE under which its bundle committed.
        A 0 makes the error a double fault, otherwise it waits until IE is 1.
-     - ``top_ecc_trap_wfi`` (LW beside TRAP) and ``top_ecc_core`` (load with
-       IE at 0). The cases before a precise fault, before an interrupt and
-       in a RETT bundle are not written yet.
+     - ``top_ecc_trap_wfi`` (LW beside TRAP), ``top_ecc_rett_fault`` (before
+       a precise fault, and in a RETT bundle) and ``top_ecc_core`` (load with
+       IE at 0). The case just before an interrupt is not written yet.
    * - E3
      - An uncorrectable LW in bundle n commits n with the stored bits, and
        n+1 and n+2 commit before the trap, which breaks exceptions precise
@@ -417,8 +418,9 @@ place yet, the column says which are missing.
      - Low
      - A pending DATA_ERROR ends WFI, goes ahead of interrupts, and is taken
        by a single step before the step's bundle.
-     - ``top_ecc_trap_wfi`` (WFI). Single step and an interrupt pending
-       together are not written yet.
+     - ``top_ecc_trap_wfi`` (WFI) and ``top_ecc_step`` (single step with IE
+       at 1 and at 0). DATA_ERROR and an interrupt pending together are not
+       written yet.
    * - E6
      - A corrected load half of a merged LS0 and LS1 request got no
        write-back, because the merge rewrites only the store halves. A core
@@ -426,6 +428,7 @@ place yet, the column says which are missing.
      - Low
      - Only the halves the merge writes skip the write-back. The ECC source
        is a level of the status bits.
-     - ``dtcm_ecc`` (read-write requests with corrected load halves, the
-       write-backs judged by ``a_wb_corrected_word``). The top-level merged
-       request and the core reset with a logged error are not written yet.
+     - ``top_ecc_core`` (a merged LS0 load and LS1 store whose corrected load
+       half is written back), ``top_ecc_core_reset`` (the ECC interrupt taken
+       after a core reset with a logged error) and ``dtcm_ecc`` (read-write
+       requests, the write-backs judged by ``a_wb_corrected_word``).

@@ -271,26 +271,28 @@ Task                                  yices (s)    bitwuzla (s)
 ``dtcm/cas_dtcm_arb:prove``           12           stopped after 486 wall
 ====================================  ===========  ======================
 
-The results of one run of ``make formal`` with two jobs, on a machine shared
-with other work at a load average of about 30, are listed below. The whole
-run took 259 seconds of wall time and 167 seconds of CPU time.
+The results of the last run of ``make formal``, with eight jobs on a
+machine shared with layout and equivalence runs at a load average of about
+10, are listed below. The whole run took 14 seconds of wall time.
 
 ====================================  ======  ===========
 Check                                 Result  Time (s)
 ====================================  ======  ===========
-``dtcm/cas_dtcm_arb:bmc``             pass    114
-``dtcm/cas_dtcm_arb:prove``           pass    41
-``dtcm/cas_dtcm_arb:cover``           pass    10
-``loop/cas_loop:prove``               pass    38
-``loop/cas_loop:bmc``                 pass    120
-``mpu/cas_mpu:prove``                 pass    16
-``mpu/cas_mpu:bmc``                   pass    28
-``mpu/cas_mpu_lookup:granule``        pass    4
-``mpu/cas_mpu_lookup:lookup``         pass    96
-``sva/loop_loops``                    pass    13
-``sva/loop_random``                   pass    2
-``sva/mpu_random``                    pass    27
-Exercise counts of the 7 checkers     pass    none
+``dtcm/cas_dtcm_arb:bmc``             pass    11.0
+``dtcm/cas_dtcm_arb:prove``           pass    3.9
+``dtcm/cas_dtcm_arb:cover``           pass    1.4
+``ecc/cas_ecc:prove``                 pass    3.2
+``loop/cas_loop:prove``               pass    3.9
+``loop/cas_loop:bmc``                 pass    11.7
+``mpu/cas_mpu:prove``                 pass    2.1
+``mpu/cas_mpu:bmc``                   pass    3.3
+``mpu/cas_mpu_lookup:granule``        pass    1.2
+``mpu/cas_mpu_lookup:lookup``         pass    12.0
+``sva/loop_loops``                    pass    1.5
+``sva/loop_random``                   pass    0.4
+``sva/mpu_random``                    pass    2.0
+``sva/ecc_code``                      pass    0.1
+Exercise counts of the 8 checkers     pass    none
 ====================================  ======  ===========
 
 The ``sva/loop_random`` run reaches no loop-back on a shared end, and the

@@ -1270,8 +1270,10 @@ decides the outcome:
   ``SYS_FAULT_ADDR`` set to the address of the bundle replaced and
   ``SYS_FAULT_SYND`` to the first cause and DATA_ERROR.
 
-Only the first DATA_ERROR is kept until it is taken, and later ones are
-dropped, though the DTCM error log still sees them. A pending DATA_ERROR ends
+While a DATA_ERROR is pending, a later error of an access made with IE at 1
+is merged into it and only the first ``TVAL`` is kept, and a later error of
+an access made with IE at 0 still stops the core. The DTCM error log sees
+every one of them. A pending DATA_ERROR ends
 WFI. With STATUS.IE at 1 it is then taken with ``EPC`` the address of the
 next bundle, and with IE at 0 execution continues. A single step takes a
 pending DATA_ERROR before the step's bundle and halts at the handler's first

@@ -2505,10 +2505,11 @@ rows are written whole again, and the stored bits must then pass unchanged.
 The test also checks the lock against host writes, a core write under the
 lock, and refused writes and unmapped offsets.
 
-The top-level tests are listed below. Each runs in both builds
+The directed top-level tests are listed below. Each runs in both builds
 (``top_ecc_*`` and ``top_n_ecc_*``). The ISA model keeps no check bits, so
 these runs keep the scoreboard off and take their expected values from the
-specifications. They plant errors with the injection register on host writes.
+specifications. They plant errors with the injection register, mostly on
+host writes.
 
 ==================  ========================================================================
 Test                Checks
@@ -2523,8 +2524,10 @@ Test                Checks
                     each with CAUSE, TVAL, EPC and the number of younger bundles that
                     committed against the bound of 10, the stored bits in the LW
                     destination, and the half the SB left. A VLD beside a bad half that
-                    it does not use stays silent. A LW with IE at 0 stops the core with
-                    DATA_ERROR in the syndrome.
+                    it does not use stays silent. A merged LS0 load and LS1 store whose
+                    load half is corrected, and that half written back. A core store
+                    with the injection armed for LS0. A LW with IE at 0 stops the core
+                    with DATA_ERROR in the syndrome.
 ``ecc_trap_wfi``    {LW; TRAP 5} on a bad half: TRAP entry first, DATA_ERROR at the bundle
                     after the RETT. An uncorrectable LW followed by WFI with IE at 1 ends
                     the wait with EPC at the bundle after the WFI.
@@ -2532,7 +2535,30 @@ Test                Checks
                     uncorrectable source word stops the channel with cause 9, its word
                     address and no write of that word to system memory. An
                     uncorrectable descriptor word stops the channel the same way.
+``ecc_step``        A stepped LW finds its error while the core is halted. With IE at 1
+                    the next step takes DATA_ERROR before its bundle and halts at the
+                    handler, with IE at 0 it stops the core.
+``ecc_rett_fault``  A load before a misaligned load: the precise fault is taken first and
+                    the error waits. A load in a RETT bundle stops the core although the
+                    RETT sets IE.
+``ecc_core_reset``  A logged error, the check and the ECC source survive a core reset,
+                    the first host read after it is served, and the restarted program
+                    takes the ECC interrupt at priority 5.
 ==================  ========================================================================
+
+``ecc_random`` (seeds 707 and 708, and 807 in build N) and ``ecc_dma_load``
+run the random programs of section 1.3 and the full load of ``dma_load``
+(section 7.1) with CHECK at 1, while the testbench inverts one bit of a
+random half of the DTCM macro models every 100 to 1,500 cycles, never twice
+in one half. The flip is a test action on the SRAM model at a falling edge,
+never a port of the design. Single-bit errors change no architectural result,
+so the scoreboard, the final compare with the model and, for the load, every
+wait within 8 cycles and every channel's share within 10 percent are judged
+as with the check off, and no half may read uncorrectable. In the last runs
+``ecc_random`` (seed 707) made 284 flips and 161 corrected half reads, and
+``ecc_dma_load`` (seed 709) 273 flips and 32 corrected half reads, with the
+longest waits LS0 4, LS1 5, DMA 5 and host 5 cycles and the largest share
+deviation 7.5 percent (``make test``).
 
 The bank checker ``cas_dtcm_bank_chk`` runs in every DTCM, DMA and top-level
 run. It decodes each write-back's read again by itself and asserts that a
@@ -2545,17 +2571,51 @@ only while armed. Each checker was seen to fire on a deliberate test bug in
 a copy of the RTL (the write-back with the idle condition removed, and with
 the load-cycle compare removed).
 
-The following are not covered yet: the ISA model's code words, a CHECK-on
-mode of the random tests, the full-load test with CHECK on and random flips,
-a flip written into the SRAM models' arrays by the testbench, the E2 cases
-before a precise fault, before an interrupt and in a RETT bundle, the E3
-count for a gather and a scatter, the unaligned and masked VST of E4 at the
-top level, single step and DATA_ERROR with an interrupt pending (E5), the
-merged request with a corrected load half and the core reset with a logged
-error (E6), a core reset and a block reset with a pending write-back or a
-pending DATA_ERROR at the top level, the saturation of the count, a CHECK
-toggle under traffic, and the injection register for the core and DMA
-requesters at the top level.
+Fifteen mutant rows were drawn from the lines that the SECDED work added or
+changed (``mutants/draw.py --since``), eight in the DTCM and seven in the LSU,
+the commit stage, the host port, the register bus and the DMA, and committed
+before their first run. The outcomes of ``make mutants`` on them are listed
+below.
+
+=====  ====================================  ==================  ===========  ==========================
+Row    Fault                                 Test                Outcome      Seen
+=====  ====================================  ==================  ===========  ==========================
+M064   Count saturation condition inverted   dtcm_ecc            killed       Count out of its bounds
+M065   Log load inverted                     dtcm_ecc            killed       ``a_log_keeps_*`` failed
+M066   CHECK written by any register write   dtcm_ecc            killed       Wrong read data
+M067   Write-back entry loaded inverted      dtcm_ecc            killed       ``a_wb_loaded`` failed
+M068   Host error flags stuck at 1           dtcm_ecc            killed       Wrong ``rerr``
+M069   Every error register access refused   dtcm_ecc            killed       CHECK write refused
+M070   Injection select without the owner    dtcm_ecc            build error  Left the table
+M071   Write-back word stuck at all ones     dtcm_ecc            killed       ``a_wb_corrected_word``
+M072   Merged read halves ANDed              top_ecc_core        killed       LSU checker
+M073   Readback without a valid slot         top_ecc_core        killed       LSU checker
+M074   Stop flag of the trap request at 0    top_ecc_rett_fault  killed       Cycle watchdog
+M075   Pending stop dropped                  top_ecc_step        killed       No fault state
+M076   Host beat done in every cycle         top_ecc_host        killed       Cycle watchdog
+M077   No page refused for user mode         sys_regs            killed       User MPU page access
+M078   DMA error address ANDed with the base top_ecc_dma         killed       Wrong ``ERR_ADDR``
+=====  ====================================  ==================  ===========  ==========================
+
+M074 first survived, because the same test left a DATA_ERROR pending from its
+first case, so the RETT case stopped the core through an interrupted handler
+with IE at 0. A core reset now drops it, and the RETT case checks the fault
+address. M077 first survived ``sys_regs``, whose SYS slave refuses user
+accesses itself, and the test now also makes user accesses to the MPU, DMA
+and error register pages. The 14 killed rows are live.
+
+``dtcm_ecc`` also reads one corrected half in every cycle for 65,552 cycles,
+which leaves the bank no idle cycle for the write-back, and requires the
+count to saturate at 0xFFFF.
+
+The following are not covered yet: the ISA model's code words, so that
+random programs with double-bit flips and DATA_ERROR could be judged by the
+model; the E2 case just before an interrupt; the E3 count for a gather and a
+scatter; the unaligned and masked VST of E4 at the top level; DATA_ERROR and
+an interrupt pending together (E5); a core reset or a block reset with a
+pending write-back or a pending DATA_ERROR at the top level; a CHECK toggle
+under traffic, which needs the model to follow write-backs; and the
+injection register for the DMA requester at the top level.
 
 4 Cover points
 ==============
