@@ -197,7 +197,8 @@ module cas_commit
   // --------------------------------------------------------------------------
   // Pending DATA_ERROR
   // --------------------------------------------------------------------------
-  // The first error is kept until it is taken. A core reset drops it.
+  // Only the first TVAL is kept until the error is taken, and a core reset
+  // drops it.
   logic [ADDR_W-1:0] error_tval;
 
   assign error_tval = (error_pend_q || error_stop_q) ? error_tval_q : data_error.tval;
