@@ -389,8 +389,9 @@ place yet, the column says which are missing.
      - Each access carries the STATUS.IE under which its bundle committed.
        A 0 makes the error a double fault, otherwise it waits until IE is 1.
      - ``top_ecc_trap_wfi`` (LW beside TRAP), ``top_ecc_rett_fault`` (before
-       a precise fault, and in a RETT bundle) and ``top_ecc_core`` (load with
-       IE at 0). The case just before an interrupt is not written yet.
+       a precise fault, and in a RETT bundle), ``top_ecc_pending`` (pending
+       when an interrupt becomes eligible) and ``top_ecc_core`` (load with IE
+       at 0).
    * - E3
      - An uncorrectable LW in bundle n commits n with the stored bits, and
        n+1 and n+2 commit before the trap, which breaks exceptions precise
@@ -409,18 +410,19 @@ place yet, the column says which are missing.
      - Medium
      - A read-modify-write reads only the halves that keep old bytes and
        those a merged load uses. A half written whole is never read.
-     - The bank checker ``a_whole_half_unread`` in every DTCM and top-level
-       run, and ``dtcm_ecc`` with whole and partial halves over
-       uncorrectable ones. The top-level VST cases are not written yet.
+     - ``top_ecc_vst`` (unaligned and masked VST over bad whole and partial
+       halves), the bank checker ``a_whole_half_unread`` in every DTCM and
+       top-level run, and ``dtcm_ecc`` with whole and partial halves over
+       uncorrectable ones.
    * - E5
      - An uncorrectable load followed by WFI with IE = 1 sleeps with the
        error pending, and a single step never takes it.
      - Low
      - A pending DATA_ERROR ends WFI, goes ahead of interrupts, and is taken
        by a single step before the step's bundle.
-     - ``top_ecc_trap_wfi`` (WFI) and ``top_ecc_step`` (single step with IE
-       at 1 and at 0). DATA_ERROR and an interrupt pending together are not
-       written yet.
+     - ``top_ecc_trap_wfi`` (WFI), ``top_ecc_step`` (single step with IE at 1
+       and at 0) and ``top_ecc_pending`` (DATA_ERROR ahead of a pending
+       interrupt).
    * - E6
      - A corrected load half of a merged LS0 and LS1 request got no
        write-back, because the merge rewrites only the store halves. A core

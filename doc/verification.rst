@@ -2534,7 +2534,9 @@ Test                Checks
 ``ecc_dma``         A corrected source word is moved corrected and logged as the DMA's. An
                     uncorrectable source word stops the channel with cause 9, its word
                     address and no write of that word to system memory. An
-                    uncorrectable descriptor word stops the channel the same way.
+                    uncorrectable descriptor word stops the channel the same way. A DMA
+                    write with the injection armed for the DMA stores the flips in both
+                    halves of its word.
 ``ecc_step``        A stepped LW finds its error while the core is halted. With IE at 1
                     the next step takes DATA_ERROR before its bundle and halts at the
                     handler, with IE at 0 it stops the core.
@@ -2544,6 +2546,14 @@ Test                Checks
 ``ecc_core_reset``  A logged error, the check and the ECC source survive a core reset,
                     the first host read after it is served, and the restarted program
                     takes the ECC interrupt at priority 5.
+``ecc_vst``         A VST at bank-word offset 2 over a bad whole half writes it with no
+                    error, and over a bad partial half leaves that half, writes the
+                    rest and takes DATA_ERROR. A masked VST with lane 0 off does the
+                    same to its first half.
+``ecc_pending``     A load whose bundle clears IE leaves the error pending while the
+                    doorbell interrupt becomes pending and enabled, and DATA_ERROR goes
+                    first when IE is set. An error left pending at a debug halt is
+                    dropped by a core reset.
 ==================  ========================================================================
 
 ``ecc_random`` (seeds 707 and 708, and 807 in build N) and ``ecc_dma_load``
@@ -2610,12 +2620,9 @@ count to saturate at 0xFFFF.
 
 The following are not covered yet: the ISA model's code words, so that
 random programs with double-bit flips and DATA_ERROR could be judged by the
-model; the E2 case just before an interrupt; the E3 count for a gather and a
-scatter; the unaligned and masked VST of E4 at the top level; DATA_ERROR and
-an interrupt pending together (E5); a core reset or a block reset with a
-pending write-back or a pending DATA_ERROR at the top level; a CHECK toggle
-under traffic, which needs the model to follow write-backs; and the
-injection register for the DMA requester at the top level.
+model; the E3 count for a gather and a scatter; a core reset or a block
+reset with a pending write-back at the top level; and a CHECK toggle under
+traffic, which needs the model to follow write-backs.
 
 4 Cover points
 ==============

@@ -234,11 +234,15 @@ class cas_ecc_tests extends cas_refusal_tests;
     prog.one(cas_enc::u("MOVI", R_SCRATCH, ie ? 1 : 0));
     prog.one(cas_enc::m_imm("SW", R_SCRATCH, R_ADDR, 0));
     prog.li(7, 32'h0000_00C3);
+    prog.li(9, 32'h0000_00FE);
+    prog.one(cas_enc::pmov(1, 9));
     prog.label("access");
     case (access)
       "LW":  prog.one(cas_enc::m_imm("LW", 6, 1, 0));
       "SB":  prog.one(cas_enc::m_imm("SB", 7, 1, 0));
       "VLD": prog.one(cas_enc::m_imm("VLD", 8, 1, 0));
+      "VST": prog.one(cas_enc::m_imm("VST", 8, 1, 0));
+      "VST_MASKED": prog.one(cas_enc::m_imm("VST", 8, 1, 0, 1));
       default: prog.one(cas_enc::nop());
     endcase
     prog.label("trailer");
@@ -781,6 +785,41 @@ class cas_ecc_tests extends cas_refusal_tests;
     env.host.peek(env.SYS + 32'(cas_pkg::SYS_HIRQ_STATUS), value);
     env.expect_equal("SYS_HIRQ_STATUS DMA_ERR(2) and ECC_UNCORRECTABLE", {value[13], value[10]},
                      2'b11);
+
+    // A DMA write with the injection armed for the DMA stores the flips in
+    // both halves of its first word, and both read corrected
+    sys_write(cas_pkg::SYS_ECC_STATUS, 32'h3);
+    sys_write(cas_pkg::SYS_ECC_COUNT, 32'h0);
+    begin
+      desc_t       desc;
+      logic [63:0] source_word;
+      desc.src        = TARGET + 32'h40;
+      desc.dst        = SOURCE + 32'h80;
+      desc.row_len    = 32'd8;
+      desc.row_count  = 32'd1;
+      desc.src_stride = 32'd8;
+      desc.dst_stride = 32'd8;
+      desc.dir        = 1'b1;
+      desc.irq        = 1'b0;
+      desc.last       = 1'b1;
+      desc.next       = 32'h0;
+      source_word     = {env.host.next(), env.host.next()};
+      env.sysmem.write64(desc.src, source_word, '1);
+      write_desc(DESC_AREA + 32'hC0, desc);
+      flips = one_flip();
+      arm(2, flips);
+      setup_channel(3, DESC_AREA + 32'hC0, 1, 0);
+      start_channel(3);
+      wait_channel(3, 4000, status);
+      env.expect_equal("DMA write with injected flips: STATUS", status[11:0], 12'h002);
+      expect_read(SOURCE + 32'h80, source_word[31:0], RESP_OKAY, "corrected low half of a DMA write");
+      expect_read(SOURCE + 32'h84, source_word[63:32], RESP_OKAY,
+                  "corrected high half of a DMA write");
+      sys_expect(cas_pkg::SYS_ECC_COUNT, 32'h2, "ECC_COUNT after both halves of a DMA write");
+      expect_log(SOURCE + 32'h80, 1'b0, REQ_HOST, flips, "first half of a DMA write");
+      sys_expect(cas_pkg::SYS_ECC_INJ_CTRL, {15'd0, 1'b0, 6'd0, 2'd2, 1'b0, flips[38:32]},
+                 "ECC_INJ_CTRL after the DMA write");
+    end
     smoke();
   endtask
 
@@ -838,6 +877,183 @@ class cas_ecc_tests extends cas_refusal_tests;
                      32'h8000_0000 | 32'(cas_pkg::IRQ_ECC));
     env.host.peek(env.IRQ + 32'(cas_pkg::IRQ_LEVEL), value);
     env.expect_equal("ECC interrupt after the core reset: IRQ_LEVEL", value[3:0], 4'd5);
+    env.block_reset();
+    smoke();
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Vector stores over bad halves
+  // --------------------------------------------------------------------------
+  // A VST at bank-word offset 2 covers half 0x144 of the area whole and half
+  // 0x140 in part. The whole half is written without a read, so its error
+  // neither blocks the store nor is reported, and the partial half is left
+  // and reported. A masked VST with lane 0 off does the same to its first half.
+  function logic [31:0] vector_word(logic [127:0] value, int byte_offset);
+    return value[8*byte_offset+:32];
+  endfunction
+
+  task automatic read_vector(int index, output logic [127:0] value);
+    for (int word = 0; word < 4; word++) begin
+      logic [31:0] part;
+      env.reg_read(1, index, word, part);
+      value[32*word+:32] = part;
+    end
+  endtask
+
+  task automatic ecc_vst();
+    logic [38:0]  flips;
+    logic [31:0]  word;
+    logic [31:0]  epc;
+    logic [31:0]  cause;
+    logic [31:0]  tval;
+    logic [31:0]  status;
+    logic [127:0] vector;
+    cas_prog      prog;
+    bit           reached;
+
+    ecc_setup();
+    for (int index = 80; index < 92; index++) begin
+      logic [31:0] fresh = env.host.next();
+      env.host.poke(AREA + 32'(4 * index), fresh);
+      stored[index] = fresh;
+    end
+
+    // Whole half bad: written, nothing reported
+    flips = two_flips();
+    plant(81, flips, word);
+    prog = error_program(AREA + 32'h142, 1'b1, "VST");
+    point_tvec(prog);
+    run_free(prog, reached);
+    trap_regs(epc, cause, tval, status);
+    env.expect_equal("VST over a bad whole half takes no trap", cause, 32'h0);
+    sys_expect(cas_pkg::SYS_ECC_STATUS, 32'h0, "ECC_STATUS after a VST over a bad whole half");
+    read_vector(8, vector);
+    expect_read(AREA + 32'h144, vector_word(vector, 2), RESP_OKAY,
+                "bad whole half rewritten by the VST");
+
+    // Partial half bad: left, reported, the rest written
+    flips = two_flips();
+    plant(84, flips, word);
+    prog = error_program(AREA + 32'h152, 1'b1, "VST");
+    point_tvec(prog);
+    run_free(prog, reached);
+    expect_data_error(prog, AREA + 32'h150, "VST over a bad partial half");
+    read_vector(8, vector);
+    expect_read(AREA + 32'h154, vector_word(vector, 2), RESP_OKAY,
+                "whole half beside the refused partial half");
+    sys_write(cas_pkg::SYS_ECC_CTRL, 32'h0);
+    expect_read(AREA + 32'h150, stored[84], RESP_OKAY, "partial half left by the VST");
+    sys_write(cas_pkg::SYS_ECC_CTRL, 32'h1);
+
+    // Masked VST, lane 0 off, over a bad first half
+    sys_write(cas_pkg::SYS_ECC_STATUS, 32'h3);
+    flips = two_flips();
+    plant(86, flips, word);
+    prog = error_program(AREA + 32'h158, 1'b1, "VST_MASKED");
+    point_tvec(prog);
+    run_free(prog, reached);
+    trap_regs(epc, cause, tval, status);
+    env.expect_equal("masked VST over a bad partial half: TRAP_CAUSE", cause,
+                     32'(cas_pkg::CAUSE_DATA_ERROR));
+    env.expect_equal("masked VST over a bad partial half: TRAP_TVAL", tval, AREA + 32'h158);
+    sys_write(cas_pkg::SYS_ECC_CTRL, 32'h0);
+    expect_read(AREA + 32'h158, stored[86], RESP_OKAY, "half left by the masked VST");
+    sys_write(cas_pkg::SYS_ECC_CTRL, 32'h1);
+    env.block_reset();
+    smoke();
+  endtask
+
+  // --------------------------------------------------------------------------
+  // A pending DATA_ERROR against an interrupt and a core reset
+  // --------------------------------------------------------------------------
+  // The load commits with IE at 1 and its bundle clears IE, so the error
+  // waits. The doorbell interrupt is pending and enabled as well when IE is
+  // set again, and DATA_ERROR goes first. A second run leaves the error
+  // pending at a halt, and a core reset drops it.
+  function cas_prog pending_program(logic [31:0] word_addr, bit take);
+    cas_prog prog = new();
+    prog.li(1, word_addr);
+    prog.li(R_ADDR, env.TRAP + 32'(cas_pkg::TRAP_TVEC));
+    prog.label("tvec_value");
+    prog.li(R_SCRATCH, TVEC_PLACEHOLDER);
+    prog.one(cas_enc::m_imm("SW", R_SCRATCH, R_ADDR, 0));
+    prog.li(R_ADDR, env.TRAP + 32'(cas_pkg::TRAP_STATUS));
+    prog.one(cas_enc::u("MOVI", R_SCRATCH, 1));
+    prog.one(cas_enc::m_imm("SW", R_SCRATCH, R_ADDR, 0));
+    prog.one(cas_enc::u("MOVI", 11, 0));
+    prog.add(cas_enc::m_imm("LW", 6, 1, 0));
+    prog.add(cas_enc::m_imm("SW", 11, R_ADDR, 0));
+    prog.stop();
+
+    // The doorbell is enabled while IE is 0, so it waits with the error
+    prog.li(12, env.IRQ + 32'(cas_pkg::IRQ_PRIO) + 32'd12);
+    prog.li(13, 32'h0000_0007);
+    prog.one(cas_enc::m_imm("SW", 13, 12, 0));
+    prog.li(12, env.IRQ + 32'(cas_pkg::IRQ_ENABLE));
+    prog.li(13, 32'h1 << cas_pkg::IRQ_DOORBELL);
+    prog.one(cas_enc::m_imm("SW", 13, 12, 0));
+    for (int index = 0; index < 12; index++) prog.one(cas_enc::i("ADDI", 5, 5, 1));
+    prog.label("set_ie");
+    if (take) prog.one(cas_enc::m_imm("SW", R_SCRATCH, R_ADDR, 0));
+    prog.label("after_ie");
+    for (int index = 0; index < 4; index++) prog.one(cas_enc::i("ADDI", 5, 5, 1));
+    prog.label("stop");
+    prog.add_ref(cas_enc::j("J", 0), "stop", FIX_J);
+    prog.stop();
+    finish(prog);
+    point_tvec(prog);
+    return prog;
+  endfunction
+
+  task automatic ecc_pending();
+    logic [38:0] flips;
+    logic [31:0] word;
+    logic [31:0] value;
+    logic [31:0] epc;
+    logic [31:0] cause;
+    logic [31:0] tval;
+    logic [31:0] status;
+    cas_prog     prog;
+    bit          reached;
+    bit          left_halt;
+
+    ecc_setup();
+    flips = two_flips();
+    plant(28, flips, word);
+    env.host.poke(env.SYS + 32'(cas_pkg::SYS_DOORBELL_C), 32'h1);
+    prog = pending_program(AREA + 32'd112, 1'b1);
+    run_free(prog, reached);
+    trap_regs(epc, cause, tval, status);
+    env.expect_equal("DATA_ERROR ahead of a pending interrupt: TRAP_CAUSE", cause,
+                     32'(cas_pkg::CAUSE_DATA_ERROR));
+    env.expect_equal("DATA_ERROR ahead of a pending interrupt: TRAP_TVAL", tval, AREA + 32'd112);
+    env.expect_equal("DATA_ERROR ahead of a pending interrupt: EPC", epc, prog.addr_of("after_ie"));
+    env.host.peek(env.IRQ + 32'(cas_pkg::IRQ_PENDING), value);
+    env.expect_equal("doorbell still pending after DATA_ERROR", value[cas_pkg::IRQ_DOORBELL], 1'b1);
+
+    // Halted with the error pending, then a core reset
+    env.core_reset();
+    prog = pending_program(AREA + 32'd112, 1'b0);
+    env.host.write_words(prog.base, prog.words);
+    env.host.poke(env.DBG + 32'(cas_pkg::DBG_PC), prog.base);
+    env.host.poke(env.DBG + 32'(cas_pkg::DBG_BP_ADDR), prog.addr_of("set_ie"));
+    env.host.poke(env.DBG + 32'(cas_pkg::DBG_BP_CTRL), 32'd1);
+    env.sb.armed = 0;
+    env.sb.quiet = 1;
+    env.host.poke(env.DBG + 32'(cas_pkg::DBG_CTRL), 32'd2);
+    env.wait_stop(20000, left_halt);
+    env.core_reset();
+    env.host.poke(env.TRAP + 32'(cas_pkg::TRAP_STATUS), 32'h1);
+    env.host.poke(env.DBG + 32'(cas_pkg::DBG_PC), prog.addr_of("after_ie"));
+    env.host.poke(env.DBG + 32'(cas_pkg::DBG_BP_ADDR), prog.addr_of("stop"));
+    env.host.poke(env.DBG + 32'(cas_pkg::DBG_CTRL), 32'd2);
+    env.wait_stop(20000, left_halt);
+    repeat (8) @(negedge env.ctl.clk);
+    env.sb.quiet = 0;
+    env.host.peek(env.DBG + 32'(cas_pkg::DBG_PC), value);
+    env.expect_equal("no DATA_ERROR after a core reset", value, prog.addr_of("stop"));
+    trap_regs(epc, cause, tval, status);
+    env.expect_equal("no DATA_ERROR after a core reset: TRAP_CAUSE", cause, 32'h0);
     env.block_reset();
     smoke();
   endtask
@@ -938,6 +1154,8 @@ class cas_ecc_tests extends cas_refusal_tests;
       "ecc_rett_fault": ecc_rett_fault();
       "ecc_random": ecc_random();
       "ecc_core_reset": ecc_core_reset();
+      "ecc_vst": ecc_vst();
+      "ecc_pending": ecc_pending();
       "ecc_dma_load": ecc_dma_load();
       default: super.run_test(name, known);
     endcase

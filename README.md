@@ -217,7 +217,7 @@ N, and the compare now takes the presented requests (Cascais-DSP
 Microarchitecture, section 4.1). Before SECDED on the DTCM the two builds
 mapped to 255,034 and 252,414 cells at -418.8 ps and -321.7 ps (+11 ps and
 +48 ps by the estimate). `make equiv-synth` proved the present synthesized
-netlist of build N equal to its RTL in 959 s and build M's in EQUIV_SYNTH_M,
+netlist of build N equal to its RTL in 959 s and build M's in 556 s,
 on a machine shared with other runs.
 
 `make gate-test` runs the top-level test `smoke` on each build's synthesized
