@@ -186,6 +186,7 @@ Property                   Claim
                            corrected and not uncorrectable
 ``a_double``               Two flipped bits decode as uncorrectable and not corrected
 =========================  ====================================================================
+
 2 Assumptions
 =============
 

@@ -2163,7 +2163,7 @@ test's own copy of the engines, and the five tests were run on it in build M
 (``dv/run_tests.py --root`` on the copy). The product model and tests are not
 changed. Every test failed, each on the checks of its bug, as listed below.
 
-=====  ===============================================  ==============================
+=====  ===============================================  =====================================
 In     Deliberate test bug                              Tests that failed on it
 =====  ===============================================  =====================================
 Model  VEXTR in V0 writes ``rd`` with its lane          ``vextr_v0_mask``, on the scoreboard
@@ -2175,7 +2175,7 @@ Test   ``P`` advanced with the new ``H``                ``qpp_skip``, ``qpp_loop
                                                         ``qpp_irq_setup`` and
                                                         ``qpp_halt_setup``, on the test's copy
 =====  ===============================================  =====================================
-=======
+
 With QPP work in the default mix, every random test of the generator in the
 list (43 tests of both builds, ``host_traffic`` and ``reset_block_traffic``
 among them), the directed tests of this section, ``qpp_scatter_traffic``,
@@ -2604,7 +2604,7 @@ M074   Stop flag of the trap request at 0    top_ecc_rett_fault  killed       Cy
 M075   Pending stop dropped                  top_ecc_step        killed       No fault state
 M076   Host beat done in every cycle         top_ecc_host        killed       Cycle watchdog
 M077   No page refused for user mode         sys_regs            killed       User MPU page access
-M078   DMA error address ANDed with the base top_ecc_dma         killed       Wrong ``ERR_ADDR``
+M078   DMA error address ANDed with base     top_ecc_dma         killed       Wrong ``ERR_ADDR``
 =====  ====================================  ==================  ===========  ==========================
 
 M074 first survived, because the same test left a DATA_ERROR pending from its
