@@ -49,8 +49,13 @@ File                                      Contents
                                           from the commit trace
 ``dv/tb/cas_tb_tests_irq.svh``            Interrupt scenarios
 ``dv/tb/cas_tb_tests_dma.svh``            DMA scenarios with the system memory model
+``dv/tb/cas_tb_tests_ecc.svh``            DTCM error correction scenarios at the ports, and the
+                                          single-bit flips of the random and full-load runs
+``dv/common/cas_ecc_ref_pkg.sv``          DTCM code from the specification's check matrix, shared
+                                          by the DTCM and top-level benches
 ``dv/tb/cas_tb_sysmem.svh``               System memory slave on the DMA master port
-``dv/tb/cas_tb_dut.sv``                   Design of either build, clock and internal probes
+``dv/tb/cas_tb_dut.sv``                   Design of either build, clock, internal probes and the
+                                          bit flips in the DTCM macro models
 ``dv/tb/tb_cas_top.sv``                   Top, clock, port monitors, cycle watchdog
 ``dv/tb/bench.vlt``                       Lint waivers of the bench, each with its reason
 ``dv/tb/n/bench.f``                       The same bench compiled for build N
