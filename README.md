@@ -179,19 +179,19 @@ requests and read-modify-write holds among its assumptions), MPU containment,
 the window form of the MPU lookup, the MPU's registered answer to the DMA,
 the loop-counter sequencing, and the single-bit correction and double-bit
 detection of the DTCM code for every data word, 22 of 22 checks. In the last full run of
-`.ci/run` (on a clean clone with an empty `HOME`), `make test` passed 366
+`.ci/run` (on a clean clone with an empty `HOME`), `make test` passed 390
 tests, with the 9 known failures listed in `dv/known_failures.txt`, and the
 turbo, turbo decode, Viterbi and FFT model checks. `make mutants-ci` killed
-all 57 of its live rows, and `make coverage` reported 99.3 percent of the
-RTL's lines and 98.3 percent of its branches against a 90 percent target,
+all 71 of its live rows, and `make coverage` reported 99.4 percent of the
+RTL's lines and 98.4 percent of its branches against a 90 percent target,
 with all 461 cover bins hit. The bound checkers of `rtl/chk` run in every
 top-level test.
 
-That run took 25 min 57 s on 8 cores, with a background load of about two
-cores beside it: `make test` 906 s (5,990 CPU seconds), with `make lint`
-(17 s), `make elab` (4 s) and `make formal` (62 s) beside it, and `make
-mutants-ci` 650 s (4,389 CPU seconds), with `make coverage` (26 s) beside it.
-An earlier clean-clone run, with the targets one after another, the models
+That run took 14 min 30 s on 8 cores, beside no other work: `make test`
+491 s (3,551 CPU seconds), with `make lint` (40 s), `make elab` (7 s) and
+`make formal` (21 s) beside it, and `make mutants-ci` 378 s (2,614 CPU
+seconds), with `make coverage` (14 s) beside it. The run before the SECDED
+work took 25 min 57 s with a background load of about two cores. An earlier clean-clone run, with the targets one after another, the models
 compiled at `-Os` and 10 fewer tests, had taken 32 min 38 s. Compiling the
 models at `-O1` cut the build of a top-level bench from about 790 to 470 CPU
 seconds and made its tests 7 to 17 percent slower, and the DMA benches build
