@@ -187,10 +187,10 @@ RTL's lines and 98.4 percent of its branches against a 90 percent target,
 with all 461 cover bins hit. The bound checkers of `rtl/chk` run in every
 top-level test.
 
-That run took 14 min 30 s on 8 cores, beside no other work: `make test`
-491 s (3,551 CPU seconds), with `make lint` (40 s), `make elab` (7 s) and
-`make formal` (21 s) beside it, and `make mutants-ci` 378 s (2,614 CPU
-seconds), with `make coverage` (14 s) beside it. The run before the SECDED
+That run took 15 min 24 s on 8 cores, beside no other work: `make test`
+496 s (3,757 CPU seconds), with `make lint` (14 s), `make elab` (7 s) and
+`make formal` (25 s) beside it, and `make mutants-ci` 428 s (2,601 CPU
+seconds), with `make coverage` (13 s) beside it. The run before the SECDED
 work took 25 min 57 s with a background load of about two cores. An earlier clean-clone run, with the targets one after another, the models
 compiled at `-Os` and 10 fewer tests, had taken 32 min 38 s. Compiling the
 models at `-O1` cut the build of a top-level bench from about 790 to 470 CPU
