@@ -226,13 +226,8 @@ class cas_ecc_tests extends cas_refusal_tests;
     cas_prog prog = new();
     prog.li(1, word_addr);
     prog.li(5, 32'h0);
-    prog.li(R_ADDR, env.TRAP + 32'(cas_pkg::TRAP_TVEC));
-    prog.label("tvec_value");
-    prog.li(R_SCRATCH, TVEC_PLACEHOLDER);
-    prog.one(cas_enc::m_imm("SW", R_SCRATCH, R_ADDR, 0));
-    prog.li(R_ADDR, env.TRAP + 32'(cas_pkg::TRAP_STATUS));
-    prog.one(cas_enc::u("MOVI", R_SCRATCH, ie ? 1 : 0));
-    prog.one(cas_enc::m_imm("SW", R_SCRATCH, R_ADDR, 0));
+    set_tvec(prog);
+    set_status(prog, ie ? 1 : 0);
     prog.li(7, 32'h0000_00C3);
     prog.li(9, 32'h0000_00FE);
     prog.one(cas_enc::pmov(1, 9));
@@ -251,14 +246,33 @@ class cas_ecc_tests extends cas_refusal_tests;
     return prog;
   endfunction
 
-  // The address of the end bundle goes into the TVEC write. The placeholder
-  // takes the two words that any ITCM address takes.
-  function void point_tvec(cas_prog prog);
-    logic [31:0] handler = prog.addr_of("end");
-    int index = int'((prog.addr_of("tvec_value") - prog.base) >> 2);
+  // TVEC is written from a placeholder that the program's end bundle
+  // replaces once it is placed. The placeholder takes the two words that any
+  // ITCM address takes.
+  function void set_tvec(cas_prog prog);
+    prog.li(R_ADDR, env.TRAP + 32'(cas_pkg::TRAP_TVEC));
+    prog.label("tvec_value");
+    prog.li(R_SCRATCH, TVEC_PLACEHOLDER);
+    prog.one(cas_enc::m_imm("SW", R_SCRATCH, R_ADDR, 0));
+  endfunction
+
+  // Leaves R_ADDR at TRAP_STATUS
+  function void set_status(cas_prog prog, int value);
+    prog.li(R_ADDR, env.TRAP + 32'(cas_pkg::TRAP_STATUS));
+    prog.one(cas_enc::u("MOVI", R_SCRATCH, value));
+    prog.one(cas_enc::m_imm("SW", R_SCRATCH, R_ADDR, 0));
+  endfunction
+
+  // The constant loaded at a label becomes an address known only later
+  function void patch_li(cas_prog prog, string name, logic [31:0] value);
+    int index = int'((prog.addr_of(name) - prog.base) >> 2);
     cas_prog load = new();
-    load.li(R_SCRATCH, handler);
+    load.li(R_SCRATCH, value);
     foreach (load.words[word]) prog.words[index+word] = load.words[word];
+  endfunction
+
+  function void point_tvec(cas_prog prog);
+    patch_li(prog, "tvec_value", prog.addr_of("end"));
   endfunction
 
   // Runs to the breakpoint or the fault state with the scoreboard off
@@ -471,9 +485,7 @@ class cas_ecc_tests extends cas_refusal_tests;
     prog.li(R_ADDR, env.TRAP + 32'(cas_pkg::TRAP_TVEC));
     prog.li(R_SCRATCH, prog.addr_of("handler"));
     prog.one(cas_enc::m_imm("SW", R_SCRATCH, R_ADDR, 0));
-    prog.li(R_ADDR, env.TRAP + 32'(cas_pkg::TRAP_STATUS));
-    prog.one(cas_enc::u("MOVI", R_SCRATCH, 1));
-    prog.one(cas_enc::m_imm("SW", R_SCRATCH, R_ADDR, 0));
+    set_status(prog, 1);
     prog.add(cas_enc::m_imm("LW", 6, 1, 0));
     prog.add(cas_enc::trap(5));
     prog.stop();
@@ -500,13 +512,8 @@ class cas_ecc_tests extends cas_refusal_tests;
     prog.stop();
     prog.label("start");
     prog.li(1, AREA + 32'd44);
-    prog.li(R_ADDR, env.TRAP + 32'(cas_pkg::TRAP_TVEC));
-    prog.label("tvec_value");
-    prog.li(R_SCRATCH, TVEC_PLACEHOLDER);
-    prog.one(cas_enc::m_imm("SW", R_SCRATCH, R_ADDR, 0));
-    prog.li(R_ADDR, env.TRAP + 32'(cas_pkg::TRAP_STATUS));
-    prog.one(cas_enc::u("MOVI", R_SCRATCH, 1));
-    prog.one(cas_enc::m_imm("SW", R_SCRATCH, R_ADDR, 0));
+    set_tvec(prog);
+    set_status(prog, 1);
     prog.one(cas_enc::m_imm("LW", 6, 1, 0));
     prog.one(cas_enc::wfi());
     prog.label("after_wfi");
@@ -622,13 +629,8 @@ class cas_ecc_tests extends cas_refusal_tests;
     prog = new();
     prog.li(1, AREA + 32'd68);
     prog.li(2, AREA + 32'd2);
-    prog.li(R_ADDR, env.TRAP + 32'(cas_pkg::TRAP_TVEC));
-    prog.label("tvec_value");
-    prog.li(R_SCRATCH, TVEC_PLACEHOLDER);
-    prog.one(cas_enc::m_imm("SW", R_SCRATCH, R_ADDR, 0));
-    prog.li(R_ADDR, env.TRAP + 32'(cas_pkg::TRAP_STATUS));
-    prog.one(cas_enc::u("MOVI", R_SCRATCH, 1));
-    prog.one(cas_enc::m_imm("SW", R_SCRATCH, R_ADDR, 0));
+    set_tvec(prog);
+    set_status(prog, 1);
     prog.one(cas_enc::m_imm("LW", 6, 1, 0));
     prog.label("faulting");
     prog.one(cas_enc::m_imm("LW", 7, 2, 0));
@@ -653,17 +655,12 @@ class cas_ecc_tests extends cas_refusal_tests;
     plant(19, flips, word);
     prog = new();
     prog.li(1, AREA + 32'd76);
-    prog.li(R_ADDR, env.TRAP + 32'(cas_pkg::TRAP_TVEC));
-    prog.label("tvec_value");
-    prog.li(R_SCRATCH, TVEC_PLACEHOLDER);
-    prog.one(cas_enc::m_imm("SW", R_SCRATCH, R_ADDR, 0));
+    set_tvec(prog);
     prog.li(R_ADDR, env.TRAP + 32'(cas_pkg::TRAP_EPC));
     prog.label("epc_value");
     prog.li(R_SCRATCH, TVEC_PLACEHOLDER);
     prog.one(cas_enc::m_imm("SW", R_SCRATCH, R_ADDR, 0));
-    prog.li(R_ADDR, env.TRAP + 32'(cas_pkg::TRAP_STATUS));
-    prog.one(cas_enc::u("MOVI", R_SCRATCH, 10));
-    prog.one(cas_enc::m_imm("SW", R_SCRATCH, R_ADDR, 0));
+    set_status(prog, 10);
     prog.add(cas_enc::m_imm("LW", 6, 1, 0));
     prog.add(cas_enc::rett());
     prog.stop();
@@ -671,12 +668,7 @@ class cas_ecc_tests extends cas_refusal_tests;
     for (int index = 0; index < 8; index++) prog.one(cas_enc::i("ADDI", 5, 5, 1));
     finish(prog);
     point_tvec(prog);
-    begin
-      cas_prog load = new();
-      int index = int'((prog.addr_of("epc_value") - prog.base) >> 2);
-      load.li(R_SCRATCH, prog.addr_of("after_rett"));
-      foreach (load.words[word_index]) prog.words[index+word_index] = load.words[word_index];
-    end
+    patch_li(prog, "epc_value", prog.addr_of("after_rett"));
     run_free(prog, reached);
     env.checks++;
     if (!env.ctl.fault) env.error("an uncorrectable load in a RETT bundle did not stop the core");
@@ -852,19 +844,14 @@ class cas_ecc_tests extends cas_refusal_tests;
     expect_read(AREA + 32'd96, word, RESP_OKAY, "first read after the core reset");
 
     prog = new();
-    prog.li(R_ADDR, env.TRAP + 32'(cas_pkg::TRAP_TVEC));
-    prog.label("tvec_value");
-    prog.li(R_SCRATCH, TVEC_PLACEHOLDER);
-    prog.one(cas_enc::m_imm("SW", R_SCRATCH, R_ADDR, 0));
+    set_tvec(prog);
     prog.li(R_ADDR, env.IRQ + 32'(cas_pkg::IRQ_PRIO) + 32'd12);
     prog.li(R_SCRATCH, 32'h0000_0050);
     prog.one(cas_enc::m_imm("SW", R_SCRATCH, R_ADDR, 0));
     prog.li(R_ADDR, env.IRQ + 32'(cas_pkg::IRQ_ENABLE));
     prog.li(R_SCRATCH, 32'h1 << cas_pkg::IRQ_ECC);
     prog.one(cas_enc::m_imm("SW", R_SCRATCH, R_ADDR, 0));
-    prog.li(R_ADDR, env.TRAP + 32'(cas_pkg::TRAP_STATUS));
-    prog.one(cas_enc::u("MOVI", R_SCRATCH, 1));
-    prog.one(cas_enc::m_imm("SW", R_SCRATCH, R_ADDR, 0));
+    set_status(prog, 1);
     prog.label("spin");
     for (int index = 0; index < 8; index++) prog.one(cas_enc::i("ADDI", 5, 5, 1));
     prog.add_ref(cas_enc::j("J", 0), "spin", FIX_J);
@@ -973,13 +960,8 @@ class cas_ecc_tests extends cas_refusal_tests;
   function cas_prog pending_program(logic [31:0] word_addr, bit take);
     cas_prog prog = new();
     prog.li(1, word_addr);
-    prog.li(R_ADDR, env.TRAP + 32'(cas_pkg::TRAP_TVEC));
-    prog.label("tvec_value");
-    prog.li(R_SCRATCH, TVEC_PLACEHOLDER);
-    prog.one(cas_enc::m_imm("SW", R_SCRATCH, R_ADDR, 0));
-    prog.li(R_ADDR, env.TRAP + 32'(cas_pkg::TRAP_STATUS));
-    prog.one(cas_enc::u("MOVI", R_SCRATCH, 1));
-    prog.one(cas_enc::m_imm("SW", R_SCRATCH, R_ADDR, 0));
+    set_tvec(prog);
+    set_status(prog, 1);
     prog.one(cas_enc::u("MOVI", 11, 0));
     prog.add(cas_enc::m_imm("LW", 6, 1, 0));
     prog.add(cas_enc::m_imm("SW", 11, R_ADDR, 0));
