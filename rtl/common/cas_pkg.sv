@@ -74,6 +74,13 @@ package cas_pkg;
     logic [ECC_CODE_W-1:0]  inject_mask;
   } ecc_cfg_t;
 
+  // Halves of a bank word that hold at least one of the given bytes
+  function automatic logic [DTCM_HALVES-1:0] halves_of(input logic [7:0] bytes);
+    for (int h = 0; h < DTCM_HALVES; h++) begin
+      halves_of[h] = |bytes[h*(ECC_DATA_W/8)+:ECC_DATA_W/8];
+    end
+  endfunction
+
   // --------------------------------------------------------------------------
   // DTCM requesters
   // --------------------------------------------------------------------------

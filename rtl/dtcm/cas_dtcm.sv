@@ -176,10 +176,8 @@ module cas_dtcm
       bank_idle[b] = 1'b1;
       for (int r = 0; r < NUM_REQ; r++) begin
         bank_idle[b] &= !(req[r] && bank_sel[r][b]);
-        for (int h = 0; h < DTCM_HALVES; h++) begin
-          presented_write[b][r][h] = req[r] && bank_sel[r][b] && |be[r][b][h*4+:4];
-        end
-        presented_row[b][r] = row[r][b];
+        presented_write[b][r] = (req[r] && bank_sel[r][b]) ? halves_of(be[r][b]) : '0;
+        presented_row[b][r]   = row[r][b];
       end
       bank_inject[b] = ecc_cfg.inject && owner[b][ecc_cfg.inject_req];
     end

@@ -84,14 +84,6 @@ module cas_lsu_req
   // --------------------------------------------------------------------------
   // Rotation onto the banks
   // --------------------------------------------------------------------------
-  // A load reads only the bank halves that hold one of its enabled bytes
-  function automatic logic [DTCM_HALVES-1:0] half_used(input logic [WORD_BYTES-1:0] word_bytes);
-    localparam int HALF_BYTES = WORD_BYTES / DTCM_HALVES;
-    for (int h = 0; h < DTCM_HALVES; h++) begin
-      half_used[h] = |word_bytes[h*HALF_BYTES+:HALF_BYTES];
-    end
-  endfunction
-
   bank_req_t                             span_req;
   logic      [DTCM_BANKS-1:0][ROW_W-1:0] span_rows;
 
@@ -107,7 +99,8 @@ module cas_lsu_req
       bank                 = first_bank + BANK_W'(word);
       word_bytes           = span_bytes[word*WORD_BYTES+:WORD_BYTES];
       span_req.sel[bank]   = dtcm && |word_bytes;
-      span_req.rd[bank]    = (dtcm && kind.load) ? half_used(word_bytes) : '0;
+      // A load reads only the bank halves that hold one of its enabled bytes
+      span_req.rd[bank]    = (dtcm && kind.load) ? halves_of(word_bytes) : '0;
       span_req.be[bank]    = (dtcm && kind.store) ? word_bytes : '0;
       span_req.wdata[bank] = span_data[word*WORD_W+:WORD_W];
     end
@@ -138,7 +131,7 @@ module cas_lsu_req
         lane_half[bank] |= {LANE_W{hit}} & vdata[lane*LANE_W+:LANE_W];
         lane_rows[bank] |= {ROW_W{hit}} & lane_row[lane];
       end
-      lane_req.rd[bank]    = (lane_req.sel[bank] && kind.load) ? half_used(half_bytes) : '0;
+      lane_req.rd[bank]    = (lane_req.sel[bank] && kind.load) ? halves_of(half_bytes) : '0;
       lane_req.be[bank]    = (lane_req.sel[bank] && kind.store) ? half_bytes : '0;
       lane_req.wdata[bank] = {(WORD_W / LANE_W) {lane_half[bank]}};
     end
