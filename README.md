@@ -216,9 +216,13 @@ the granted macro writes with the entry's row, ended 61.8 ps short in build
 N, and the compare now takes the presented requests (Cascais-DSP
 Microarchitecture, section 4.1). Before SECDED on the DTCM the two builds
 mapped to 255,034 and 252,414 cells at -418.8 ps and -321.7 ps (+11 ps and
-+48 ps by the estimate). `make equiv-synth` proved the present synthesized
-netlist of build N equal to its RTL in 959 s and build M's in 556 s,
-on a machine shared with other runs.
++48 ps by the estimate). `make equiv-synth` proved the synthesized netlist
+of build N equal to its RTL in 959 s and build M's in 556 s, on a machine
+shared with other runs. Those proofs, the layouts and the gate-level runs
+were made before a last change that forms the halves of a request through
+one package function (`halves_of`). The layouts' routed netlists were then
+proved equal to the RTL with that change by `make equiv`, which the table
+below gives, and the synthesized netlists were not proved again.
 
 `make gate-test` runs the top-level test `smoke` on each build's synthesized
 netlist, once for each SRAM fill seed of `GATE_SEEDS` (1, 2 and 3 by
@@ -263,8 +267,8 @@ flow's stages took 510 s of wall time for build M (its second layout) and
 
 | Build | Cells after routing | Area (um2) | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) | Slew, capacitance and fan-out pins | Unrouted nets | DRC violations | Layout | Equivalence |
 |---|---|---|---|---|---|---|---|---|---|---|---|
-| M | 413,288 | 126,780 | +217.1 | +98.1 | +480.1 | +6.1 | 0 | 0 | 0 | passed | proved (1,163 s) |
-| N | 399,554 | 125,332 | +197.0 | +90.7 | +343.1 | +7.2 | 0 | 0 | 0 | passed | proved (567 s) |
+| M | 413,288 | 126,780 | +217.1 | +98.1 | +480.1 | +6.1 | 0 | 0 | 0 | passed | proved (697 s) |
+| N | 399,554 | 125,332 | +197.0 | +90.7 | +343.1 | +7.2 | 0 | 0 | 0 | passed | proved (735 s) |
 
 Cells after routing count the hold and port buffers but no filler or tap
 cells, and the area includes the SRAM macros. The worst setup path of build M
