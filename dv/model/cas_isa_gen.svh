@@ -58,6 +58,12 @@ class cas_gen;
   // MPU enabled by the prologue with regions that grant every access made
   bit                 mpu_random;
 
+  // The plain prologue's handler also takes DATA_ERROR, which can replace
+  // any bundle: it keeps r29 and r30 in two save words at r0, reads TRAP_TVAL
+  // and returns to EPC
+  localparam logic [31:0] ECC_SAVE = IRQ_STACK;
+  bit                 ecc_handler;
+
   int                 pointer_uses  [        32];
   int                 planned_traps;
   int                 shadow_traps;
@@ -1471,13 +1477,31 @@ class cas_gen;
     // Trap handler: step EPC over the faulting bundle by r27 bytes and return
     prog.label("handler");
     handler = prog.here();
+    if (ecc_handler) begin
+      prog.one(cas_enc::m_imm("SW", R_SCRATCH, R_SP, 1));
+      prog.one(cas_enc::m_imm("SW", R_ADDR, R_SP, -1));
+      prog.li(R_ADDR, cas_pkg::CTRL_BASE + 32'h5000 + 32'(cas_pkg::TRAP_CAUSE));
+      prog.one(cas_enc::m_imm("LW", R_SCRATCH, R_ADDR, 0));
+      prog.one(cas_enc::u("MOVI", R_ADDR, int'(cas_pkg::CAUSE_DATA_ERROR)));
+      prog.add_ref(cas_enc::b("BEQ", R_SCRATCH, R_ADDR, 0), "ecc_error", FIX_B);
+      prog.stop();
+    end
     prog.li(R_ADDR, cas_pkg::CTRL_BASE + 32'h5000);
     prog.one(cas_enc::m_imm("LW", R_SCRATCH, R_ADDR, 0));
     prog.one(cas_enc::r("ADD", R_SCRATCH, R_SCRATCH, R_SKIP));
     prog.one(cas_enc::m_imm("SW", R_SCRATCH, R_ADDR, 0));
     prog.one(cas_enc::rett());
+    if (ecc_handler) begin
+      prog.label("ecc_error");
+      prog.li(R_ADDR, cas_pkg::CTRL_BASE + 32'h5000 + 32'(cas_pkg::TRAP_TVAL));
+      prog.one(cas_enc::m_imm("LW", R_SCRATCH, R_ADDR, 0));
+      prog.one(cas_enc::m_imm("LW", R_SCRATCH, R_SP, 1));
+      prog.one(cas_enc::m_imm("LW", R_ADDR, R_SP, -1));
+      prog.one(cas_enc::rett());
+    end
 
     prog.label("start");
+    if (ecc_handler) prog.li(R_SP, ECC_SAVE);
     prog.li(R_ADDR, cas_pkg::CTRL_BASE + 32'h5010);
     prog.li(R_SCRATCH, handler);
     prog.one(cas_enc::m_imm("SW", R_SCRATCH, R_ADDR, 0));

@@ -9,6 +9,10 @@ typedef struct {
   int           addr;
   logic [127:0] data;
   bit           any_value;
+  // Other values the write may carry, for a TRAP_TVAL read after a
+  // DATA_ERROR whose failing half depends on the order of two grants
+  int           alts;
+  logic [31:0]  alt      [4];
 } reg_write_t;
 
 typedef struct {
@@ -33,6 +37,14 @@ class cas_commit;
   reg_write_t             pw            [$];
   bit                     sticky_change;
   logic            [ 4:0] sticky;
+
+  // Uncorrectable DTCM halves read by the bundle's accesses: the TRAP_TVAL
+  // values its DATA_ERROR may carry, one for each request that failed, and
+  // the STATUS.IE the bundle committed under
+  bit                     data_error;
+  logic            [31:0] error_tvals   [$];
+  bit                     error_ie;
+  logic            [ 5:0] error_kinds;
 
   // Interrupt entry, return and wait
   bit                     intr;
@@ -195,6 +207,20 @@ class cas_isa_model;
   logic  [ 12:0] qpp_h       [    2] [8];
   bit            qpp_replaced;
 
+  // DTCM error correction (Interface Specification, section 9). dtcm holds
+  // the stored data bits of every half and ecc_code its stored check bits,
+  // so that a flip made by the bench shows in both. A corrected read repairs
+  // the half at once, and ecc_repaired keeps the word it held before, because
+  // the write-back may be dropped while its entry is full.
+  bit            ecc_check;
+  logic  [  6:0] ecc_code    [   ];
+  logic  [ 38:0] ecc_repaired[int];
+  bit            ecc_corrected_seen;
+  bit            ecc_uncorrectable_seen;
+  logic  [ 31:0] ecc_recent  [  $];
+  logic  [ 31:0] ecc_bad     [  2] [$];
+  logic  [ 31:0] tval_alts   [  $];
+
   // Memories
   logic  [  7:0] dtcm        [   ];
   bit            dtcm_known  [   ];
@@ -218,6 +244,8 @@ class cas_isa_model;
     dtcm         = new[dtcm_size];
     dtcm_known   = new[dtcm_size];
     dtcm_touched = new[dtcm_size];
+    ecc_code     = new[dtcm_size / 4];
+    foreach (ecc_code[index]) ecc_code[index] = '0;
     foreach (itcm[index]) itcm[index] = 32'h0;
     irq_lines         = '0;
     for (int state = 0; state < 8; state++) begin
@@ -257,6 +285,7 @@ class cas_isa_model;
     epc       = '0;
     cause_reg = '0;
     tval      = '0;
+    tval_alts.delete();
     tvec      = '0;
     scratch   = '0;
     stopped   = 0;
@@ -300,6 +329,9 @@ class cas_isa_model;
     doorbell    = 0;
     fault_addr  = '0;
     fault_synd  = '0;
+    ecc_check   = 0;
+    ecc_corrected_seen     = 0;
+    ecc_uncorrectable_seen = 0;
     core_reset();
   endfunction
 
@@ -317,6 +349,7 @@ class cas_isa_model;
       dtcm[addr+index]       = data[8*index+:8];
       dtcm_known[addr+index] = 1;
     end
+    ecc_encode_half(addr);
   endfunction
 
   function logic [31:0] get_dtcm_word(logic [31:0] addr);
@@ -325,6 +358,122 @@ class cas_isa_model;
 
   function bit word_known(logic [31:0] addr);
     return dtcm_known[addr] && dtcm_known[addr+1] && dtcm_known[addr+2] && dtcm_known[addr+3];
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // DTCM code words
+  // --------------------------------------------------------------------------
+  function logic [38:0] ecc_word(logic [31:0] addr);
+    logic [31:0] half = {addr[31:2], 2'b00};
+    return {ecc_code[half>>2], get_dtcm_word(half)};
+  endfunction
+
+  function void ecc_encode_half(logic [31:0] addr);
+    logic [38:0] word = cas_ecc_ref_pkg::ecc_encode(get_dtcm_word({addr[31:2], 2'b00}));
+    ecc_code[addr>>2] = word[38:32];
+  endfunction
+
+  // A bit of the stored code word inverted by the bench
+  function void ecc_flip(logic [31:0] addr, int bit_index);
+    logic [31:0] half = {addr[31:2], 2'b00};
+    logic [38:0] word = ecc_word(half);
+    word[bit_index] = !word[bit_index];
+    ecc_adopt(half, word);
+  endfunction
+
+  // The stored code word as the bench found it in the macro
+  function void ecc_adopt(logic [31:0] addr, logic [38:0] word);
+    logic [31:0] half = {addr[31:2], 2'b00};
+    for (int index = 0; index < 4; index++) dtcm[half+index] = word[8*index+:8];
+    ecc_code[half>>2] = word[38:32];
+  endfunction
+
+  function void ecc_note(logic [31:0] half);
+    ecc_recent.push_back(half);
+    if (ecc_recent.size() > 64) void'(ecc_recent.pop_front());
+  endfunction
+
+  // One half read by a request of the given slot, with the check on: a
+  // corrected half is repaired, an uncorrectable one is listed for the slot.
+  // Returns 0 for an uncorrectable half.
+  function bit ecc_read_half(logic [31:0] addr, int slot);
+    logic [31:0] half = {addr[31:2], 2'b00};
+    logic [31:0] data;
+    logic [ 6:0] syndrome;
+    logic [38:0] stored_word = ecc_word(half);
+    ecc_note(half);
+    if (!ecc_check) return 1;
+    case (cas_ecc_ref_pkg::ecc_decode(stored_word, data, syndrome))
+      cas_ecc_ref_pkg::HALF_CORRECTED: begin
+        ecc_corrected_seen = 1;
+        if (!ecc_repaired.exists(int'(half >> 2))) ecc_repaired[int'(half>>2)] = stored_word;
+        ecc_adopt(half, cas_ecc_ref_pkg::ecc_encode(data));
+        return 1;
+      end
+      cas_ecc_ref_pkg::HALF_UNCORRECTABLE: begin
+        ecc_uncorrectable_seen = 1;
+        ecc_bad[slot].push_back(half);
+        return 0;
+      end
+      default: return 1;
+    endcase
+  endfunction
+
+  // Every half that holds one of the bytes, each once
+  function void ecc_read_bytes(logic [31:0] bytes[$], int slot);
+    bit seen[logic [31:0]];
+    foreach (bytes[index]) begin
+      logic [31:0] half = {bytes[index][31:2], 2'b00};
+      if (seen.exists(half)) continue;
+      seen[half] = 1;
+      void'(ecc_read_half(half, slot));
+    end
+  endfunction
+
+  // Byte writes of one bundle, gathered by half before they are made
+  typedef struct {
+    logic [3:0]  mask;
+    logic [31:0] data;
+    int          slot;
+  } half_write_t;
+  half_write_t half_writes[logic [31:0]];
+
+  function void gather8(logic [31:0] addr, logic [7:0] data, int slot);
+    logic [31:0] half = {addr[31:2], 2'b00};
+    half_write_t entry;
+    if (half_writes.exists(half)) entry = half_writes[half];
+    else begin
+      entry.mask = '0;
+      entry.data = '0;
+      entry.slot = slot;
+    end
+    entry.mask[addr[1:0]]         = 1'b1;
+    entry.data[8*addr[1:0]+:8]    = data;
+    half_writes[half]             = entry;
+  endfunction
+
+  // A whole half is written from the new bytes. A part of a half is a
+  // read-modify-write, which leaves an uncorrectable half unwritten.
+  function void flush_writes();
+    foreach (half_writes[half]) begin
+      half_write_t entry = half_writes[half];
+      ecc_note(half);
+      if (entry.mask != 4'hF && !ecc_read_half(half, entry.slot)) continue;
+      for (int index = 0; index < 4; index++) begin
+        if (entry.mask[index]) write8(half + 32'(index), entry.data[8*index+:8]);
+      end
+    end
+    half_writes.delete();
+  endfunction
+
+  // Of several failing halves of one request, the lowest bank and then the
+  // lower half
+  static function logic [31:0] first_half(logic [31:0] halves[$]);
+    logic [31:0] best = halves[0];
+    foreach (halves[index]) begin
+      if (halves[index][5:2] < best[5:2]) best = halves[index];
+    end
+    return best;
   endfunction
 
   // --------------------------------------------------------------------------
@@ -739,7 +888,10 @@ class cas_isa_model;
           end
           cas_pkg::TRAP_TVAL: begin
             rdata = tval;
-            if (write && apply) tval = wdata;
+            if (write && apply) begin
+              tval = wdata;
+              tval_alts.delete();
+            end
           end
           cas_pkg::TRAP_STATUS: begin
             rdata = status_value();
@@ -911,6 +1063,7 @@ class cas_isa_model;
     epc       = pc;
     cause_reg = {1'b1, 26'd0, 5'(source)};
     tval      = pc;
+    tval_alts.delete();
     ppriv     = priv;
     pie       = ie;
     pdomain   = domain;
@@ -943,6 +1096,7 @@ class cas_isa_model;
     epc         = return_pc;
     cause_reg   = {27'd0, 5'(code)};
     tval        = value;
+    tval_alts.delete();
     ppriv       = priv;
     pie         = ie;
     pdomain     = domain;
@@ -1134,8 +1288,10 @@ class cas_isa_model;
     bit mpu_write;
     bit nest_fault;
     logic [31:0] cause_before;
+    bit ie_before;
 
     cause_before = cause_reg;
+    ie_before    = ie;
     flags        = '0;
     nest_fault   = 0;
     wfi_seen     = 0;
@@ -1262,11 +1418,13 @@ class cas_isa_model;
         default: ;
       endcase
     end
+    ecc_bad[0].delete();
+    ecc_bad[1].delete();
     for (int slot = 0; slot < 2; slot++) begin
       if (ls[slot].active && ls[slot].qpp) begin
-        exec_qpp(ls[slot], rec, sw_list, vw_list);
+        exec_qpp(ls[slot], rec, sw_list, vw_list, slot);
       end else if (ls[slot].active) begin
-        exec_load(ls[slot], rec, sw_list, vw_list);
+        exec_load(ls[slot], rec, sw_list, vw_list, slot);
         rec.access[slot].valid   = ls[slot].accesses;
         rec.access[slot].store   = ls[slot].store;
         rec.access[slot].addr    = ls[slot].addr;
@@ -1296,9 +1454,11 @@ class cas_isa_model;
     for (int slot = 0; slot < 2; slot++) begin
       if (ls[slot].active && ls[slot].store && ls[slot].accesses && !ls[slot].control &&
           !ls[slot].qpp) begin
-        exec_store(ls[slot]);
+        exec_store(ls[slot], slot);
       end
     end
+    flush_writes();
+    data_errors(rec, ls, ie_before);
 
     // Register writes
     foreach (sw_list[index]) r[sw_list[index].addr] = sw_list[index].data[31:0];
@@ -1378,6 +1538,85 @@ class cas_isa_model;
       end
     end
     rec.next_pc = pc;
+    return rec;
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // DATA_ERROR (Instruction Set, section 9.7)
+  // --------------------------------------------------------------------------
+  // LS0 and LS1 requests on a common bank word, one of them a store, are one
+  // request, which reports its halves as LS0's. Otherwise each request has
+  // its own first half, and the one granted first gives TRAP_TVAL, so both
+  // are offered.
+  function void data_errors(cas_commit rec, ls_t ls[2], bit ie_at_commit);
+    bit merged = 0;
+    if (ls[0].active && ls[1].active && !ls[0].qpp && !ls[1].qpp &&
+        (ls[0].store || ls[1].store)) begin
+      logic [31:0] bytes[2][$];
+      bit words[logic [31:0]];
+      access_bytes(ls[0], bytes[0]);
+      access_bytes(ls[1], bytes[1]);
+      foreach (bytes[0][index]) words[bytes[0][index] >> 3] = 1;
+      foreach (bytes[1][index]) if (words.exists(bytes[1][index] >> 3)) merged = 1;
+    end
+    // Kinds of the failing accesses, for the run's summary: a scalar load, a
+    // VLD, a VLDQ, a partial store, a VSTQ, a merged request
+    rec.error_kinds = '0;
+    for (int slot = 0; slot < 2; slot++) begin
+      if (ecc_bad[slot].size() == 0) continue;
+      if (ls[slot].qpp) rec.error_kinds[ls[slot].store ? 4 : 2] = 1'b1;
+      else if (ls[slot].store) rec.error_kinds[3] = 1'b1;
+      else rec.error_kinds[ls[slot].vector ? 1 : 0] = 1'b1;
+    end
+    if (merged && rec.error_kinds != 0) rec.error_kinds[5] = 1'b1;
+    if (merged) begin
+      foreach (ecc_bad[1][index]) ecc_bad[0].push_back(ecc_bad[1][index]);
+      ecc_bad[1].delete();
+    end
+    rec.error_tvals.delete();
+    for (int slot = 0; slot < 2; slot++) begin
+      if (ecc_bad[slot].size() > 0) rec.error_tvals.push_back(first_half(ecc_bad[slot]));
+    end
+    rec.data_error = (rec.error_tvals.size() > 0);
+    rec.error_ie   = ie_at_commit;
+  endfunction
+
+  // Entry in place of the bundle at pc, or of the next bundle after a WFI,
+  // or the stop in the fault state. TVAL is the first of the values offered,
+  // and a TRAP_TVAL read accepts the others until the next trap.
+  function cas_commit data_error(logic [31:0] tvals[$], bit stop);
+    cas_commit rec = new();
+    rec.pc        = pc;
+    rec.commit    = 0;
+    rec.trap      = 1;
+    rec.cause     = cas_pkg::CAUSE_DATA_ERROR;
+    rec.tval      = tvals[0];
+    rec.tail_mask = tail_mask(pc);
+    rec.in_loop   = (rec.tail_mask != 8'hFF);
+    rec.loop_end  = ends_loop(pc);
+    qpp_replaced  = holds_qpp(pc);
+    bundles++;
+    waiting = 0;
+    if (stop) begin
+      rec.double_fault = 1;
+      stopped          = 1;
+      fault_addr       = pc;
+      fault_synd       = {1'b1, 18'd0, cause_reg[4:0], 3'd0, 5'(cas_pkg::CAUSE_DATA_ERROR)};
+      rec.next_pc      = pc;
+      return rec;
+    end
+    epc       = pc;
+    cause_reg = {27'd0, 5'(cas_pkg::CAUSE_DATA_ERROR)};
+    tval      = tvals[0];
+    tval_alts.delete();
+    foreach (tvals[index]) if (index > 0) tval_alts.push_back(tvals[index]);
+    ppriv       = priv;
+    pie         = ie;
+    pdomain     = domain;
+    ie          = 0;
+    priv        = 1;
+    pc          = tvec;
+    rec.next_pc = tvec;
     return rec;
   endfunction
 
@@ -1576,7 +1815,7 @@ class cas_isa_model;
   // Runs at commit. The bundle rules leave at most one syllable an engine and
   // one access a bundle, so the engine and the memory change here directly.
   function void exec_qpp(ls_t a, cas_commit rec, ref reg_write_t sw_list[$],
-                         ref reg_write_t vw_list[$]);
+                         ref reg_write_t vw_list[$], input int slot);
     dec_t d = a.d;
     int engine = d.engine;
     reg_write_t write;
@@ -1592,16 +1831,22 @@ class cas_isa_model;
         rec.qpp_e_nonzero = (qpp_e[engine] != 0);
         rec.qpp_h_varies  = varies;
         rec.qpp_no_lane   = !a.accesses;
+        if (!a.store) begin
+          logic [31:0] bytes[$];
+          access_bytes(a, bytes);
+          ecc_read_bytes(bytes, slot);
+        end
         for (int lane_index = 0; lane_index < 8; lane_index++) begin
           logic [31:0] addr = a.lane_addr[lane_index];
           if (!a.accesses || !a.mask[lane_index]) continue;
           if (a.store) begin
-            write8(addr, v[d.vd][16*lane_index+:8]);
-            write8(addr + 32'd1, v[d.vd][16*lane_index+8+:8]);
+            gather8(addr, v[d.vd][16*lane_index+:8], slot);
+            gather8(addr + 32'd1, v[d.vd][16*lane_index+8+:8], slot);
           end else begin
             value[16*lane_index+:16] = read16(addr);
           end
         end
+        flush_writes();
         if (!a.store) begin
           write.data = value;
           vw_list.push_back(write);
@@ -1675,7 +1920,7 @@ class cas_isa_model;
   endfunction
 
   function void exec_load(ls_t a, cas_commit rec, ref reg_write_t sw_list[$],
-                          ref reg_write_t vw_list[$]);
+                          ref reg_write_t vw_list[$], input int slot);
     dec_t d = a.d;
     reg_write_t write;
     write.any_value = 0;
@@ -1683,6 +1928,11 @@ class cas_isa_model;
     write.data      = {96'd0, a.new_base};
     sw_list.push_back(write);
     if (a.store) return;
+    if (!a.control) begin
+      logic [31:0] bytes[$];
+      access_bytes(a, bytes);
+      ecc_read_bytes(bytes, slot);
+    end
     if (a.vector) begin
       logic [127:0] value = v[d.rd];
       if (a.accesses) begin
@@ -1702,6 +1952,14 @@ class cas_isa_model;
       write.addr      = d.rd;
       write.data      = {96'd0, rdata};
       write.any_value = any_value;
+      if (a.addr[15:0] == {cas_pkg::PAGE_TRAP, cas_pkg::TRAP_TVAL}) begin
+        foreach (tval_alts[index]) begin
+          if (write.alts < 4) begin
+            write.alt[write.alts] = tval_alts[index];
+            write.alts++;
+          end
+        end
+      end
       sw_list.push_back(write);
       return;
     end
@@ -1742,22 +2000,48 @@ class cas_isa_model;
     dtcm[addr]         = data;
     dtcm_known[addr]   = 1;
     dtcm_touched[addr] = 1;
+    ecc_encode_half(addr);
   endfunction
 
-  function void exec_store(ls_t a);
+  function void exec_store(ls_t a, int slot);
     dec_t d = a.d;
     if (a.vector) begin
       for (int lane_index = 0; lane_index < 8; lane_index++) begin
         if (a.mask[lane_index]) begin
-          write8(a.addr + 32'(2 * lane_index), v[d.rd][16*lane_index+:8]);
-          write8(a.addr + 32'(2 * lane_index + 1), v[d.rd][16*lane_index+8+:8]);
+          gather8(a.addr + 32'(2 * lane_index), v[d.rd][16*lane_index+:8], slot);
+          gather8(a.addr + 32'(2 * lane_index + 1), v[d.rd][16*lane_index+8+:8], slot);
         end
       end
       return;
     end
     begin
       logic [63:0] data = {r[(d.rd+1)%32], r[d.rd]};
-      for (int index = 0; index < a.size; index++) write8(a.addr + 32'(index), data[8*index+:8]);
+      for (int index = 0; index < a.size; index++) begin
+        gather8(a.addr + 32'(index), data[8*index+:8], slot);
+      end
+    end
+  endfunction
+
+  // The bytes a DTCM access enables
+  function void access_bytes(ls_t a, output logic [31:0] bytes[$]);
+    bytes.delete();
+    if (!a.accesses || a.control) return;
+    if (a.qpp) begin
+      for (int lane_index = 0; lane_index < 8; lane_index++) begin
+        if (a.mask[lane_index]) begin
+          bytes.push_back(a.lane_addr[lane_index]);
+          bytes.push_back(a.lane_addr[lane_index] + 32'd1);
+        end
+      end
+    end else if (a.vector) begin
+      for (int lane_index = 0; lane_index < 8; lane_index++) begin
+        if (a.mask[lane_index]) begin
+          bytes.push_back(a.addr + 32'(2 * lane_index));
+          bytes.push_back(a.addr + 32'(2 * lane_index + 1));
+        end
+      end
+    end else begin
+      for (int index = 0; index < a.size; index++) bytes.push_back(a.addr + 32'(index));
     end
   endfunction
 
