@@ -43,7 +43,23 @@
 // register's current value may be absent from the trace, so merges with an
 // empty mask are not held against the design. Every traced write must still
 // find a queued write of the same register, whatever its value.
+//
+// A DATA_ERROR entry is judged against the failing accesses the model has
+// recorded (Instruction Set, section 9.7). Its report reaches the commit
+// stage at a time the bench does not see, so each failing access waits in
+// a queue with the count of bundles committed since. Once that count reaches
+// ERROR_BOUND, the B + 2 of the ISA with the reset SYS_ARB_BOUND, the access
+// must stop the core at the next commit point if it was made with IE at 0,
+// and otherwise must be taken at the next commit point with IE at 1, ahead
+// of any interrupt. An entry may carry the TVAL of any failing access that
+// may still be pending, up to the first one that surely is. The accesses it
+// may have merged stay behind as possible ones, which a later entry may take
+// and which are dropped once a commit with IE at 1 shows they were merged.
+// The LS0 and LS1 requests of one bundle that both fail count as one access
+// with two TVAL values, and stay behind as a possible one after an entry,
+// because a request granted a cycle after the other reports on its own.
 class cas_scoreboard;
+  localparam int ERROR_BOUND = cas_pkg::ARB_BOUND_RST + 2;
   localparam int IRQ_LATENCY = 8;
   localparam int IRQ_WINDOW = IRQ_LATENCY;
   localparam int IRQ_TAKE_BOUND = IRQ_LATENCY;
@@ -78,8 +94,19 @@ class cas_scoreboard;
     longint      handler_cycle;
   } irq_event_t;
 
+  typedef struct {
+    logic [31:0] tvals[$];
+    bit          ie;
+    bit          maybe;
+    int          age;
+  } error_event_t;
+
   cas_isa_model         model;
   cas_coverage          coverage;
+  error_event_t         error_queue      [$];
+  int                   data_errors;
+  int                   error_kinds      [6];
+  int                   error_choices;
   reg_write_t           s_queue          [32]         [$];
   reg_write_t           v_queue          [32]         [$];
   reg_write_t           p_queue          [ 8]         [$];
@@ -157,6 +184,10 @@ class cas_scoreboard;
       p_seen[index] = '0;
     end
     sticky_queue.delete();
+    error_queue.delete();
+    data_errors = 0;
+    error_choices = 0;
+    foreach (error_kinds[kind]) error_kinds[kind] = 0;
     irq_log.delete();
     history_fill    = 0;
     history_head    = 0;
@@ -204,7 +235,9 @@ class cas_scoreboard;
     offer_next = select_next();
     was_waiting = model.waiting;
     if (trace.intr) irq_entry(trace);
-    else if (trace.commit || trace.trap) begin
+    else if (trace.trap && !trace.commit && trace.cause == cas_pkg::CAUSE_DATA_ERROR) begin
+      data_error_entry(trace);
+    end else if (trace.commit || trace.trap) begin
       if (was_waiting && !done) wfi_wake();
       bundle(trace);
     end
@@ -249,7 +282,12 @@ class cas_scoreboard;
       error($sformatf("bundle %08h traced after the model stopped on a double fault", trace.pc));
       return;
     end
-    rec  = model.step();
+    error_due("bundle", trace.pc);
+    begin
+      bit ie_before = model.ie;
+      rec = model.step();
+      if (rec != null) errors_after(rec, ie_before);
+    end
     last = rec;
     if (verbose) $display("%0d commit %s", now, rec.describe());
     commits++;
@@ -300,6 +338,128 @@ class cas_scoreboard;
     if (rec.sticky_change) sticky_queue.push_back(rec.sticky);
     if (coverage != null) coverage.sample(rec);
     if (model.pc == stop_pc) done = 1;
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // DATA_ERROR
+  // --------------------------------------------------------------------------
+  // A bundle or an interrupt entry in place of a DATA_ERROR that is due
+  function void error_due(string what, logic [31:0] pc);
+    foreach (error_queue[index]) begin
+      error_event_t event_entry = error_queue[index];
+      if (event_entry.maybe || event_entry.age < ERROR_BOUND) continue;
+      if (!event_entry.ie) begin
+        error($sformatf(
+              "%s at %08h traced %0d bundles after an access with IE 0 read an uncorrectable half",
+              what, pc, event_entry.age));
+        event_entry.maybe = 1;
+      end else if (model.ie) begin
+        error($sformatf("%s at %08h traced under IE 1 %0d bundles after a failing access, TVAL %08h",
+              what, pc, event_entry.age, event_entry.tvals[0]));
+        event_entry.maybe = 1;
+      end
+      error_queue[index] = event_entry;
+    end
+  endfunction
+
+  // The failing accesses of a bundle join the queue. A commit with IE at 1
+  // shows that a possible access old enough to have been taken was merged.
+  function void errors_after(cas_commit rec, bit ie_before);
+    if (rec.commit) begin
+      for (int index = error_queue.size() - 1; index >= 0; index--) begin
+        if (error_queue[index].maybe && ie_before && error_queue[index].age >= ERROR_BOUND)
+          error_queue.delete(index);
+      end
+      foreach (error_queue[index]) error_queue[index].age++;
+    end
+    if (rec.data_error) begin
+      error_event_t event_entry;
+      event_entry.tvals = rec.error_tvals;
+      event_entry.ie    = rec.error_ie;
+      event_entry.maybe = 0;
+      event_entry.age   = 0;
+      error_queue.push_back(event_entry);
+      foreach (error_kinds[kind]) if (rec.error_kinds[kind]) error_kinds[kind]++;
+      if (verbose) $display("%0d failing access at %08h, TVAL %p, IE %0d", now, rec.pc,
+                            rec.error_tvals, rec.error_ie);
+    end
+  endfunction
+
+  function void data_error_entry(cas_pkg::trace_t trace);
+    cas_commit   rec;
+    logic [31:0] tvals[$];
+    bit          stop;
+    int          first = -1;
+    bit          any_stop = 0;
+    // As for an interrupt, the entry may replace the end bundle, and the
+    // handler returns to it
+    done = 0;
+    if (model.stopped) begin
+      error($sformatf("DATA_ERROR traced at %08h after the model stopped", trace.pc));
+      return;
+    end
+    stop = (trace.next_pc === trace.pc) && (model.tvec !== trace.pc);
+    foreach (error_queue[index]) begin
+      if (!error_queue[index].ie) any_stop = 1;
+      if (error_queue[index].ie && first < 0) begin
+        foreach (error_queue[index].tvals[choice]) begin
+          tvals.push_back(error_queue[index].tvals[choice]);
+        end
+        if (!error_queue[index].maybe) first = index;
+      end
+    end
+    if (stop) begin
+      if (!any_stop) begin
+        error($sformatf("core stopped on a DATA_ERROR at %08h with no failing access of IE 0",
+                        trace.pc));
+      end
+      tvals = '{32'h0};
+      foreach (error_queue[index]) if (!error_queue[index].ie) tvals = error_queue[index].tvals;
+    end else begin
+      if (tvals.size() == 0) begin
+        error($sformatf("DATA_ERROR taken at %08h with no failing access pending", trace.pc));
+        tvals.push_back(32'h0);
+      end
+      if (!model.ie) error($sformatf("DATA_ERROR taken at %08h with STATUS.IE 0", trace.pc));
+    end
+    data_errors++;
+    if (tvals.size() > 1) error_choices++;
+    rec  = model.data_error(tvals, stop);
+    last = rec;
+    commits++;
+    if (verbose) $display("%0d DATA_ERROR %s, TVAL one of %p", now, rec.describe(), tvals);
+    if (trace.pc !== rec.pc) begin
+      error($sformatf("DATA_ERROR traced at pc %08h, model expects %08h", trace.pc, rec.pc));
+    end
+    if (!stop && trace.next_pc !== rec.next_pc) begin
+      error($sformatf("DATA_ERROR traced next %08h, model: %s", trace.next_pc, rec.describe()));
+    end
+    traps++;
+    cause_count[int'(rec.cause)] = cause_count.exists(int'(rec.cause)) ?
+        cause_count[int'(rec.cause)] + 1 : 1;
+    if (stop) begin
+      error_queue.delete();
+      return;
+    end
+
+    // Taken: the accesses up to the first sure one are gone, and the others
+    // may have been merged into it
+    begin
+      bit before_sure = 0;
+      for (int index = error_queue.size() - 1; index >= 0; index--) begin
+        if (!error_queue[index].ie) continue;
+        if (first >= 0 && index < first) begin
+          before_sure = 1;
+          error_queue.delete(index);
+          first--;
+        end
+      end
+      // Two requests of one bundle that failed report on their own when
+      // granted in different cycles, so the other one may follow
+      if (first >= 0 && !before_sure && error_queue[first].tvals.size() == 1)
+        error_queue.delete(first);
+      foreach (error_queue[index]) if (error_queue[index].ie) error_queue[index].maybe = 1;
+    end
   endfunction
 
   // --------------------------------------------------------------------------
@@ -460,6 +620,7 @@ class cas_scoreboard;
       error($sformatf("interrupt of source %0d, which does not exist", source));
       return;
     end
+    error_due($sformatf("interrupt %0d", source), trace.pc);
 
     // Legal at this point
     begin
@@ -573,6 +734,7 @@ class cas_scoreboard;
       was_allowed |= allowed_history[history_index(age)];
     end
     possible = (was_pending & was_allowed) != 0;
+    foreach (error_queue[index]) if (error_queue[index].ie) possible = 1;
     if (!possible) error($sformatf("core left WFI at %08h with no eligible source", model.pc));
     else if (coverage != null) coverage.sample_irq_context(cas_coverage::CTX_WFI);
   endfunction
@@ -616,6 +778,19 @@ class cas_scoreboard;
       if (head.data[31:0] === data) begin
         s_seen[addr] = data;
         return;
+      end
+      begin
+        bit alternative = 0;
+        for (int index = 0; index < head.alts; index++) begin
+          if (head.alt[index] === data) alternative = 1;
+        end
+        if (alternative) begin
+          // A TRAP_TVAL read of the other failing request: the model follows
+          if (s_queue[addr].size() == 0) model.r[addr] = data;
+          if (model.tval === head.data[31:0]) model.tval = data;
+          s_seen[addr] = data;
+          return;
+        end
       end
       if (head.data[31:0] === s_seen[addr]) continue;
       error($sformatf("r%0d written %08h, model expects %08h", addr, data, head.data[31:0]));
