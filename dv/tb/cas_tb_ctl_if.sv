@@ -27,4 +27,11 @@ interface cas_tb_ctl_if;
   logic                         flip_half;
   logic   [          10:0]      flip_row;
   logic   [           5:0]      flip_bit;
+
+  // One DTCM macro word as the SRAM model holds it, read by the bench to
+  // compare the stored code words with the model's
+  logic   [           2:0]      peek_bank;
+  logic                         peek_half;
+  logic   [          10:0]      peek_row;
+  logic   [          38:0]      peek_word;
 endinterface

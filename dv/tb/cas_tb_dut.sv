@@ -250,6 +250,16 @@ module cas_tb_dut #(
       end
     end
   end
+
+  logic [38:0] peek_words[cas_pkg::DTCM_BANKS][cas_pkg::DTCM_HALVES];
+  for (genvar b = 0; b < cas_pkg::DTCM_BANKS; b++) begin : g_peek_bank
+    for (genvar h = 0; h < cas_pkg::DTCM_HALVES; h++) begin : g_peek_half
+      assign peek_words[b][h] = dut.u_dsp.u_dtcm.g_bank[b].u_bank.g_half[h].u_ram.mem[ctl.peek_row];
+    end
+  end
+  assign ctl.peek_word = peek_words[ctl.peek_bank][ctl.peek_half];
+`else
+  assign ctl.peek_word = 'x;
 `endif
 
   initial ctl.cycle = 0;

@@ -1,9 +1,11 @@
 // ============================================================================
 // cas_tb_tests_ecc.svh : DTCM error correction at the ports
 // ============================================================================
-// The ISA model keeps no check bits, so these runs leave the scoreboard off
-// and take their expected values from the interface specification (section
-// 9) and the Instruction Set (section 9.7), with the code of cas_ecc_ref_pkg.
+// The directed runs leave the scoreboard off and take their expected values
+// from the interface specification (section 9) and the Instruction Set
+// (section 9.7), with the code of cas_ecc_ref_pkg. The model run at the end
+// keeps the scoreboard on: the ISA model holds a code word for every half
+// and predicts the data, the DATA_ERROR entries and their TVAL.
 class cas_ecc_tests extends cas_refusal_tests;
   localparam logic [31:0] AREA = 32'h0000_3000;
   localparam int AREA_WORDS = 64;
@@ -1123,6 +1125,233 @@ class cas_ecc_tests extends cas_refusal_tests;
   endtask
 
   // --------------------------------------------------------------------------
+  // Random program judged by the model, with flips of weight 1 and 2
+  // --------------------------------------------------------------------------
+  // Before the start, MODEL_FLIPS halves get a flip of weight 1 or 2, most
+  // of them among the halves that a run of a second model without flips
+  // touches, so that the program meets them. Then the bench halts the core
+  // now and then, waits for the write-backs, flips data or check bits of new
+  // halves in the SRAM models and in the model alike, and resumes. Most of
+  // them are taken from the halves the program used last. A half is flipped
+  // once in a run. The handler of the program reads TRAP_TVAL after each
+  // DATA_ERROR, and the scoreboard judges that value, the entry point and the
+  // bound. Now and then the halt turns CHECK off or on again, and the model
+  // follows. Before it goes off, every half the model repaired is read from
+  // the SRAM model, and one whose write-back was dropped, which the
+  // specification allows while the entry is full, keeps its old word in the
+  // model too. At the end every stored code word must be the model's, the
+  // status must show what the model saw, and with the check off the stored
+  // data is compared as in any random run.
+  localparam int MODEL_FLIP_ROUNDS = 24;
+  localparam int MODEL_FLIPS = 120;
+
+  task automatic flip_macro(logic [31:0] half, int bit_index);
+    @(posedge env.ctl.clk);
+    #1;
+    env.ctl.flip_bank = half[5:3];
+    env.ctl.flip_half = half[2];
+    env.ctl.flip_row  = 11'(half >> 6);
+    env.ctl.flip_bit  = 6'(bit_index);
+    env.ctl.flip_req  = 1'b1;
+    @(negedge env.ctl.clk);
+    #1;
+    env.ctl.flip_req = 1'b0;
+    env.model.ecc_flip(half, bit_index);
+  endtask
+
+  task automatic peek_macro(logic [31:0] half, output logic [38:0] word);
+    env.ctl.peek_bank = half[5:3];
+    env.ctl.peek_half = half[2];
+    env.ctl.peek_row  = 11'(half >> 6);
+    #1;
+    word = env.ctl.peek_word;
+  endtask
+
+  function logic [31:0] flip_target();
+    for (int tries = 0; tries < 20; tries++) begin
+      logic [31:0] half;
+      if (env.model.ecc_recent.size() > 0 && gen.chance(75))
+        half = env.model.ecc_recent[gen.range(0, env.model.ecc_recent.size() - 1)];
+      else half = 32'(4 * gen.range(0, cas_gen::DATA_WORDS - 1));
+      if (flippable(half)) return half;
+    end
+    return 32'hFFFF_FFFF;
+  endfunction
+
+  // Halves the model repaired: the word of the write-back, or the old one
+  task automatic follow_write_backs(ref int dropped, ref int mismatches);
+    foreach (env.model.ecc_repaired[index]) begin
+      logic [31:0] half = 32'(4 * index);
+      logic [38:0] word;
+      peek_macro(half, word);
+      if (word !== env.model.ecc_word(half) && word === env.model.ecc_repaired[index]) begin
+        env.model.ecc_adopt(half, word);
+        dropped++;
+      end
+    end
+    env.model.ecc_repaired.delete();
+  endtask
+
+  // The start values of the QPP engines come from a table that must read
+  // as written, also while CHECK is 0, or the engines leave the ranges the
+  // generator planned for, so its halves are never flipped. Neither are the
+  // handler's save words.
+  function bit flippable(logic [31:0] half);
+    bit table_half = half >= cas_gen::QPP_TABLE &&
+        half < cas_gen::QPP_TABLE + 32'(32 * cas_gen::QPP_TABLE_SLOTS);
+    bit save_half = half >= cas_gen::ECC_SAVE && half < cas_gen::ECC_SAVE + 32'd8;
+    return half < env.model.dtcm_size && env.model.word_known(half) &&
+        !flipped.exists(int'(half >> 2)) && !table_half && !save_half;
+  endfunction
+
+  task automatic flip_half(logic [31:0] half, ref int singles, ref int doubles);
+    int first = gen.range(0, 38);
+    flipped[int'(half>>2)] = 1;
+    flip_macro(half, first);
+    if (gen.chance(50)) begin
+      flip_macro(half, (first + gen.range(1, 38)) % 39);
+      doubles++;
+    end else begin
+      singles++;
+    end
+  endtask
+
+  // The halves that the program touches when nothing fails
+  function void touched_halves(cas_prog prog, ref logic [31:0] halves[$]);
+    cas_isa_model dry = new(env.build_m);
+    bit           seen[int];
+    logic [31:0]  end_pc = prog.addr_of("end");
+    int           steps;
+    dry.dtcm       = env.model.dtcm;
+    dry.dtcm_known = env.model.dtcm_known;
+    dry.ecc_code   = env.model.ecc_code;
+    dry.itcm       = env.model.itcm;
+    dry.start_pc   = prog.base;
+    dry.pc         = prog.base;
+    for (steps = 0; steps < 50000 && dry.pc != end_pc && !dry.stopped; steps++) begin
+      void'(dry.step());
+      foreach (dry.ecc_recent[index]) begin
+        logic [31:0] half = dry.ecc_recent[index];
+        if (!seen.exists(int'(half >> 2))) begin
+          seen[int'(half>>2)] = 1;
+          halves.push_back(half);
+        end
+      end
+      dry.ecc_recent.delete();
+    end
+    $display("ecc_model: without flips the program ends after %0d bundles at %08h", steps, dry.pc);
+  endfunction
+
+  task automatic ecc_model();
+    cas_prog     prog;
+    cas_fill     fill = new(env, seed);
+    bit          reached;
+    bit          left_halt = 0;
+    int          singles = 0;
+    int          doubles = 0;
+    int          rounds = 0;
+    int          mismatches = 0;
+    int          dropped = 0;
+    int          toggles = 0;
+    bit          check = 1;
+    logic [31:0] touched[$];
+    logic [31:0] value;
+
+    gen.ecc_handler = 1;
+    prog = gen.program_random(600);
+    env.load_random_data(gen);
+    fill.dtcm(32'(4 * cas_gen::DATA_WORDS));
+    env.load_program(prog);
+    fill.itcm(prog);
+    fill.report("ecc_model");
+    flipped.delete();
+    sys_write(cas_pkg::SYS_ECC_STATUS, 32'h3);
+    sys_write(cas_pkg::SYS_ECC_CTRL, 32'h1);
+    env.model.ecc_check = 1;
+    env.model.ecc_corrected_seen     = 0;
+    env.model.ecc_uncorrectable_seen = 0;
+    env.model.ecc_repaired.delete();
+    touched_halves(prog, touched);
+    for (int flip = 0; flip < MODEL_FLIPS; flip++) begin
+      logic [31:0] half = 32'(4 * gen.range(0, cas_gen::DATA_WORDS - 1));
+      if (touched.size() > 0 && gen.chance(80)) half = touched[gen.range(0, touched.size() - 1)];
+      if (flippable(half)) flip_half(half, singles, doubles);
+    end
+    env.begin_run(prog);
+
+    while (rounds < MODEL_FLIP_ROUNDS) begin
+      int gap = gen.range(60, 400);
+      longint start_cycle = env.ctl.cycle;
+      while (env.ctl.cycle - start_cycle < gap) begin
+        @(negedge env.ctl.clk);
+        if (!env.ctl.halted) left_halt = 1;
+        if ((left_halt && env.ctl.halted) || env.ctl.fault) break;
+      end
+      if ((left_halt && env.ctl.halted) || env.ctl.fault) break;
+      env.host.poke(env.DBG + 32'(cas_pkg::DBG_CTRL), 32'd1);
+      start_cycle = env.ctl.cycle;
+      while (!env.ctl.halted && !env.ctl.fault && env.ctl.cycle - start_cycle < 2000)
+      @(negedge env.ctl.clk);
+      repeat (8) @(negedge env.ctl.clk);
+      if (env.ctl.fault || env.sb.done || !env.ctl.halted) break;
+      rounds++;
+      for (int flip = 0, count = gen.range(1, 3); flip < count; flip++) begin
+        logic [31:0] half = flip_target();
+        if (half != 32'hFFFF_FFFF) flip_half(half, singles, doubles);
+      end
+      if (gen.chance(20)) begin
+        if (check) follow_write_backs(dropped, mismatches);
+        check = !check;
+        sys_write(cas_pkg::SYS_ECC_CTRL, 32'(check));
+        env.model.ecc_check = check;
+        toggles++;
+      end
+      env.host.poke(env.DBG + 32'(cas_pkg::DBG_CTRL), 32'd2);
+    end
+    if (!(left_halt && env.ctl.halted) && !env.ctl.fault) begin
+      bit resumed_halt;
+      env.wait_stop(50 * 600 + 100000, resumed_halt);
+    end
+    env.end_run(prog, 50 * 600 + 100000, 1'b1, reached);
+
+    // Stored code words
+    follow_write_backs(dropped, mismatches);
+    for (logic [31:0] half = 0; half < env.model.dtcm_size; half += 4) begin
+      logic [38:0] word;
+      if (!env.model.word_known(half)) continue;
+      peek_macro(half, word);
+      env.checks++;
+      if (word !== env.model.ecc_word(half)) begin
+        mismatches++;
+        if (mismatches <= 8)
+          env.error($sformatf("ecc_model: macro word of half %08h is %010h, model %010h", half, word,
+                              env.model.ecc_word(half)));
+      end
+    end
+    env.host.peek(env.SYS + 32'(cas_pkg::SYS_ECC_STATUS), value);
+    env.expect_equal("ecc_model: ECC_STATUS", value[1:0], {env.model.ecc_uncorrectable_seen,
+                                                           env.model.ecc_corrected_seen});
+    env.checks++;
+    if (!env.model.ecc_uncorrectable_seen || env.sb.data_errors == 0)
+      env.error("ecc_model: no access met an uncorrectable half");
+    if (!env.model.ecc_corrected_seen) env.error("ecc_model: no access met a corrected half");
+
+    // Stored data with the check off
+    sys_write(cas_pkg::SYS_ECC_CTRL, 32'h0);
+    env.model.ecc_check = 0;
+    if (reached) env.compare_state(32'h0, env.model.dtcm_size);
+    $display("ecc_model: %0d halts, %0d CHECK changes, %0d single and %0d double flips, %0d bundles",
+             rounds, toggles, singles, doubles, env.sb.commits);
+    $display("ecc_model: %0d DATA_ERROR entries, %0d of them with a choice of TVAL",
+             env.sb.data_errors, env.sb.error_choices);
+    $display("ecc_model: %0d dropped write-backs", dropped);
+    $display("ecc_model: failing accesses: scalar load %0d, VLD %0d, VLDQ %0d",
+             env.sb.error_kinds[0], env.sb.error_kinds[1], env.sb.error_kinds[2]);
+    $display("ecc_model: failing accesses: partial store %0d, VSTQ %0d, merged %0d",
+             env.sb.error_kinds[3], env.sb.error_kinds[4], env.sb.error_kinds[5]);
+  endtask
+
+  // --------------------------------------------------------------------------
   // Dispatch
   // --------------------------------------------------------------------------
   virtual task automatic run_test(string name, output bit known);
@@ -1139,6 +1368,7 @@ class cas_ecc_tests extends cas_refusal_tests;
       "ecc_vst": ecc_vst();
       "ecc_pending": ecc_pending();
       "ecc_dma_load": ecc_dma_load();
+      "ecc_model": ecc_model();
       default: super.run_test(name, known);
     endcase
   endtask
