@@ -1074,9 +1074,14 @@ Host write of part of a half        SLVERR, and the half is not written. The res
 ==================================  ================================================================
 
 ``TRAP_TVAL`` of a DATA_ERROR is the byte address of the failing half. Where
-one request has several, it is the lowest bank and then the lower half of the
-LS0 request, and otherwise of the LS1 request. ``DMAn_ERR_ADDR`` is the
-address of the 64-bit word.
+one request has several, it is the lowest bank and then the lower half. A
+merged LS0 and LS1 request is one request. Where the LS0 and LS1 requests of
+one bundle both fail and are granted in the same cycle, TVAL is the LS0
+request's. Otherwise each request reports in the cycle after its own grant:
+the first one granted gives TVAL, and the other is merged into the pending
+DATA_ERROR or, once that has been taken, raises a second one (Cascais-DSP
+Instruction Set, section 9.7). ``DMAn_ERR_ADDR`` is the address of the
+64-bit word.
 
 9.5 Status, log and interrupts
 ------------------------------

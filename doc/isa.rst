@@ -1272,7 +1272,10 @@ decides the outcome:
 
 While a DATA_ERROR is pending, a later error of an access made with IE at 1
 is merged into it and only the first ``TVAL`` is kept, and a later error of
-an access made with IE at 0 still stops the core. The DTCM error log sees
+an access made with IE at 0 still stops the core. The LS0 and LS1 requests
+of one bundle report apart when they are granted in different cycles, so one
+bundle can raise two DATA_ERRORs if the first is taken before the second
+request reports. The DTCM error log sees
 every one of them. A pending DATA_ERROR ends
 WFI. With STATUS.IE at 1 it is then taken with ``EPC`` the address of the
 next bundle, and with IE at 0 execution continues. A single step takes a
