@@ -2511,10 +2511,10 @@ The test also checks the lock against host writes, a core write under the
 lock, and refused writes and unmapped offsets.
 
 The directed top-level tests are listed below. Each runs in both builds
-(``top_ecc_*`` and ``top_n_ecc_*``). The ISA model keeps no check bits, so
-these runs keep the scoreboard off and take their expected values from the
-specifications. They plant errors with the injection register, mostly on
-host writes.
+(``top_ecc_*`` and ``top_n_ecc_*``). They keep the scoreboard off and take
+their expected values from the specifications, and they plant errors with
+the injection register, mostly on host writes. The random run ``ecc_model``
+further below is judged by the ISA model.
 
 ==================  ========================================================================
 Test                Checks
@@ -2575,6 +2575,73 @@ as with the check off, and no half may read uncorrectable. In the last runs
 longest waits LS0 4, LS1 5, DMA 5 and host 5 cycles and the largest share
 deviation 7.5 percent (``make test``).
 
+``ecc_model`` (seeds 713 to 716, and 813 and 814 in build N) runs a random
+program of section 1.3 with CHECK at 1 and the scoreboard on, and the ISA
+model judges every error. The model holds the stored data bits and the seven
+stored check bits of every half. It encodes every half that is written
+whole, reads the halves that hold an access's enabled bytes (Interface
+Specification, section 9.2), corrects a single-bit error and repairs the half
+at once, and makes a partial write a read-modify-write that leaves an
+uncorrectable half unwritten. For each bundle it records the first failing
+half of each request, by lowest bank and then lower half, and the STATUS.IE
+the bundle committed under. LS0 and LS1 requests on a common bank word with
+a store count as one request, as the LSU merges them.
+
+The scoreboard takes a traced DATA_ERROR against that record instead of
+replaying a bundle. The entry must replace the model's next bundle with IE
+at 1, and a failing access must be waiting for it. Once 10 bundles (B + 2
+with the reset ``SYS_ARB_BOUND``) have committed after a failing access made
+with IE at 1, the next commit point with IE at 1 must be its entry, and an
+interrupt entry there fails too. An access made with IE at 0 must stop the
+core at the next commit point after that many bundles. The program's
+handler reads ``TRAP_TVAL`` after each DATA_ERROR, and that register write
+must carry the first half of a waiting access. Where both requests of one
+bundle failed, either one's half is accepted and a second entry for the
+other may follow, because a request granted a cycle after the other reports
+on its own. A waiting access that may have been merged into an earlier entry
+may be taken later, and is dropped once a commit with IE at 1 shows that it
+was merged. The handler keeps r29 and r30 in two words above the data area
+and returns to ``EPC``, so that the entry can replace any bundle.
+
+Before the start, 120 halves get a flip of weight 1 or 2 at random, 80
+percent of them among the halves that a run of a second model without flips
+touches. The bench then halts the core every 60 to 400 cycles, up to 24
+times, flips one to three new halves, most of them among the 64 halves the
+program touched last, in the SRAM models and in the model alike, and
+resumes. One halt in five turns CHECK off or on again through the host, and
+the model follows. The QPP start-value table and the handler's save words
+are never flipped, because the generator's plan for the engines needs the
+table as written, also while CHECK is 0. Before CHECK goes off and at the
+end, the bench reads every half that the model repaired from the SRAM model.
+One whose write-back was dropped, which section 9.3 allows while the entry
+is full, keeps its old word in the model too. At the end every stored code
+word of the DTCM must be the model's, ``SYS_ECC_STATUS`` must show the
+corrected and uncorrectable reads the model saw, at least one corrected and
+one uncorrectable read must have occurred, and with CHECK at 0 the registers
+and the whole DTCM are compared with the model.
+
+In the last ``make test``, the six runs took 200 DATA_ERROR entries, 20 of
+them with a choice of TVAL, and found no dropped write-back. The failing
+accesses were 45 scalar loads, 110 VLD, 6 VLDQ (seed 715), 32 partial stores,
+9 VSTQ (seeds 714 to 716) and no merged request, and each of their entries
+was held to the bound. Two deliberate test bugs in copies of the RTL were run
+against the six runs, and each failed all six: the LSU taking the failing
+half of the highest bank, which the model found as a wrong TVAL, and an
+uncorrectable old half written by the merge, on which
+``a_uncorrectable_kept`` fired before the model's compare.
+
+``ecc_model`` leaves out the following:
+
+* A failing merged request, which no seed produced.
+* An access with IE at 0: the handler reads no flipped half, so the stop
+  path of the scoreboard is not exercised. The directed tests cover it.
+* A CHECK change while the core runs. A change under traffic meets accesses
+  in flight whose grant cycle the model does not know, so CHECK changes
+  only at halts.
+* The injection register, ``SYS_ECC_COUNT`` and the log, which the model
+  does not follow. Write-backs are followed only through the SRAM models
+  while the core is halted.
+
 The bank checker ``cas_dtcm_bank_chk`` runs in every DTCM, DMA and top-level
 run. It decodes each write-back's read again by itself and asserts that a
 write-back goes only into an unrequested and unheld bank cycle, only with the
@@ -2623,11 +2690,10 @@ and error register pages. The 14 killed rows are live.
 which leaves the bank no idle cycle for the write-back, and requires the
 count to saturate at 0xFFFF.
 
-The following are not covered yet: the ISA model's code words, so that
-random programs with double-bit flips and DATA_ERROR could be judged by the
-model; the E3 count for a gather and a scatter; a core reset or a block
-reset with a pending write-back at the top level; and a CHECK toggle under
-traffic, which needs the model to follow write-backs.
+The following are not covered yet: a directed E3 count for a gather and a
+scatter (the scoreboard of ``ecc_model`` holds random ones to the bound); a
+core reset or a block reset with a pending write-back at the top level; and
+a CHECK change while the core runs (see ``ecc_model`` above).
 
 4 Cover points
 ==============
