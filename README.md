@@ -162,6 +162,7 @@ the customer's targets.
 | Longest DTCM wait under the same full load with the check on and random single-bit flips | at most 8 cycles | LS0 4, LS1 5, DMA 5, host 5 (build M), LS0 3, LS1 5, DMA 5, host 5 (build N), no half uncorrectable | `test` (`top_ecc_dma_load`, `top_n_ecc_dma_load`) |
 | DMA channel share under that load over 10,000 cycles | within 10 percent | worst 7.5 percent (M), 1.4 percent (N) | `test` (`top_ecc_dma_load`, `top_n_ecc_dma_load`) |
 | Younger bundles committed before DATA_ERROR is taken | none given (ISA section 9.7 states at most B + 2, 10 with the reset bounds) | 2 for a load, a partial store and an unaligned vector load with no wait | `test` (`top_ecc_core`, `top_n_ecc_core`) |
+| DATA_ERROR entries of random programs with flips of weight 1 and 2, judged by the ISA model | none given | 200 entries over six runs, each within the bound of 10 younger bundles and with its TVAL, from 45 scalar loads, 110 VLD, 6 VLDQ, 32 partial stores and 9 VSTQ; every stored code word equal to the model's | `test` (`top_ecc_model`, `_b`, `_c`, `_d`, `top_n_ecc_model`, `_b`) |
 | DMA AXI4 transactions outstanding | 8 reads and 8 writes | 8 and 8 | `test` (`dma_outstanding`) |
 | Viterbi decode kernel, tail-biting code of rate 1/3, K = 7, ACS loop | none given (ISA section 10.3 states four cycles a trellis step) | 4.000 cycles a step in both builds, decisions and decoded bits bit-exact with the fixed-point model, every clean full-scale block passing its CRC; 4.102 cycles a step under host load on the DTCM | `test` (`viterbi_kernel_mpdcch`, `viterbi_kernel_npdcch`, `viterbi_kernel_clean`, `viterbi_kernel_load` and their `_n_` versions) |
 | Viterbi decode of one control block (passes, best state, traceback) | none given | 18.8 to 23.6 cycles a decoded bit (K = 45 over two passes to K = 31 over three) | `test` (same tests) |
@@ -202,34 +203,39 @@ ccache keeps one of two precompiled headers written at once under one key, and
 every build joins one make jobserver, so a mutant copy reuses the objects of
 `make test` and compiles its own units on every free slot.
 
-`make synth` maps build M to 272,949 cells (114,110 um2 with the SRAM macros)
-and build N to 269,807 cells (113,583 um2) at the slow corner. Timed with
+`make synth` maps build M to 273,212 cells (114,148 um2 with the SRAM macros)
+and build N to 269,515 cells (113,603 um2) at the slow corner. Timed with
 ideal clocks and wires by fan-out, before any buffering, the worst setup
-slack is -397.3 ps in build M, from the ITCM macro select to the fetch PC,
-and -449.5 ps in build N. The synthesis estimate of the layout (wires, clock
-tree and port buffers) puts the same netlists at +12 ps and +22 ps. No path
-that starts or ends in the DTCM, which holds the decoders in front of EX4,
-the merge of a read-modify-write and the write data from the grant to the
-macros, is among the 2,000 worst endpoints, which reach -27.5 ps in build M
-and +29.1 ps in build N. A first version of the write-back, which compared
-the granted macro writes with the entry's row, ended 61.8 ps short in build
-N, and the compare now takes the presented requests (Cascais-DSP
-Microarchitecture, section 4.1). Before SECDED on the DTCM the two builds
-mapped to 255,034 and 252,414 cells at -418.8 ps and -321.7 ps (+11 ps and
-+48 ps by the estimate). `make equiv-synth` proved the synthesized netlist
-of build N equal to its RTL in 959 s and build M's in 556 s, on a machine
-shared with other runs. Those proofs, the layouts and the gate-level runs
-were made before a last change that forms the halves of a request through
-one package function (`halves_of`). The layouts' routed netlists were then
-proved equal to the RTL with that change by `make equiv`, which the table
-below gives, and the synthesized netlists were not proved again.
+slack is -491.4 ps in build M, from the fetch PC to the fetch line's loop
+registers, and -311.5 ps in build N, from a DMA channel's descriptor to the
+read stage. The synthesis estimate of the layout (wires, clock tree and port
+buffers) puts the same netlists at +3 ps and +11 ps. No path that starts or
+ends in the DTCM, which holds the decoders in front of EX4, the merge of a
+read-modify-write and the write data from the grant to the macros, is among
+the 2,000 worst endpoints, which reach -77.8 ps in build M and -62.9 ps in
+build N. A first version of the write-back, which compared the granted macro
+writes with the entry's row, ended 61.8 ps short in build N, and the compare
+now takes the presented requests (Cascais-DSP Microarchitecture, section
+4.1). Before SECDED on the DTCM the two builds mapped to 255,034 and 252,414
+cells at -418.8 ps and -321.7 ps (+11 ps and +48 ps by the estimate). `make
+equiv-synth` proved these synthesized netlists equal to the RTL in 441 s
+(build M) and 456 s (build N).
+
+The layouts in the table below were made from the synthesized netlists of
+the RTL before a last change that forms the halves of a request through one
+package function (`halves_of`): 272,949 cells in build M and 269,807 in
+build N, at -397.3 ps and -449.5 ps with ideal clocks and +12 ps and +22 ps
+by the estimate. Their routed netlists were then proved equal to the present
+RTL by `make equiv`, which the table gives. The synthesized netlists of the
+present RTL above have not been laid out.
 
 `make gate-test` runs the top-level test `smoke` on each build's synthesized
 netlist, once for each SRAM fill seed of `GATE_SEEDS` (1, 2 and 3 by
 default), and `make gate-reset` finds `host_irq`, `halted`, `fault`,
 `fault_addr`, `fault_synd` and every valid and ready of the host port and the
 system master known after a reset from X. Both passed in both builds on the
-netlists of the present RTL, `make gate-test` with all three fill seeds. In
+synthesized netlists of the present RTL, `make gate-test` with all three
+fill seeds. In
 `make gate-test` the SRAM models start with random words, as SRAM does at
 power-up, because the fetch unit scans a whole two-line ITCM window for a
 loop of no trips, and unwritten words past the program carried X into the
@@ -307,18 +313,20 @@ which is now 50 ps in build N.
 
 The known issues are listed below, one line each with its reason.
 
-- The verification of SECDED on the DTCM is not finished. The ISA model
-  keeps no check bits, so the directed ECC tests run with the scoreboard off
-  and take their expected values from the specifications, and the random
-  programs and the full-load test run with the check on only under
-  single-bit flips, which change no architectural result. Random double-bit
-  flips with DATA_ERROR judged by the model, a CHECK toggle under traffic and
-  the top-level cases that `doc/design_review.rst` (section 6) and
-  `doc/verification.rst` (section 3.14) list as not written are missing.
-- The ECC core interrupt source is checked by the interrupt-controller bench
-  and by `IRQ_PENDING` reads at the top level, but no top-level test takes it
-  as an interrupt, and `top_irq_sources` leaves it out because the model
-  makes no DTCM error.
+- The verification of SECDED on the DTCM is not finished. The random
+  programs of `top_ecc_model` run with flips of weight 1 and 2 and are
+  judged by the ISA model, DATA_ERROR entries, their TVAL and the bound on
+  younger bundles included, but they produced no failing merged request and
+  no failing access with IE at 0. CHECK changes only while the core is
+  halted, because the model does not know the grant cycle of an access in
+  flight, and the model does not follow the injection register, the count
+  or the log, which only the directed tests check. The top-level cases that
+  `doc/design_review.rst` (section 6) and `doc/verification.rst` (section
+  3.14) list as not written are missing.
+- The ECC core interrupt source is taken as an interrupt only by the
+  directed `top_ecc_core_reset`. No random top-level test takes it, and
+  `top_irq_sources` leaves it out, because the model does not follow the
+  ECC status in time.
 - The decode bench ties the DATA_ERROR input of the commit stage to 0, so
   the take and stop paths of DATA_ERROR are checked only by the top-level
   ECC tests.
@@ -339,14 +347,15 @@ The known issues are listed below, one line each with its reason.
 - A system slave that never accepts a request keeps the DMA's `pending`
   high. An MPU write then waits, and only a block reset releases the channel,
   as the interface specification (section 4.7) states.
-- At synthesis, timed with ideal clocks and wires by fan-out, the fetch
-  unit's paths to the fetch PC and through the loop evaluation to the fetch
-  line's loop registers miss the clock by up to 397.3 ps in build M and
-  449.5 ps in build N, and the AGU pointer of EX2 by 276.7 ps (M) and
-  149.9 ps (N). The layouts of both builds meet the clock after repair. A further
-  restructuring of the fetch decisions (worked out for both values of a
-  pending loop count, or a registered reload select in the line fetcher)
-  was not tried.
+- At synthesis of the present RTL, timed with ideal clocks and wires by
+  fan-out, the worst paths miss the clock by 491.4 ps in build M (the fetch
+  PC through the loop evaluation to the fetch line's loop registers) and by
+  311.5 ps in build N (a DMA channel's descriptor to the read stage, with
+  the fetch paths at 306.4 ps), and the AGU pointer of EX2 by 326.4 ps (M)
+  and 211.2 ps (N). The layouts of both builds meet the clock after repair.
+  A further restructuring of the fetch decisions (worked out for both values
+  of a pending loop count, or a registered reload select in the line
+  fetcher) was not tried.
 - Both layouts meet hold at the BC corner by only 6.1 ps (M, at the vector
   operand stage) and 7.2 ps (N, at the write data of a DTCM macro), after a
   hold repair margin of 50 ps, because detailed routing takes up to 33 ps of
