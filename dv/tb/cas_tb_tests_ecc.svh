@@ -433,6 +433,36 @@ class cas_ecc_tests extends cas_refusal_tests;
     sys_expect(cas_pkg::SYS_ECC_INJ_CTRL, {15'd0, 1'b0, 6'd0, 2'(REQ_LS0), 1'b0, flips[38:32]},
                "ECC_INJ_CTRL after the core store");
 
+    // A merged LS0 load and LS1 byte store that both meet a bad half of one
+    // bank word are one request, so TVAL is its lower half, the store's,
+    // although the load is LS0's. The store's half is left as it was.
+    sys_write(cas_pkg::SYS_ECC_STATUS, 32'h3);
+    flips = two_flips();
+    plant(40, flips, word);
+    plant(41, two_flips(), word);
+    prog = new();
+    prog.li(1, AREA + 32'd164);
+    prog.li(2, AREA + 32'd160);
+    prog.li(5, 32'h0);
+    set_tvec(prog);
+    set_status(prog, 1);
+    prog.li(7, 32'h0000_00C3);
+    prog.add(cas_enc::m_imm("LW", 6, 1, 0));
+    prog.add(cas_enc::m_imm("SB", 7, 2, 0));
+    prog.stop();
+    prog.label("trailer");
+    for (int index = 0; index < TRAILER; index++) prog.one(cas_enc::i("ADDI", 5, 5, 1));
+    finish(prog);
+    point_tvec(prog);
+    run_free(prog, reached);
+    expect_data_error(prog, AREA + 32'd160, "merged request over two bad halves");
+    expect_log(AREA + 32'd160, 1'b1, REQ_LS0, flips, "merged request over two bad halves");
+    env.reg_read(0, 6, 0, value);
+    env.expect_equal("merged request: stored bits in the load destination", value, stored[41]);
+    sys_write(cas_pkg::SYS_ECC_CTRL, 32'h0);
+    expect_read(AREA + 32'd160, stored[40], RESP_OKAY, "merged request: store half left");
+    sys_write(cas_pkg::SYS_ECC_CTRL, 32'h1);
+
     // With STATUS.IE at 0 the error is a double fault
     flips = two_flips();
     plant(7, flips, word);
@@ -1125,6 +1155,180 @@ class cas_ecc_tests extends cas_refusal_tests;
   endtask
 
   // --------------------------------------------------------------------------
+  // CHECK changed by the host while the core runs
+  // --------------------------------------------------------------------------
+  // A loop loads one bad half in each of its trips and counts the trips in
+  // r5, and the handler logs r5 at each DATA_ERROR. The host turns CHECK off
+  // and on again in mid-run. Every trip made with the check on must raise
+  // exactly one DATA_ERROR, so the logged counts step by one except for one
+  // gap, the trips made with the check off, and the load always returns the
+  // stored bits.
+  localparam int TOGGLE_TRIPS = 400;
+
+  task automatic start_free(cas_prog prog);
+    env.host.write_words(prog.base, prog.words);
+    env.host.poke(env.SYS + 32'(cas_pkg::SYS_START_PC), prog.base);
+    env.host.poke(env.DBG + 32'(cas_pkg::DBG_PC), prog.base);
+    env.host.poke(env.DBG + 32'(cas_pkg::DBG_BP_ADDR), prog.addr_of("end"));
+    env.host.poke(env.DBG + 32'(cas_pkg::DBG_BP_CTRL), 32'd1);
+    env.host.poke(env.TRAP + 32'(cas_pkg::TRAP_CAUSE), 32'h0);
+    env.sb.armed = 0;
+    env.sb.quiet = 1;
+    env.host.poke(env.DBG + 32'(cas_pkg::DBG_CTRL), 32'd2);
+  endtask
+
+  task automatic finish_free(output bit reached);
+    bit left_halt;
+    env.wait_stop(200000, left_halt);
+    repeat (8) @(negedge env.ctl.clk);
+    env.sb.quiet = 0;
+    reached = env.ctl.halted && !env.ctl.fault;
+    if (!reached) env.error("cycle watchdog: the ECC program did not reach its end");
+  endtask
+
+  task automatic ecc_check_toggle();
+    logic [38:0] flips;
+    logic [31:0] word;
+    logic [31:0] value;
+    logic [31:0] pointer;
+    logic [31:0] counts[$];
+    cas_prog     prog;
+    bit          reached;
+    int          gaps = 0;
+    int          gap = 0;
+
+    ecc_setup();
+    flips = two_flips();
+    plant(20, flips, word);
+    prog = new();
+    prog.add_ref(cas_enc::j("J", 0), "start", FIX_J);
+    prog.stop();
+    prog.label("handler");
+    prog.one(cas_enc::m_imm("SW", 5, 21, 1));
+    prog.one(cas_enc::rett());
+    prog.label("start");
+    prog.li(21, LOG_AREA);
+    prog.li(1, AREA + 32'd80);
+    prog.li(5, 32'h0);
+    prog.li(28, 32'(TOGGLE_TRIPS));
+    set_tvec(prog);
+    set_status(prog, 1);
+    prog.add_ref(cas_enc::loopr(0, 0, 28, 0), "loop_end", FIX_END);
+    prog.stop();
+    prog.one(cas_enc::m_imm("LW", 6, 1, 0));
+    prog.one(cas_enc::i("ADDI", 5, 5, 1));
+    prog.one(cas_enc::i("ADDI", 8, 8, 1));
+    prog.one(cas_enc::i("ADDI", 9, 9, 1));
+    prog.label("loop_end");
+    finish(prog);
+    patch_li(prog, "tvec_value", prog.addr_of("handler"));
+
+    start_free(prog);
+    repeat (1500) @(negedge env.ctl.clk);
+    sys_write(cas_pkg::SYS_ECC_CTRL, 32'h0);
+    repeat (300) @(negedge env.ctl.clk);
+    sys_write(cas_pkg::SYS_ECC_CTRL, 32'h1);
+    finish_free(reached);
+
+    env.reg_read(0, 5, 0, value);
+    env.expect_equal("CHECK changes in mid-run: trips", value, 32'(TOGGLE_TRIPS));
+    env.reg_read(0, 6, 0, value);
+    env.expect_equal("CHECK changes in mid-run: stored bits loaded", value, stored[20]);
+    env.reg_read(0, 21, 0, pointer);
+    for (logic [31:0] addr = LOG_AREA; addr < pointer; addr += 4) begin
+      env.host.peek(addr, value);
+      counts.push_back(value);
+    end
+    env.checks++;
+    if (counts.size() < 2) begin
+      env.error("CHECK changes in mid-run: fewer than two DATA_ERROR entries");
+    end else begin
+      for (int index = 1; index < counts.size(); index++) begin
+        int step = int'(counts[index] - counts[index-1]);
+        if (step == 1) continue;
+        if (step > 1) begin
+          gaps++;
+          gap = step - 1;
+        end else begin
+          env.error($sformatf("CHECK changes in mid-run: entry %0d logged trip %0d after %0d",
+                              index, counts[index], counts[index-1]));
+        end
+      end
+      if (gaps != 1) env.error($sformatf("CHECK changes in mid-run: %0d gaps in the entries, 1 expected", gaps));
+      if (counts[0] > 3 || TOGGLE_TRIPS - counts[$] > 3)
+        env.error($sformatf("CHECK changes in mid-run: entries from trip %0d to %0d of %0d", counts[0],
+                            counts[$], TOGGLE_TRIPS));
+    end
+    $display("ecc_check_toggle: %0d DATA_ERROR entries, %0d trips without one while CHECK was 0",
+             counts.size(), gap);
+    env.block_reset();
+    smoke();
+  endtask
+
+  // --------------------------------------------------------------------------
+  // A write-back held by traffic, and the two resets
+  // --------------------------------------------------------------------------
+  // A loop reads bank 2 in every cycle, one of its loads from a half with a
+  // flipped bit, so the write-back of that half must wait. Each load has a
+  // destination of its own, because a bundle that writes the destination of
+  // a load in flight waits in DE and leaves the bank idle. A core reset leaves the
+  // entry, which is made once the bank is idle, and a block reset drops it,
+  // so that the macro keeps the flipped word.
+  task automatic ecc_reset_write_back();
+    logic [38:0] flips;
+    logic [38:0] macro_word;
+    logic [31:0] word;
+    logic [31:0] value;
+    cas_prog     prog;
+
+    for (int reset_kind = 0; reset_kind < 2; reset_kind++) begin
+      string what = reset_kind == 0 ? "core reset" : "block reset";
+      ecc_setup();
+      flips = one_flip();
+      plant(4, flips, word);
+      prog = new();
+      prog.li(1, AREA + 32'h10);
+      prog.li(2, AREA + 32'h50);
+      prog.li(3, AREA + 32'h90);
+      prog.li(28, 32'd100000);
+      prog.add_ref(cas_enc::loopr(0, 0, 28, 0), "loop_end", FIX_END);
+      prog.stop();
+      prog.one(cas_enc::m_imm("LW", 6, 1, 0));
+      for (int index = 0; index < 3; index++) begin
+        prog.one(cas_enc::m_imm("LW", 10 + 2 * index, 2, 0));
+        prog.one(cas_enc::m_imm("LW", 11 + 2 * index, 3, 0));
+      end
+      prog.label("loop_end");
+      finish(prog);
+      start_free(prog);
+      repeat (200) @(negedge env.ctl.clk);
+      peek_macro(AREA + 32'h10, macro_word);
+      env.expect_equal({what, ": write-back held by traffic"}, macro_word,
+                       cas_ecc_ref_pkg::ecc_encode(word) ^ flips);
+      if (reset_kind == 0) begin
+        env.core_reset();
+        repeat (4) @(negedge env.ctl.clk);
+        peek_macro(AREA + 32'h10, macro_word);
+        env.expect_equal("core reset: write-back made once the bank is idle", macro_word,
+                         cas_ecc_ref_pkg::ecc_encode(word));
+        env.reg_read(0, 6, 0, value);
+        env.expect_equal("core reset: register file cleared", value, 32'h0);
+        sys_expect(cas_pkg::SYS_ECC_STATUS, 32'h1, "core reset: ECC_STATUS kept");
+      end else begin
+        env.block_reset();
+        repeat (4) @(negedge env.ctl.clk);
+        peek_macro(AREA + 32'h10, macro_word);
+        env.expect_equal("block reset: write-back dropped", macro_word,
+                         cas_ecc_ref_pkg::ecc_encode(word) ^ flips);
+        expect_read(AREA + 32'h10, word ^ flips[31:0], RESP_OKAY,
+                    "block reset: stored bits with CHECK at 0");
+      end
+      env.block_reset();
+    end
+    smoke();
+  endtask
+
+  // --------------------------------------------------------------------------
   // Random program judged by the model, with flips of weight 1 and 2
   // --------------------------------------------------------------------------
   // Before the start, MODEL_FLIPS halves get a flip of weight 1 or 2, most
@@ -1369,6 +1573,8 @@ class cas_ecc_tests extends cas_refusal_tests;
       "ecc_pending": ecc_pending();
       "ecc_dma_load": ecc_dma_load();
       "ecc_model": ecc_model();
+      "ecc_check_toggle": ecc_check_toggle();
+      "ecc_reset_write_back": ecc_reset_write_back();
       default: super.run_test(name, known);
     endcase
   endtask
