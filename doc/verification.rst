@@ -2516,50 +2516,63 @@ their expected values from the specifications, and they plant errors with
 the injection register, mostly on host writes. The random run ``ecc_model``
 further below is judged by the ISA model.
 
-==================  ========================================================================
-Test                Checks
-==================  ========================================================================
-``ecc_host``        Corrected host read, its log, count, ``SYS_HIRQ_STATUS`` and
-                    ``IRQ_PENDING`` bits, and the repair seen with CHECK at 0. Uncorrectable
-                    read with SLVERR and the stored bits, a refused byte write, the log
-                    kept over a later corrected error, W1C and the next error, a whole
-                    write over a bad half, a byte write merged over a corrected half, a
-                    flipped check bit, CHECK at 0, the lock, and a block reset.
-``ecc_core``        Corrected LW with no trap. Uncorrectable LW, SB and unaligned VLD,
-                    each with CAUSE, TVAL, EPC and the number of younger bundles that
-                    committed against the bound of 10, the stored bits in the LW
-                    destination, and the half the SB left. A VLD beside a bad half that
-                    it does not use stays silent. A merged LS0 load and LS1 store whose
-                    load half is corrected, and that half written back. A core store
-                    with the injection armed for LS0. A LW with IE at 0 stops the core
-                    with DATA_ERROR in the syndrome.
-``ecc_trap_wfi``    {LW; TRAP 5} on a bad half: TRAP entry first, DATA_ERROR at the bundle
-                    after the RETT. An uncorrectable LW followed by WFI with IE at 1 ends
-                    the wait with EPC at the bundle after the WFI.
-``ecc_dma``         A corrected source word is moved corrected and logged as the DMA's. An
-                    uncorrectable source word stops the channel with cause 9, its word
-                    address and no write of that word to system memory. An
-                    uncorrectable descriptor word stops the channel the same way. A DMA
-                    write with the injection armed for the DMA stores the flips in both
-                    halves of its word.
-``ecc_step``        A stepped LW finds its error while the core is halted. With IE at 1
-                    the next step takes DATA_ERROR before its bundle and halts at the
-                    handler, with IE at 0 it stops the core.
-``ecc_rett_fault``  A load before a misaligned load: the precise fault is taken first and
-                    the error waits. A load in a RETT bundle stops the core although the
-                    RETT sets IE.
-``ecc_core_reset``  A logged error, the check and the ECC source survive a core reset,
-                    the first host read after it is served, and the restarted program
-                    takes the ECC interrupt at priority 5.
-``ecc_vst``         A VST at bank-word offset 2 over a bad whole half writes it with no
-                    error, and over a bad partial half leaves that half, writes the
-                    rest and takes DATA_ERROR. A masked VST with lane 0 off does the
-                    same to its first half.
-``ecc_pending``     A load whose bundle clears IE leaves the error pending while the
-                    doorbell interrupt becomes pending and enabled, and DATA_ERROR goes
-                    first when IE is set. An error left pending at a debug halt is
-                    dropped by a core reset.
-==================  ========================================================================
+========================  ========================================================================
+Test                      Checks
+========================  ========================================================================
+``ecc_host``              Corrected host read, its log, count, ``SYS_HIRQ_STATUS`` and
+                          ``IRQ_PENDING`` bits, and the repair seen with CHECK at 0. Uncorrectable
+                          read with SLVERR and the stored bits, a refused byte write, the log
+                          kept over a later corrected error, W1C and the next error, a whole
+                          write over a bad half, a byte write merged over a corrected half, a
+                          flipped check bit, CHECK at 0, the lock, and a block reset.
+``ecc_core``              Corrected LW with no trap. Uncorrectable LW, SB and unaligned VLD,
+                          each with CAUSE, TVAL, EPC and the number of younger bundles that
+                          committed against the bound of 10, the stored bits in the LW
+                          destination, and the half the SB left. A VLD beside a bad half that
+                          it does not use stays silent. A merged LS0 load and LS1 store whose
+                          load half is corrected, and that half written back. A core store
+                          with the injection armed for LS0. A merged LW and SB that meet bad
+                          halves of one bank word: TVAL is the lower half, the SB's, and that
+                          half is left. A LW with IE at 0 stops the core with DATA_ERROR in the
+                          syndrome.
+``ecc_trap_wfi``          {LW; TRAP 5} on a bad half: TRAP entry first, DATA_ERROR at the bundle
+                          after the RETT. An uncorrectable LW followed by WFI with IE at 1 ends
+                          the wait with EPC at the bundle after the WFI.
+``ecc_dma``               A corrected source word is moved corrected and logged as the DMA's. An
+                          uncorrectable source word stops the channel with cause 9, its word
+                          address and no write of that word to system memory. An
+                          uncorrectable descriptor word stops the channel the same way. A DMA
+                          write with the injection armed for the DMA stores the flips in both
+                          halves of its word.
+``ecc_step``              A stepped LW finds its error while the core is halted. With IE at 1
+                          the next step takes DATA_ERROR before its bundle and halts at the
+                          handler, with IE at 0 it stops the core.
+``ecc_rett_fault``        A load before a misaligned load: the precise fault is taken first and
+                          the error waits. A load in a RETT bundle stops the core although the
+                          RETT sets IE.
+``ecc_core_reset``        A logged error, the check and the ECC source survive a core reset,
+                          the first host read after it is served, and the restarted program
+                          takes the ECC interrupt at priority 5.
+``ecc_vst``               A VST at bank-word offset 2 over a bad whole half writes it with no
+                          error, and over a bad partial half leaves that half, writes the
+                          rest and takes DATA_ERROR. A masked VST with lane 0 off does the
+                          same to its first half.
+``ecc_pending``           A load whose bundle clears IE leaves the error pending while the
+                          doorbell interrupt becomes pending and enabled, and DATA_ERROR goes
+                          first when IE is set. An error left pending at a debug halt is
+                          dropped by a core reset.
+``ecc_check_toggle``      A loop of 400 trips loads a bad half once a trip, and the handler
+                          logs the trip count at each DATA_ERROR. The host turns CHECK off and
+                          on again while the loop runs. The logged counts must step by one
+                          except for one gap, the trips made with CHECK at 0, the entries
+                          must reach within three trips of the loop's first and last trips,
+                          and the load returns the stored bits.
+``ecc_reset_write_back``  A loop loads bank 2 in every cycle, one of its loads from a half with
+                          one flipped bit, and the SRAM model must still hold the flipped word,
+                          the write-back held by the traffic. After a core reset the word is
+                          repaired and the status kept, and after a block reset the flipped
+                          word stays and is read back with CHECK at 0.
+========================  ========================================================================
 
 ``ecc_random`` (seeds 707 and 708, and 807 in build N) and ``ecc_dma_load``
 run the random programs of section 1.3 and the full load of ``dma_load``
@@ -2691,9 +2704,9 @@ which leaves the bank no idle cycle for the write-back, and requires the
 count to saturate at 0xFFFF.
 
 The following are not covered yet: a directed E3 count for a gather and a
-scatter (the scoreboard of ``ecc_model`` holds random ones to the bound); a
-core reset or a block reset with a pending write-back at the top level; and
-a CHECK change while the core runs (see ``ecc_model`` above).
+scatter (the scoreboard of ``ecc_model`` holds random ones to the bound), and
+a CHECK change while the core runs that the model judges (``ecc_check_toggle``
+judges only the entries it causes).
 
 4 Cover points
 ==============

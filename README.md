@@ -317,12 +317,21 @@ The known issues are listed below, one line each with its reason.
   programs of `top_ecc_model` run with flips of weight 1 and 2 and are
   judged by the ISA model, DATA_ERROR entries, their TVAL and the bound on
   younger bundles included, but they produced no failing merged request and
-  no failing access with IE at 0. CHECK changes only while the core is
-  halted, because the model does not know the grant cycle of an access in
-  flight, and the model does not follow the injection register, the count
-  or the log, which only the directed tests check. The top-level cases that
-  `doc/design_review.rst` (section 6) and `doc/verification.rst` (section
-  3.14) list as not written are missing.
+  no failing access with IE at 0. There CHECK changes only while the core
+  is halted, because the model does not know the grant cycle of an access
+  in flight. `top_ecc_check_toggle` changes it while the core runs and
+  judges only the DATA_ERROR entries. The model does not follow the
+  injection register, the count or the log, which only the directed tests
+  check. The top-level cases that `doc/design_review.rst` (section 6) and
+  `doc/verification.rst` (section 3.14) list as not written are missing.
+- A bundle that writes a register which a load in flight will write waits
+  in DE until that load has written back, because the interlock compares
+  destinations with the load tags as well (Microarchitecture, section 2.1).
+  In a loop of single-load bundles that alternate two destination
+  registers, a probe of the DTCM requests showed a request in only about
+  half of the cycles, and in every cycle once each load had a destination
+  of its own. A write-after-write case that needs no wait was not split
+  from the interlock.
 - The ECC core interrupt source is taken as an interrupt only by the
   directed `top_ecc_core_reset`. No random top-level test takes it, and
   `top_irq_sources` leaves it out, because the model does not follow the
