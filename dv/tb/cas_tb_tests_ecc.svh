@@ -983,6 +983,61 @@ class cas_ecc_tests extends cas_refusal_tests;
   endtask
 
   // --------------------------------------------------------------------------
+  // Gather and scatter over a bad half
+  // --------------------------------------------------------------------------
+  // Engine 0 steps through eight consecutive elements at QPP_BASE, so lane l
+  // uses the low half of bank word l. Lane 0 meets a bad half: a VLDQ takes
+  // DATA_ERROR with its address, and a VSTQ leaves that half and writes the
+  // other lanes.
+  localparam logic [31:0] QPP_BASE = AREA + 32'h40;
+
+  function cas_prog qpp_error_program(bit store);
+    cas_prog prog = new();
+    prog.li(5, 32'h0);
+    set_tvec(prog);
+    set_status(prog, 1);
+    setup(prog, 0, stride(QPP_BASE, 0, QPP_K));
+    prog.label("access");
+    prog.one(store ? cas_enc::vstq(12, 0) : cas_enc::vldq(12, 0));
+    prog.label("trailer");
+    for (int index = 0; index < TRAILER; index++) prog.one(cas_enc::i("ADDI", 5, 5, 1));
+    finish(prog);
+    point_tvec(prog);
+    return prog;
+  endfunction
+
+  task automatic ecc_qpp();
+    logic [38:0]  flips;
+    logic [31:0]  word;
+    logic [127:0] vector;
+    cas_prog      prog;
+    bit           reached;
+
+    for (int store = 0; store < 2; store++) begin
+      string what = store ? "VSTQ over a bad half" : "VLDQ over a bad half";
+      prog = qpp_error_program(store);
+      load_tables();
+      ecc_setup();
+      flips = two_flips();
+      plant(16, flips, word);
+      run_free(prog, reached);
+      expect_data_error(prog, QPP_BASE, what);
+      expect_log(QPP_BASE, 1'b1, REQ_LS0, flips, what);
+      if (store) begin
+        read_vector(12, vector);
+        sys_write(cas_pkg::SYS_ECC_CTRL, 32'h0);
+        expect_read(QPP_BASE, stored[16], RESP_OKAY, "VSTQ: bad half left");
+        expect_read(QPP_BASE + 32'd8, {stored[18][31:16], vector[31:16]}, RESP_OKAY,
+                    "VSTQ: lane 1 written");
+        sys_write(cas_pkg::SYS_ECC_CTRL, 32'h1);
+      end
+      sys_write(cas_pkg::SYS_ECC_STATUS, 32'h3);
+    end
+    env.block_reset();
+    smoke();
+  endtask
+
+  // --------------------------------------------------------------------------
   // A pending DATA_ERROR against an interrupt and a core reset
   // --------------------------------------------------------------------------
   // The load commits with IE at 1 and its bundle clears IE, so the error
@@ -1573,6 +1628,7 @@ class cas_ecc_tests extends cas_refusal_tests;
       "ecc_pending": ecc_pending();
       "ecc_dma_load": ecc_dma_load();
       "ecc_model": ecc_model();
+      "ecc_qpp": ecc_qpp();
       "ecc_check_toggle": ecc_check_toggle();
       "ecc_reset_write_back": ecc_reset_write_back();
       default: super.run_test(name, known);
