@@ -400,11 +400,11 @@ place yet, the column says which are missing.
      - DATA_ERROR is an asynchronous machine-check event outside the
        per-bundle rule, taken as an interrupt is, with at most B + 2 younger
        bundles committed first.
-     - ``top_ecc_core`` counts the committed bundles for a load, a partial
-       store and an unaligned vector load against the bound, and the
-       scoreboard of ``top_ecc_model`` holds every DATA_ERROR of random
-       scalar loads, vector loads, partial stores, gathers and scatters to
-       it. A directed count for a gather and a scatter is not written.
+     - ``top_ecc_core`` and ``top_ecc_qpp`` count the committed bundles for
+       a load, a partial store, an unaligned vector load, a gather and a
+       scatter against the bound, and the scoreboard of ``top_ecc_model``
+       holds every DATA_ERROR of random scalar loads, vector loads, partial
+       stores, gathers and scatters to it.
    * - E4
      - A VST at bank-word offset 2 writes half 0 partly and half 1 whole.
        Reading every half with an enabled byte reads half 1, and an

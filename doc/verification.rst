@@ -2561,6 +2561,10 @@ Test                      Checks
                           doorbell interrupt becomes pending and enabled, and DATA_ERROR goes
                           first when IE is set. An error left pending at a debug halt is
                           dropped by a core reset.
+``ecc_qpp``               A VLDQ whose lane 0 meets a bad half takes DATA_ERROR with that
+                          half's address, and a VSTQ leaves that half, writes lane 1 and takes
+                          DATA_ERROR, each with the younger bundles counted against the bound
+                          of 10 and the log checked.
 ``ecc_check_toggle``      A loop of 400 trips loads a bad half once a trip, and the handler
                           logs the trip count at each DATA_ERROR. The host turns CHECK off and
                           on again while the loop runs. The logged counts must step by one
@@ -2703,10 +2707,8 @@ and error register pages. The 14 killed rows are live.
 which leaves the bank no idle cycle for the write-back, and requires the
 count to saturate at 0xFFFF.
 
-The following are not covered yet: a directed E3 count for a gather and a
-scatter (the scoreboard of ``ecc_model`` holds random ones to the bound), and
-a CHECK change while the core runs that the model judges (``ecc_check_toggle``
-judges only the entries it causes).
+The following is not covered yet: a CHECK change while the core runs that
+the model judges (``ecc_check_toggle`` judges only the entries it causes).
 
 4 Cover points
 ==============

@@ -161,7 +161,7 @@ the customer's targets.
 | DMA channel share of DMA bank cycles under full TCM load over 10,000 cycles | within 10 percent | worst 6.9 percent (M), 1.3 percent (N) | `test` (`top_dma_load`, `top_n_dma_load`) |
 | Longest DTCM wait under the same full load with the check on and random single-bit flips | at most 8 cycles | LS0 4, LS1 5, DMA 5, host 5 (build M), LS0 3, LS1 5, DMA 5, host 5 (build N), no half uncorrectable | `test` (`top_ecc_dma_load`, `top_n_ecc_dma_load`) |
 | DMA channel share under that load over 10,000 cycles | within 10 percent | worst 7.5 percent (M), 1.4 percent (N) | `test` (`top_ecc_dma_load`, `top_n_ecc_dma_load`) |
-| Younger bundles committed before DATA_ERROR is taken | none given (ISA section 9.7 states at most B + 2, 10 with the reset bounds) | 2 for a load, a partial store and an unaligned vector load with no wait | `test` (`top_ecc_core`, `top_n_ecc_core`) |
+| Younger bundles committed before DATA_ERROR is taken | none given (ISA section 9.7 states at most B + 2, 10 with the reset bounds) | 2 for a load, a partial store, an unaligned vector load, a VLDQ and a VSTQ with no wait | `test` (`top_ecc_core`, `top_n_ecc_core`, `top_ecc_qpp`, `top_n_ecc_qpp`) |
 | DATA_ERROR entries of random programs with flips of weight 1 and 2, judged by the ISA model | none given | 200 entries over six runs, each within the bound of 10 younger bundles and with its TVAL, from 45 scalar loads, 110 VLD, 6 VLDQ, 32 partial stores and 9 VSTQ; every stored code word equal to the model's | `test` (`top_ecc_model`, `_b`, `_c`, `_d`, `top_n_ecc_model`, `_b`) |
 | DMA AXI4 transactions outstanding | 8 reads and 8 writes | 8 and 8 | `test` (`dma_outstanding`) |
 | Viterbi decode kernel, tail-biting code of rate 1/3, K = 7, ACS loop | none given (ISA section 10.3 states four cycles a trellis step) | 4.000 cycles a step in both builds, decisions and decoded bits bit-exact with the fixed-point model, every clean full-scale block passing its CRC; 4.102 cycles a step under host load on the DTCM | `test` (`viterbi_kernel_mpdcch`, `viterbi_kernel_npdcch`, `viterbi_kernel_clean`, `viterbi_kernel_load` and their `_n_` versions) |
