@@ -24,6 +24,7 @@ class cas_ecc_tests extends cas_refusal_tests;
   int          flips_made;
   int unsigned flip_state;
   bit          flipped[int];
+  logic [31:0] flipped_halves[$];
 
   function new(cas_env env, int seed);
     super.new(env, seed);
@@ -983,6 +984,64 @@ class cas_ecc_tests extends cas_refusal_tests;
   endtask
 
   // --------------------------------------------------------------------------
+  // A write right after a corrected read (review finding E1)
+  // --------------------------------------------------------------------------
+  // A load meets a half with one flipped bit, and a store to that half
+  // follows in the next bundle or one later, whole or as a byte, from LS0 or
+  // from LS1. A write-back of the old word after the store would bring the
+  // old data back, so the half is loaded again and read with CHECK at 0.
+  localparam int WAR_FIRST = 48;
+  localparam logic [31:0] WAR_OTHER = AREA + 32'h0E0;
+
+  task automatic ecc_write_after_read();
+    logic [31:0] word;
+    logic [31:0] value;
+    logic [31:0] expected[8];
+    cas_prog     prog;
+    bit          reached;
+
+    ecc_setup();
+    prog = new();
+    prog.li(2, WAR_OTHER);
+    for (int case_index = 0; case_index < 8; case_index++) begin
+      bit          gap = case_index[0];
+      bit          partial = case_index[1];
+      bit          second_slot = case_index[2];
+      logic [31:0] fresh = env.host.next();
+      plant(WAR_FIRST + case_index, one_flip(), word);
+      expected[case_index] = partial ? {word[31:8], fresh[7:0]} : fresh;
+      stored[WAR_FIRST+case_index] = expected[case_index];
+      prog.li(1, AREA + 32'(4 * (WAR_FIRST + case_index)));
+      prog.li(7, fresh);
+      if (second_slot) prog.add(cas_enc::m_imm("LW", 20, 2, 0));
+      prog.add(cas_enc::m_imm("LW", 6, 1, 0));
+      prog.stop();
+      if (gap) prog.one(cas_enc::nop());
+      if (second_slot) prog.add(cas_enc::m_imm("LW", 21, 2, 0));
+      prog.add(cas_enc::m_imm(partial ? "SB" : "SW", 7, 1, 0));
+      prog.stop();
+      prog.one(cas_enc::m_imm("LW", 10 + case_index, 1, 0));
+    end
+    finish(prog);
+    run_free(prog, reached);
+    for (int case_index = 0; case_index < 8; case_index++) begin
+      string what = $sformatf("%s %s %s after a corrected read", case_index[2] ? "LS1" : "LS0",
+                              case_index[1] ? "SB" : "SW",
+                              case_index[0] ? "two cycles" : "one cycle");
+      env.reg_read(0, 10 + case_index, 0, value);
+      env.expect_equal({what, ": load after the store"}, value, expected[case_index]);
+    end
+    sys_write(cas_pkg::SYS_ECC_CTRL, 32'h0);
+    for (int case_index = 0; case_index < 8; case_index++) begin
+      expect_read(AREA + 32'(4 * (WAR_FIRST + case_index)), expected[case_index], RESP_OKAY,
+                  $sformatf("write after a corrected read, case %0d: stored word", case_index));
+    end
+    sys_write(cas_pkg::SYS_ECC_CTRL, 32'h1);
+    env.block_reset();
+    smoke();
+  endtask
+
+  // --------------------------------------------------------------------------
   // Gather and scatter over a bad half
   // --------------------------------------------------------------------------
   // Engine 0 steps through eight consecutive elements at QPP_BASE, so lane l
@@ -1466,6 +1525,7 @@ class cas_ecc_tests extends cas_refusal_tests;
   task automatic flip_half(logic [31:0] half, ref int singles, ref int doubles);
     int first = gen.range(0, 38);
     flipped[int'(half>>2)] = 1;
+    flipped_halves.push_back(half);
     flip_macro(half, first);
     if (gen.chance(50)) begin
       flip_macro(half, (first + gen.range(1, 38)) % 39);
@@ -1501,6 +1561,78 @@ class cas_ecc_tests extends cas_refusal_tests;
     $display("ecc_model: without flips the program ends after %0d bundles at %08h", steps, dry.pc);
   endfunction
 
+  // Host accesses at a halt, judged by the model: reads of flipped and of
+  // used halves, a byte write, and a whole write with the injection armed
+  // for the host. Writes go only to halves that may be flipped.
+  function logic [31:0] probe_target();
+    if (flipped_halves.size() > 0 && gen.chance(50))
+      return flipped_halves[gen.range(0, flipped_halves.size() - 1)];
+    if (env.model.ecc_recent.size() > 0 && gen.chance(50))
+      return env.model.ecc_recent[gen.range(0, env.model.ecc_recent.size() - 1)];
+    return 32'(4 * gen.range(0, cas_gen::DATA_WORDS - 1));
+  endfunction
+
+  function logic [1:0] model_response(logic [31:0] half, output logic [31:0] data);
+    logic [6:0] syndrome;
+    data = env.model.get_dtcm_word(half);
+    if (!env.model.ecc_check) return RESP_OKAY;
+    return (cas_ecc_ref_pkg::ecc_decode(env.model.ecc_word(half), data, syndrome) ==
+            cas_ecc_ref_pkg::HALF_UNCORRECTABLE) ? RESP_SLVERR : RESP_OKAY;
+  endfunction
+
+  task automatic host_probe(ref int reads, ref int refusals, ref int injected);
+    logic [31:0] half;
+    logic [31:0] value;
+    logic [31:0] expected;
+    logic [ 1:0] resp;
+    logic [ 1:0] expected_resp;
+    for (int probe = 0; probe < 4; probe++) begin
+      half = probe_target();
+      if (!env.model.word_known(half)) continue;
+      expected_resp = model_response(half, expected);
+      void'(env.model.ecc_read_half(half, 0));
+      env.model.ecc_bad[0].delete();
+      env.host.read32(half, value, resp);
+      env.expect_equal($sformatf("ecc_model: host read of %08h", half), {resp, value},
+                       {expected_resp, expected});
+      reads++;
+      if (expected_resp == RESP_SLVERR) refusals++;
+    end
+
+    half = probe_target();
+    if (flippable(half) || flipped.exists(int'(half >> 2))) begin
+      int          lane = gen.range(0, 3);
+      logic [ 7:0] byte_value = 8'(gen.range(0, 255));
+      logic [31:0] data[$];
+      logic [ 3:0] strobes[$];
+      bit          refused;
+      env.model.gather8(half + 32'(lane), byte_value, 0);
+      env.model.flush_writes();
+      refused = env.model.ecc_bad[0].size() > 0;
+      env.model.ecc_bad[0].delete();
+      data.push_back(32'(byte_value) << (8 * lane));
+      strobes.push_back(4'b0001 << lane);
+      env.host.write_burst(half, data, strobes, resp);
+      env.expect_equal($sformatf("ecc_model: host byte write to %08h", half + 32'(lane)), resp,
+                       refused ? RESP_SLVERR : RESP_OKAY);
+      if (refused) refusals++;
+    end
+
+    half = flip_target();
+    if (half != 32'hFFFF_FFFF) begin
+      logic [38:0] flips = '0;
+      logic [31:0] word = env.host.next();
+      for (int weight = gen.range(0, 2); weight > 0; weight--) flips[gen.range(0, 38)] = 1'b1;
+      arm(REQ_HOST, flips);
+      env.host.poke(half, word);
+      env.model.set_dtcm_word(half, word);
+      env.model.ecc_adopt(half, env.model.ecc_word(half) ^ flips);
+      flipped[int'(half>>2)] = 1;
+      flipped_halves.push_back(half);
+      injected++;
+    end
+  endtask
+
   task automatic ecc_model();
     cas_prog     prog;
     cas_fill     fill = new(env, seed);
@@ -1512,6 +1644,9 @@ class cas_ecc_tests extends cas_refusal_tests;
     int          mismatches = 0;
     int          dropped = 0;
     int          toggles = 0;
+    int          host_reads = 0;
+    int          host_refusals = 0;
+    int          injected = 0;
     bit          check = 1;
     logic [31:0] touched[$];
     logic [31:0] value;
@@ -1524,6 +1659,7 @@ class cas_ecc_tests extends cas_refusal_tests;
     fill.itcm(prog);
     fill.report("ecc_model");
     flipped.delete();
+    flipped_halves.delete();
     sys_write(cas_pkg::SYS_ECC_STATUS, 32'h3);
     sys_write(cas_pkg::SYS_ECC_CTRL, 32'h1);
     env.model.ecc_check = 1;
@@ -1558,6 +1694,7 @@ class cas_ecc_tests extends cas_refusal_tests;
         logic [31:0] half = flip_target();
         if (half != 32'hFFFF_FFFF) flip_half(half, singles, doubles);
       end
+      host_probe(host_reads, host_refusals, injected);
       if (gen.chance(20)) begin
         if (check) follow_write_backs(dropped, mismatches);
         check = !check;
@@ -1604,6 +1741,8 @@ class cas_ecc_tests extends cas_refusal_tests;
     $display("ecc_model: %0d DATA_ERROR entries, %0d of them with a choice of TVAL",
              env.sb.data_errors, env.sb.error_choices);
     $display("ecc_model: %0d dropped write-backs", dropped);
+    $display("ecc_model: %0d host reads, %0d host accesses refused, %0d injected host writes",
+             host_reads, host_refusals, injected);
     $display("ecc_model: failing accesses: scalar load %0d, VLD %0d, VLDQ %0d",
              env.sb.error_kinds[0], env.sb.error_kinds[1], env.sb.error_kinds[2]);
     $display("ecc_model: failing accesses: partial store %0d, VSTQ %0d, merged %0d",
@@ -1629,6 +1768,7 @@ class cas_ecc_tests extends cas_refusal_tests;
       "ecc_dma_load": ecc_dma_load();
       "ecc_model": ecc_model();
       "ecc_qpp": ecc_qpp();
+      "ecc_write_after_read": ecc_write_after_read();
       "ecc_check_toggle": ecc_check_toggle();
       "ecc_reset_write_back": ecc_reset_write_back();
       default: super.run_test(name, known);
