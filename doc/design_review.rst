@@ -377,8 +377,10 @@ place yet, the column says which are missing.
      - ``dtcm_ecc`` (a write to the half one and two cycles after the
        corrected read, from each requester, direct and read-modify-write,
        then a read) and the bank checker ``a_wb_not_stale``, which also runs
-       in ``ecc_random`` and ``ecc_dma_load`` under random single-bit flips.
-       The top-level directed form of the case is not written yet.
+       in ``ecc_random``, ``ecc_model`` and ``ecc_dma_load`` under random
+       flips. At the top level ``top_ecc_write_after_read`` makes the case
+       from LS0 and LS1, one and two cycles after the read, whole and as a
+       byte. The host and the DMA make it only on the DTCM bench.
    * - E2
      - User code with IE = 1 runs {LW; TRAP 5} on an uncorrectable half. The
        trap entry clears IE before the error arrives, so a check of the

@@ -2561,6 +2561,10 @@ Test                      Checks
                           doorbell interrupt becomes pending and enabled, and DATA_ERROR goes
                           first when IE is set. An error left pending at a debug halt is
                           dropped by a core reset.
+``ecc_write_after_read``  A load meets a half with one flipped bit, and a SW or an SB to that
+                          half follows in the next bundle or one later, from LS0 or LS1 (review
+                          finding E1). A load of the half afterwards and a read with CHECK at
+                          0 must both return the new data.
 ``ecc_qpp``               A VLDQ whose lane 0 meets a bad half takes DATA_ERROR with that
                           half's address, and a VSTQ leaves that half, writes lane 1 and takes
                           DATA_ERROR, each with the younger bundles counted against the bound
@@ -2625,8 +2629,13 @@ percent of them among the halves that a run of a second model without flips
 touches. The bench then halts the core every 60 to 400 cycles, up to 24
 times, flips one to three new halves, most of them among the 64 halves the
 program touched last, in the SRAM models and in the model alike, and
-resumes. One halt in five turns CHECK off or on again through the host, and
-the model follows. The QPP start-value table and the handler's save words
+resumes. At each halt the host also reads four halves, most of them flipped
+or used by the program last, writes one byte and writes one whole word with
+the injection register armed for the host with a mask of weight 0 to 2. The
+model gives each read its data and response (SLVERR with the stored bits for
+an uncorrectable half) and each byte write its response, and applies the
+injected mask to the code word it keeps. One halt in five turns CHECK off or
+on again through the host, and the model follows. The QPP start-value table and the handler's save words
 are never flipped, because the generator's plan for the engines needs the
 table as written, also while CHECK is 0. Before CHECK goes off and at the
 end, the bench reads every half that the model repaired from the SRAM model.
@@ -2637,12 +2646,15 @@ corrected and uncorrectable reads the model saw, at least one corrected and
 one uncorrectable read must have occurred, and with CHECK at 0 the registers
 and the whole DTCM are compared with the model.
 
-In the last ``make test``, the six runs took 200 DATA_ERROR entries, 20 of
+In the last ``make test``, the six runs took 244 DATA_ERROR entries, 20 of
 them with a choice of TVAL, and found no dropped write-back. The failing
-accesses were 45 scalar loads, 110 VLD, 6 VLDQ (seed 715), 32 partial stores,
-9 VSTQ (seeds 714 to 716) and no merged request, and each of their entries
-was held to the bound. Two deliberate test bugs in copies of the RTL were run
-against the six runs, and each failed all six: the LSU taking the failing
+accesses were 47 scalar loads, 151 VLD, 4 VLDQ (seeds 713, 715 and 813), 38
+partial stores, 6 VSTQ (seeds 713 and 716) and no merged request, and each
+of their entries was held to the bound. The host made 460 reads and 115
+injected writes, and 97 of its accesses were refused with SLVERR as the
+model expected. Two deliberate test bugs in copies of the RTL were run
+against the six runs (before the host accesses at the halts were added), and
+each failed all six: the LSU taking the failing
 half of the highest bank, which the model found as a wrong TVAL, and an
 uncorrectable old half written by the merge, on which
 ``a_uncorrectable_kept`` fired before the model's compare.
@@ -2655,9 +2667,10 @@ uncorrectable old half written by the merge, on which
 * A CHECK change while the core runs. A change under traffic meets accesses
   in flight whose grant cycle the model does not know, so CHECK changes
   only at halts.
-* The injection register, ``SYS_ECC_COUNT`` and the log, which the model
-  does not follow. Write-backs are followed only through the SRAM models
-  while the core is halted.
+* The injection register for the core and the DMA, DMA accesses,
+  ``SYS_ECC_COUNT`` and the log, which the model does not follow.
+  Write-backs are followed only through the SRAM models while the core is
+  halted.
 
 The bank checker ``cas_dtcm_bank_chk`` runs in every DTCM, DMA and top-level
 run. It decodes each write-back's read again by itself and asserts that a
