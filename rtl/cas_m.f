@@ -7,6 +7,7 @@ rtl/common/cas_sysbus_if.sv
 rtl/common/cas_ram_sp.sv
 rtl/common/cas_ram_1r1w.sv
 rtl/common/cas_sync.sv
+rtl/lsu/cas_lsu_pkg.sv
 rtl/fetch/cas_fetch_pkg.sv
 rtl/fetch/cas_loop.sv
 rtl/fetch/cas_itcm.sv
@@ -39,7 +40,6 @@ rtl/vector/cas_vacs.sv
 rtl/vector/cas_vfft.sv
 rtl/vector/cas_v0.sv
 rtl/vector/cas_v1.sv
-rtl/lsu/cas_lsu_pkg.sv
 rtl/lsu/cas_lsu_agu.sv
 rtl/lsu/cas_lsu_req.sv
 rtl/lsu/cas_lsu_align.sv

@@ -1,5 +1,6 @@
 // top: tb_decode
 rtl/common/cas_pkg.sv
+rtl/lsu/cas_lsu_pkg.sv
 rtl/decode/cas_decode_pkg.sv
 rtl/vector/cas_vector_pkg.sv
 rtl/decode/cas_dec_s.sv

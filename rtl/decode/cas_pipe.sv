@@ -193,18 +193,22 @@ module cas_pipe
   // Load-store operands sit in read-port order: base, descriptor, index, data. A QPP syllable
   // has rs1 and rs2 on the first two ports and its vector on the vector port.
   always_comb begin
-    logic   [5:0] opcode;
-    amode_e       amode;
-    logic         is_vec;
-    logic         is_qpp;
-    logic         uses_desc;
-    logic         uses_index;
+    logic                 [5:0] opcode;
+    amode_e                     amode;
+    // Only the vector flag of the kind is read here
+    /* verilator lint_off UNUSEDSIGNAL */
+    cas_lsu_pkg::ls_kind_t      kind;
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic                       is_vec;
+    logic                       is_qpp;
+    logic                       uses_desc;
+    logic                       uses_index;
     for (int l = 0; l < 2; l++) begin
       opcode = ex1_q.slot[SLOT_LS0+l].op[27:22];
       amode = amode_e'(ex1_q.slot[SLOT_LS0+l].op[11:10]);
-      is_qpp = (opcode >= LS_VLDQ) && (opcode <= LS_QGETH);
-      is_vec = (opcode == LS_VLD) || (opcode == LS_VST) || (opcode == LS_VLDQ) ||
-          (opcode == LS_VSTQ);
+      kind = cas_lsu_pkg::ls_kind(opcode);
+      is_qpp = cas_lsu_pkg::is_qpp(opcode);
+      is_vec = kind.vec;
       uses_desc = (amode == AM_CIRC) || is_qpp;
       uses_index        = !is_qpp && ((amode == AM_REG) || (amode == AM_BREV) ||
           ((amode == AM_CIRC) && !ex1_q.slot[SLOT_LS0+l].op[4]));
