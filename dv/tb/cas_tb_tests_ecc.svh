@@ -1513,13 +1513,14 @@ class cas_ecc_tests extends cas_refusal_tests;
   // The start values of the QPP engines come from a table that must read
   // as written, also while CHECK is 0, or the engines leave the ranges the
   // generator planned for, so its halves are never flipped. Neither are the
-  // handler's save words.
+  // handler's save words and the DMA descriptor.
   function bit flippable(logic [31:0] half);
     bit table_half = half >= cas_gen::QPP_TABLE &&
         half < cas_gen::QPP_TABLE + 32'(32 * cas_gen::QPP_TABLE_SLOTS);
     bit save_half = half >= cas_gen::ECC_SAVE && half < cas_gen::ECC_SAVE + 32'd8;
+    bit desc_half = half >= DESC_AREA && half < DESC_AREA + 32'd32;
     return half < env.model.dtcm_size && env.model.word_known(half) &&
-        !flipped.exists(int'(half >> 2)) && !table_half && !save_half;
+        !flipped.exists(int'(half >> 2)) && !table_half && !save_half && !desc_half;
   endfunction
 
   task automatic flip_half(logic [31:0] half, ref int singles, ref int doubles);
@@ -1633,6 +1634,94 @@ class cas_ecc_tests extends cas_refusal_tests;
     end
   endtask
 
+  // A DMA row of 64 bytes from the DTCM to system memory at a halt, most
+  // often over a flipped half. The model gives the first word with an
+  // uncorrectable half, at which the channel must stop with cause
+  // DATA_ERROR, and the corrected data of the words before it. The words
+  // from the failing one on must not reach system memory, and each word
+  // before it arrives with its data or, in the burst of the failing word,
+  // not at all. The halves after the failing word may have been read ahead,
+  // so the model reads them too, without counting them as seen.
+  localparam logic [31:0] MODEL_DMA_TARGET = SYSTEM_AREA + 32'h800;
+  localparam logic [63:0] MODEL_DMA_MARKER = 64'hA5A5_5A5A_C3C3_3C3C;
+
+  task automatic dma_probe(ref int rows, ref int stops);
+    logic [31:0] source = {probe_target()[31:3], 3'b000} - 32'(8 * gen.range(0, 3));
+    logic [63:0] expected[8];
+    logic [31:0] status;
+    logic [31:0] value;
+    int          failing = -1;
+    bit          corrected_seen = env.model.ecc_corrected_seen;
+    bit          uncorrectable_seen = env.model.ecc_uncorrectable_seen;
+    desc_t       desc;
+    if (source + 32'd64 > env.model.dtcm_size) return;
+    for (int word = 0; word < 8; word++) begin
+      logic [31:0] half = source + 32'(8 * word);
+      if (!env.model.word_known(half) || !env.model.word_known(half + 32'd4)) return;
+    end
+    for (int word = 0; word < 8; word++) begin
+      logic [31:0] half = source + 32'(8 * word);
+      logic [31:0] low;
+      logic [31:0] high;
+      bit          bad;
+      bad = model_response(half, low) == RESP_SLVERR;
+      bad = (model_response(half + 32'd4, high) == RESP_SLVERR) || bad;
+      expected[word] = {high, low};
+      void'(env.model.ecc_read_half(half, 0));
+      void'(env.model.ecc_read_half(half + 32'd4, 0));
+      if (failing < 0) begin
+        corrected_seen     = env.model.ecc_corrected_seen;
+        uncorrectable_seen = env.model.ecc_uncorrectable_seen;
+      end
+      if (bad && failing < 0) failing = word;
+    end
+    env.model.ecc_bad[0].delete();
+    env.model.ecc_corrected_seen     = corrected_seen;
+    env.model.ecc_uncorrectable_seen = uncorrectable_seen;
+
+    for (int word = 0; word < 8; word++) begin
+      env.sysmem.write64(MODEL_DMA_TARGET + 32'(8 * word), MODEL_DMA_MARKER, '1);
+    end
+    desc.src        = source;
+    desc.dst        = MODEL_DMA_TARGET;
+    desc.row_len    = 32'd64;
+    desc.row_count  = 32'd1;
+    desc.src_stride = 32'd64;
+    desc.dst_stride = 32'd64;
+    desc.dir        = 1'b0;
+    desc.irq        = 1'b0;
+    desc.last       = 1'b1;
+    desc.next       = 32'h0;
+    write_desc(DESC_AREA, desc);
+    for (int word = 0; word < 8; word++) begin
+      env.host.peek(DESC_AREA + 32'(4 * word), value);
+      env.model.set_dtcm_word(DESC_AREA + 32'(4 * word), value);
+    end
+    setup_channel(0, DESC_AREA, 1, 0);
+    start_channel(0);
+    wait_channel(0, 4000, status);
+    rows++;
+    if (failing >= 0) begin
+      stops++;
+      env.expect_equal($sformatf("ecc_model: DMA row at %08h, STATUS cause and ERROR", source),
+                       {status[11:8], status[2]}, {4'd9, 1'b1});
+      env.host.peek(chan_reg(0, DMA_ERR_ADDR), value);
+      env.expect_equal($sformatf("ecc_model: DMA row at %08h, ERR_ADDR", source), value,
+                       source + 32'(8 * failing));
+    end else begin
+      env.expect_equal($sformatf("ecc_model: DMA row at %08h, STATUS", source), status[11:0],
+                       12'h002);
+    end
+    for (int word = 0; word < 8; word++) begin
+      logic [63:0] seen = env.sysmem.read64(MODEL_DMA_TARGET + 32'(8 * word));
+      bit          allowed = (failing < 0 || word < failing) ? seen === expected[word] : 1'b0;
+      if (failing >= 0 && seen === MODEL_DMA_MARKER) allowed = 1'b1;
+      env.checks++;
+      if (!allowed) env.error($sformatf("ecc_model: DMA word %0d of the row at %08h arrived as %016h, model %016h",
+                                        word, source, seen, expected[word]));
+    end
+  endtask
+
   task automatic ecc_model();
     cas_prog     prog;
     cas_fill     fill = new(env, seed);
@@ -1647,10 +1736,13 @@ class cas_ecc_tests extends cas_refusal_tests;
     int          host_reads = 0;
     int          host_refusals = 0;
     int          injected = 0;
+    int          dma_rows = 0;
+    int          dma_stops = 0;
     bit          check = 1;
     logic [31:0] touched[$];
     logic [31:0] value;
 
+    env.dma_used    = 1;
     gen.ecc_handler = 1;
     prog = gen.program_random(600);
     env.load_random_data(gen);
@@ -1695,6 +1787,7 @@ class cas_ecc_tests extends cas_refusal_tests;
         if (half != 32'hFFFF_FFFF) flip_half(half, singles, doubles);
       end
       host_probe(host_reads, host_refusals, injected);
+      if (gen.chance(50)) dma_probe(dma_rows, dma_stops);
       if (gen.chance(20)) begin
         if (check) follow_write_backs(dropped, mismatches);
         check = !check;
@@ -1743,6 +1836,7 @@ class cas_ecc_tests extends cas_refusal_tests;
     $display("ecc_model: %0d dropped write-backs", dropped);
     $display("ecc_model: %0d host reads, %0d host accesses refused, %0d injected host writes",
              host_reads, host_refusals, injected);
+    $display("ecc_model: %0d DMA rows, %0d of them stopped by DATA_ERROR", dma_rows, dma_stops);
     $display("ecc_model: failing accesses: scalar load %0d, VLD %0d, VLDQ %0d",
              env.sb.error_kinds[0], env.sb.error_kinds[1], env.sb.error_kinds[2]);
     $display("ecc_model: failing accesses: partial store %0d, VSTQ %0d, merged %0d",
