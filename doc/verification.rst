@@ -2634,8 +2634,15 @@ or used by the program last, writes one byte and writes one whole word with
 the injection register armed for the host with a mask of weight 0 to 2. The
 model gives each read its data and response (SLVERR with the stored bits for
 an uncorrectable half) and each byte write its response, and applies the
-injected mask to the code word it keeps. One halt in five turns CHECK off or
-on again through the host, and the model follows. The QPP start-value table and the handler's save words
+injected mask to the code word it keeps. Every other halt, DMA channel 0
+also moves a row of 64 bytes, most often over a flipped half, from the DTCM
+to system memory. The model gives the first word with an uncorrectable half,
+at which the channel must stop with cause DATA_ERROR and that word's
+address, and the data of the words before it. No word from the failing one
+on may reach system memory, and a word before it may be missing only in a
+row that stopped, because the burst that carries the failing word is not
+issued. One halt in five turns CHECK off or on again through the host, and
+the model follows. The QPP start-value table and the handler's save words
 are never flipped, because the generator's plan for the engines needs the
 table as written, also while CHECK is 0. Before CHECK goes off and at the
 end, the bench reads every half that the model repaired from the SRAM model.
@@ -2646,13 +2653,13 @@ corrected and uncorrectable reads the model saw, at least one corrected and
 one uncorrectable read must have occurred, and with CHECK at 0 the registers
 and the whole DTCM are compared with the model.
 
-In the last ``make test``, the six runs took 244 DATA_ERROR entries, 20 of
-them with a choice of TVAL, and found no dropped write-back. The failing
-accesses were 47 scalar loads, 151 VLD, 4 VLDQ (seeds 713, 715 and 813), 38
-partial stores, 6 VSTQ (seeds 713 and 716) and no merged request, and each
-of their entries was held to the bound. The host made 460 reads and 115
-injected writes, and 97 of its accesses were refused with SLVERR as the
-model expected. Two deliberate test bugs in copies of the RTL were run
+In the last ``make test``, the six runs took 184 DATA_ERROR entries, 18 of
+them with a choice of TVAL, and found 2 dropped write-backs. The failing
+accesses were 27 scalar loads, 121 VLD, 3 VLDQ (seeds 715 and 813), 31
+partial stores, 4 VSTQ (seeds 716 and 813) and no merged request, and each
+of their entries was held to the bound. The host made 416 reads and 104
+injected writes, and 64 of its accesses were refused with SLVERR as the
+model expected. Of 49 DMA rows, 14 stopped with DATA_ERROR. Two deliberate test bugs in copies of the RTL were run
 against the six runs (before the host accesses at the halts were added), and
 each failed all six: the LSU taking the failing
 half of the highest bank, which the model found as a wrong TVAL, and an
@@ -2667,10 +2674,10 @@ uncorrectable old half written by the merge, on which
 * A CHECK change while the core runs. A change under traffic meets accesses
   in flight whose grant cycle the model does not know, so CHECK changes
   only at halts.
-* The injection register for the core and the DMA, DMA accesses,
-  ``SYS_ECC_COUNT`` and the log, which the model does not follow.
-  Write-backs are followed only through the SRAM models while the core is
-  halted.
+* The injection register for the core and the DMA, DMA descriptor reads,
+  DMA writes into the DTCM, ``SYS_ECC_COUNT`` and the log, which the model
+  does not follow. Write-backs are followed only through the SRAM models
+  while the core is halted.
 
 The bank checker ``cas_dtcm_bank_chk`` runs in every DTCM, DMA and top-level
 run. It decodes each write-back's read again by itself and asserts that a

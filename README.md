@@ -162,7 +162,7 @@ the customer's targets.
 | Longest DTCM wait under the same full load with the check on and random single-bit flips | at most 8 cycles | LS0 4, LS1 5, DMA 5, host 5 (build M), LS0 3, LS1 5, DMA 5, host 5 (build N), no half uncorrectable | `test` (`top_ecc_dma_load`, `top_n_ecc_dma_load`) |
 | DMA channel share under that load over 10,000 cycles | within 10 percent | worst 7.5 percent (M), 1.4 percent (N) | `test` (`top_ecc_dma_load`, `top_n_ecc_dma_load`) |
 | Younger bundles committed before DATA_ERROR is taken | none given (ISA section 9.7 states at most B + 2, 10 with the reset bounds) | 2 for a load, a partial store, an unaligned vector load, a VLDQ and a VSTQ with no wait | `test` (`top_ecc_core`, `top_n_ecc_core`, `top_ecc_qpp`, `top_n_ecc_qpp`) |
-| DATA_ERROR entries of random programs with flips of weight 1 and 2, judged by the ISA model | none given | 244 entries over six runs, each within the bound of 10 younger bundles and with its TVAL, from 47 scalar loads, 151 VLD, 4 VLDQ, 38 partial stores and 6 VSTQ; 97 host accesses refused with SLVERR as the model expected; every stored code word equal to the model's | `test` (`top_ecc_model`, `_b`, `_c`, `_d`, `top_n_ecc_model`, `_b`) |
+| DATA_ERROR entries of random programs with flips of weight 1 and 2, judged by the ISA model | none given | 184 entries over six runs, each within the bound of 10 younger bundles and with its TVAL, from 27 scalar loads, 121 VLD, 3 VLDQ, 31 partial stores and 4 VSTQ; 64 host accesses refused with SLVERR and 14 of 49 DMA rows stopped with DATA_ERROR as the model expected; every stored code word equal to the model's | `test` (`top_ecc_model`, `_b`, `_c`, `_d`, `top_n_ecc_model`, `_b`) |
 | DMA AXI4 transactions outstanding | 8 reads and 8 writes | 8 and 8 | `test` (`dma_outstanding`) |
 | Viterbi decode kernel, tail-biting code of rate 1/3, K = 7, ACS loop | none given (ISA section 10.3 states four cycles a trellis step) | 4.000 cycles a step in both builds, decisions and decoded bits bit-exact with the fixed-point model, every clean full-scale block passing its CRC; 4.102 cycles a step under host load on the DTCM | `test` (`viterbi_kernel_mpdcch`, `viterbi_kernel_npdcch`, `viterbi_kernel_clean`, `viterbi_kernel_load` and their `_n_` versions) |
 | Viterbi decode of one control block (passes, best state, traceback) | none given | 18.8 to 23.6 cycles a decoded bit (K = 45 over two passes to K = 31 over three) | `test` (same tests) |
@@ -321,9 +321,10 @@ The known issues are listed below, one line each with its reason.
   is halted, because the model does not know the grant cycle of an access
   in flight. `top_ecc_check_toggle` changes it while the core runs and
   judges only the DATA_ERROR entries. The model judges host reads and
-  writes and the injection for the host at halts, but does not follow the
-  injection for the core and the DMA, DMA accesses, the count or the log,
-  which the directed tests and the DTCM bench check.
+  writes, the injection for the host and DMA rows from the DTCM at halts,
+  but does not follow the injection for the core and the DMA, DMA
+  descriptor reads and writes into the DTCM, the count or the log, which the
+  directed tests and the DTCM bench check.
 - A bundle that writes a register which a load in flight will write waits
   in DE until that load has written back, because the interlock compares
   destinations with the load tags as well (Microarchitecture, section 2.1).
@@ -339,10 +340,6 @@ The known issues are listed below, one line each with its reason.
 - The decode bench ties the DATA_ERROR input of the commit stage to 0, so
   the take and stop paths of DATA_ERROR are checked only by the top-level
   ECC tests.
-- `cas_pipe` still decodes the QPP syllables from the opcode range for its
-  operand routing, because the load-store package is compiled after the
-  decode unit. The readback decode of `cas_lsu` now uses a flag of
-  `ls_kind_t`.
 
 - At the top level the channel of a DMA grant is not a port of the DTCM
   interface. The full-load share is taken from the DTCM address each channel
