@@ -180,7 +180,7 @@ requests and read-modify-write holds among its assumptions), MPU containment,
 the window form of the MPU lookup, the MPU's registered answer to the DMA,
 the loop-counter sequencing, and the single-bit correction and double-bit
 detection of the DTCM code for every data word, 22 of 22 checks. In the last full run of
-`.ci/run` (on a clean clone with an empty `HOME`), `make test` passed 390
+`.ci/run` (on a clean clone with an empty `HOME`), `make test` passed 404
 tests, with the 9 known failures listed in `dv/known_failures.txt`, and the
 turbo, turbo decode, Viterbi and FFT model checks. `make mutants-ci` killed
 all 71 of its live rows, and `make coverage` reported 99.4 percent of the
@@ -188,10 +188,12 @@ RTL's lines and 98.4 percent of its branches against a 90 percent target,
 with all 461 cover bins hit. The bound checkers of `rtl/chk` run in every
 top-level test.
 
-That run took 15 min 24 s on 8 cores, beside no other work: `make test`
-496 s (3,757 CPU seconds), with `make lint` (14 s), `make elab` (7 s) and
-`make formal` (25 s) beside it, and `make mutants-ci` 428 s (2,601 CPU
-seconds), with `make coverage` (13 s) beside it. The run before the SECDED
+That run took 18 min 18 s on 8 cores, beside an equivalence proof of the
+routed netlist of build M: `make test` 610 s (3,999 CPU seconds), with `make
+lint` (145 s, 17 CPU seconds), `make elab` (12 s) and `make formal` (21 s)
+beside it, and `make mutants-ci` 487 s (2,874 CPU seconds), with `make
+coverage` (82 s) beside it. The run before, on the tree before the model-judged
+ECC tests, took 15 min 24 s beside no other work. The run before the SECDED
 work took 25 min 57 s with a background load of about two cores. An earlier clean-clone run, with the targets one after another, the models
 compiled at `-Os` and 10 fewer tests, had taken 32 min 38 s. Compiling the
 models at `-O1` cut the build of a top-level bench from about 790 to 470 CPU
@@ -203,31 +205,33 @@ ccache keeps one of two precompiled headers written at once under one key, and
 every build joins one make jobserver, so a mutant copy reuses the objects of
 `make test` and compiles its own units on every free slot.
 
-`make synth` maps build M to 273,212 cells (114,148 um2 with the SRAM macros)
-and build N to 269,515 cells (113,603 um2) at the slow corner. Timed with
+`make synth` maps build M to 273,831 cells (114,201 um2 with the SRAM macros)
+and build N to 269,860 cells (113,664 um2) at the slow corner. Timed with
 ideal clocks and wires by fan-out, before any buffering, the worst setup
-slack is -491.4 ps in build M, from the fetch PC to the fetch line's loop
-registers, and -311.5 ps in build N, from a DMA channel's descriptor to the
-read stage. The synthesis estimate of the layout (wires, clock tree and port
-buffers) puts the same netlists at +3 ps and +11 ps. No path that starts or
-ends in the DTCM, which holds the decoders in front of EX4, the merge of a
-read-modify-write and the write data from the grant to the macros, is among
-the 2,000 worst endpoints, which reach -77.8 ps in build M and -62.9 ps in
-build N. A first version of the write-back, which compared the granted macro
-writes with the entry's row, ended 61.8 ps short in build N, and the compare
-now takes the presented requests (Cascais-DSP Microarchitecture, section
-4.1). Before SECDED on the DTCM the two builds mapped to 255,034 and 252,414
-cells at -418.8 ps and -321.7 ps (+11 ps and +48 ps by the estimate). `make
-equiv-synth` proved these synthesized netlists equal to the RTL in 441 s
-(build M) and 456 s (build N).
+slack is -433.6 ps in build M, from the ITCM macro select to the fetch
+line's loop copy, and -515.2 ps in build N, from the fetch PC to the fetch
+line's loop registers. The synthesis estimate of the layout (wires, clock
+tree and port buffers) puts the same netlists at +2 ps and +71 ps. No path
+that starts or ends in the DTCM, which holds the decoders in front of EX4,
+the merge of a read-modify-write and the write data from the grant to the
+macros, is among the 2,000 worst endpoints, which reach +23.2 ps in build M
+and -24.1 ps in build N. A first version of the write-back, which compared
+the granted macro writes with the entry's row, ended 61.8 ps short in build
+N, and the compare now takes the presented requests (Cascais-DSP
+Microarchitecture, section 4.1). Before SECDED on the DTCM the two builds
+mapped to 255,034 and 252,414 cells at -418.8 ps and -321.7 ps (+11 ps and
++48 ps by the estimate). `make equiv-synth` proved these synthesized
+netlists equal to the RTL in 580 s (build M) and 734 s (build N), with two
+other proofs running beside them.
 
 The layouts in the table below were made from the synthesized netlists of
-the RTL before a last change that forms the halves of a request through one
-package function (`halves_of`): 272,949 cells in build M and 269,807 in
-build N, at -397.3 ps and -449.5 ps with ideal clocks and +12 ps and +22 ps
-by the estimate. Their routed netlists were then proved equal to the present
-RTL by `make equiv`, which the table gives. The synthesized netlists of the
-present RTL above have not been laid out.
+the RTL before two last changes, which form the halves of a request through
+one package function (`halves_of`) and decode the QPP syllables of the EX1
+operand routing through the load-store package: 272,949 cells in build M
+and 269,807 in build N, at -397.3 ps and -449.5 ps with ideal clocks and
++12 ps and +22 ps by the estimate. Their routed netlists were then proved
+equal to the present RTL by `make equiv`, which the table gives. The
+synthesized netlists of the present RTL above have not been laid out.
 
 `make gate-test` runs the top-level test `smoke` on each build's synthesized
 netlist, once for each SRAM fill seed of `GATE_SEEDS` (1, 2 and 3 by
@@ -267,14 +271,17 @@ pin is past its maximum slew, capacitance or fan-out at either corner unless
 libraries' own (a slew of 320 ps at the standard cells and 227 ps at the
 SRAM macros), and no library sets a fan-out limit. No violation is waived.
 `make equiv` proves the routed netlist equal to the RTL from any
-power-up state. The results on the present RTL are listed below. The
+power-up state. The results on the present RTL are listed below. The proof
+of build N ran beside three other proofs and a CI run. A first proof of
+build M, beside the same load, ended undecided after 3,223 s without a
+difference, and the second, on an idle machine, proved it. The
 flow's stages took 510 s of wall time for build M (its second layout) and
 1,078 s for build N, on a machine shared with test and equivalence runs.
 
 | Build | Cells after routing | Area (um2) | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) | Slew, capacitance and fan-out pins | Unrouted nets | DRC violations | Layout | Equivalence |
 |---|---|---|---|---|---|---|---|---|---|---|---|
-| M | 413,288 | 126,780 | +217.1 | +98.1 | +480.1 | +6.1 | 0 | 0 | 0 | passed | proved (697 s) |
-| N | 399,554 | 125,332 | +197.0 | +90.7 | +343.1 | +7.2 | 0 | 0 | 0 | passed | proved (735 s) |
+| M | 413,288 | 126,780 | +217.1 | +98.1 | +480.1 | +6.1 | 0 | 0 | 0 | passed | proved (1,132 s) |
+| N | 399,554 | 125,332 | +197.0 | +90.7 | +343.1 | +7.2 | 0 | 0 | 0 | passed | proved (2,497 s) |
 
 Cells after routing count the hold and port buffers but no filler or tap
 cells, and the area includes the SRAM macros. The worst setup path of build M
@@ -354,14 +361,15 @@ The known issues are listed below, one line each with its reason.
   high. An MPU write then waits, and only a block reset releases the channel,
   as the interface specification (section 4.7) states.
 - At synthesis of the present RTL, timed with ideal clocks and wires by
-  fan-out, the worst paths miss the clock by 491.4 ps in build M (the fetch
-  PC through the loop evaluation to the fetch line's loop registers) and by
-  311.5 ps in build N (a DMA channel's descriptor to the read stage, with
-  the fetch paths at 306.4 ps), and the AGU pointer of EX2 by 326.4 ps (M)
-  and 211.2 ps (N). The layouts of both builds meet the clock after repair.
-  A further restructuring of the fetch decisions (worked out for both values
-  of a pending loop count, or a registered reload select in the line
-  fetcher) was not tried.
+  fan-out, the fetch unit's paths through the loop evaluation to the fetch
+  line's loop registers miss the clock by up to 433.6 ps in build M and
+  515.2 ps in build N, and the AGU pointer of EX2 by 294.5 ps (M) and
+  230.2 ps (N). Three runs of `make synth` on RTL that differed only by
+  the two last refactors gave a worst slack of -397.3, -491.4 and -433.6 ps
+  in build M and -449.5, -311.5 and -515.2 ps in build N. The layouts of
+  both builds meet the clock after repair. A further restructuring of the
+  fetch decisions (worked out for both values of a pending loop count, or a
+  registered reload select in the line fetcher) was not tried.
 - Both layouts meet hold at the BC corner by only 6.1 ps (M, at the vector
   operand stage) and 7.2 ps (N, at the write data of a DTCM macro), after a
   hold repair margin of 50 ps, because detailed routing takes up to 33 ps of
