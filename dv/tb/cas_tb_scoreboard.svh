@@ -327,17 +327,18 @@ class cas_scoreboard;
       tvec_seen  = model.tvec;
       tvec_cycle = now;
     end
-    if (rec.trap) begin
-      traps++;
-      cause_count[int'(rec.cause)] = cause_count.exists(int'(rec.cause)) ?
-          cause_count[int'(rec.cause)] + 1 : 1;
-    end
+    if (rec.trap) count_trap(rec.cause);
     foreach (rec.sw[index]) s_queue[rec.sw[index].addr].push_back(rec.sw[index]);
     foreach (rec.vw[index]) v_queue[rec.vw[index].addr].push_back(rec.vw[index]);
     foreach (rec.pw[index]) p_queue[rec.pw[index].addr].push_back(rec.pw[index]);
     if (rec.sticky_change) sticky_queue.push_back(rec.sticky);
     if (coverage != null) coverage.sample(rec);
     if (model.pc == stop_pc) done = 1;
+  endfunction
+
+  function void count_trap(cas_pkg::cause_e cause);
+    traps++;
+    cause_count[int'(cause)] = cause_count.exists(int'(cause)) ? cause_count[int'(cause)] + 1 : 1;
   endfunction
 
   // --------------------------------------------------------------------------
@@ -434,9 +435,7 @@ class cas_scoreboard;
     if (!stop && trace.next_pc !== rec.next_pc) begin
       error($sformatf("DATA_ERROR traced next %08h, model: %s", trace.next_pc, rec.describe()));
     end
-    traps++;
-    cause_count[int'(rec.cause)] = cause_count.exists(int'(rec.cause)) ?
-        cause_count[int'(rec.cause)] + 1 : 1;
+    count_trap(rec.cause);
     if (stop) begin
       error_queue.delete();
       return;

@@ -279,8 +279,7 @@ class cas_ecc_tests extends cas_refusal_tests;
   endfunction
 
   // Runs to the breakpoint or the fault state with the scoreboard off
-  task automatic run_free(cas_prog prog, output bit reached);
-    bit left_halt;
+  task automatic start_free(cas_prog prog);
     env.host.write_words(prog.base, prog.words);
     env.host.poke(env.SYS + 32'(cas_pkg::SYS_START_PC), prog.base);
     env.host.poke(env.DBG + 32'(cas_pkg::DBG_PC), prog.base);
@@ -290,6 +289,11 @@ class cas_ecc_tests extends cas_refusal_tests;
     env.sb.armed = 0;
     env.sb.quiet = 1;
     env.host.poke(env.DBG + 32'(cas_pkg::DBG_CTRL), 32'd2);
+  endtask
+
+  task automatic run_free(cas_prog prog, output bit reached);
+    bit left_halt;
+    start_free(prog);
     env.wait_stop(20000, left_halt);
     repeat (8) @(negedge env.ctl.clk);
     env.sb.quiet = 0;
@@ -1279,18 +1283,6 @@ class cas_ecc_tests extends cas_refusal_tests;
   // stored bits.
   localparam int TOGGLE_TRIPS = 400;
 
-  task automatic start_free(cas_prog prog);
-    env.host.write_words(prog.base, prog.words);
-    env.host.poke(env.SYS + 32'(cas_pkg::SYS_START_PC), prog.base);
-    env.host.poke(env.DBG + 32'(cas_pkg::DBG_PC), prog.base);
-    env.host.poke(env.DBG + 32'(cas_pkg::DBG_BP_ADDR), prog.addr_of("end"));
-    env.host.poke(env.DBG + 32'(cas_pkg::DBG_BP_CTRL), 32'd1);
-    env.host.poke(env.TRAP + 32'(cas_pkg::TRAP_CAUSE), 32'h0);
-    env.sb.armed = 0;
-    env.sb.quiet = 1;
-    env.host.poke(env.DBG + 32'(cas_pkg::DBG_CTRL), 32'd2);
-  endtask
-
   task automatic finish_free(output bit reached);
     bit left_halt;
     env.wait_stop(200000, left_halt);
@@ -1497,7 +1489,7 @@ class cas_ecc_tests extends cas_refusal_tests;
   endfunction
 
   // Halves the model repaired: the word of the write-back, or the old one
-  task automatic follow_write_backs(ref int dropped, ref int mismatches);
+  task automatic follow_write_backs(ref int dropped);
     foreach (env.model.ecc_repaired[index]) begin
       logic [31:0] half = 32'(4 * index);
       logic [38:0] word;
@@ -1789,7 +1781,7 @@ class cas_ecc_tests extends cas_refusal_tests;
       host_probe(host_reads, host_refusals, injected);
       if (gen.chance(50)) dma_probe(dma_rows, dma_stops);
       if (gen.chance(20)) begin
-        if (check) follow_write_backs(dropped, mismatches);
+        if (check) follow_write_backs(dropped);
         check = !check;
         sys_write(cas_pkg::SYS_ECC_CTRL, 32'(check));
         env.model.ecc_check = check;
@@ -1804,7 +1796,7 @@ class cas_ecc_tests extends cas_refusal_tests;
     env.end_run(prog, 50 * 600 + 100000, 1'b1, reached);
 
     // Stored code words
-    follow_write_backs(dropped, mismatches);
+    follow_write_backs(dropped);
     for (logic [31:0] half = 0; half < env.model.dtcm_size; half += 4) begin
       logic [38:0] word;
       if (!env.model.word_known(half)) continue;
