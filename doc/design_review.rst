@@ -438,3 +438,86 @@ place yet, the column says which are missing.
        half is written back), ``top_ecc_core_reset`` (the ECC interrupt taken
        after a core reset with a logged error) and ``dtcm_ecc`` (read-write
        requests, the write-backs judged by ``a_wb_corrected_word``).
+
+7 Instruction cache review
+==========================
+
+The instruction cache for code in system memory (Cascais-DSP Interface
+Specification, section 10) was reviewed in the same way before its design.
+The findings are listed below. Where the covering tests are not all in place
+yet, the column says which are missing.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - C1
+     - A hardware loop in external code is held in the loop buffer. An ITCM
+       handler clears ``ICACHE_CTRL.ENABLE`` and returns with RETT. The
+       reloaded loop state matches the buffer's tags, so the buffer replays
+       the body, while the model raises FETCH_FAULT on the first body bundle
+       after RETT. A host write clearing ENABLE leaves old lines in the queue.
+     - High
+     - Every write to ``ICACHE_CTRL``, from the core or the host, invalidates
+       the loop buffer and flushes the fetch queue, and the core write is
+       synchronizing.
+     - The flush is in the RTL and the model follows ENABLE. No test yet
+       clears ENABLE under a buffered loop, from a handler or from the host,
+       and no random test toggles it.
+   * - C2
+     - A demand miss on odd line n prefetches line n+1, which no region lets
+       execute, so a device is read. A demand waiting for a busy slot keeps a
+       grant that a host MPU write then withdraws.
+     - High
+     - A refill starts only from an execute lookup of its own line in the
+       cycle before it enters its slot. A waiting demand is looked up again,
+       the prefetch has a lookup of its own, and the MPU drain counts a
+       refill from that lookup on.
+     - ``icache_mpu`` (unit bench: MPU changes under random fetch, any read
+       of a denied line fails), ``icache_random``. The top-level directed
+       tests with a bus monitor are not written yet.
+   * - C3
+     - A miss waits on a slave that takes 15,000 cycles or never answers. The
+       pipeline drains and EX2 stays empty, so no interrupt, DATA_ERROR or
+       halt is taken.
+     - High
+     - While EX2 holds no bundle the commit stage is at a boundary in every
+       cycle, and the redirect drops the fetcher's wait.
+     - ``icache_hold`` (unit bench, a slave that stops for 3,000 cycles). The
+       top-level tests with an interrupt, a halt and a DATA_ERROR during the
+       wait are not written yet.
+   * - C4
+     - A miss registers in cycle 0, the request is taken in cycle 2, the
+       line buffer fills by L + B + 1, and a macro write, a retry and F2
+       follow, so a register stage anywhere misses L + B + 4.
+     - Low
+     - The lookup in the cycle the slot writes its line takes the line
+       buffer directly, under a registered select.
+     - ``top_icache_miss``, ``top_n_icache_miss``.
+   * - C5
+     - Random read errors belong to one transaction, and whether a fetch
+       reaches the bus depends on hits and prefetches that the model does not
+       see, so the model cannot predict FETCH_ERROR.
+     - Low
+     - At the top level an error is a fixed property of a code line, and
+       transient errors are tested on the unit bench.
+     - ``top_icache_errors`` and ``top_n_icache_errors`` (an executed
+       erroring line), ``icache_random`` (transient errors on any beat, with
+       an early last beat as AHB gives). Random top-level runs with erroring
+       lines are not written yet.
+   * - C6
+     - A core reset lands with a refill outstanding. A slot reset with the
+       fetch unit lets a restarted core issue a new ID 4 read in the same
+       half, so up to four cache reads are outstanding.
+     - Low
+     - A slot whose read is on the bus stays busy until that read's last
+       beat has been discarded.
+     - ``icache_core_reset`` (unit bench: repeated core resets with both
+       slots reading, the memory changed under each reset, old data never
+       returned, at most two reads outstanding). The top-level test is not
+       written yet.

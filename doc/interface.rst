@@ -95,19 +95,22 @@ Name                Dir    Width  Description
 ``s_axi_rready``    in     1      Read data ready
 ==================  =====  =====  ============================================
 
-2.3 Build M DMA master (AXI4)
------------------------------
+2.3 Build M system master (AXI4)
+--------------------------------
 
-Build M has a 64-bit AXI4 master. The ID carries the DMA channel number.
+Build M has a 64-bit AXI4 master shared by the DMA and the instruction cache
+(section 10.5). The ID carries the DMA channel number (0 to 3) or 4 for a
+cache refill, and writes use IDs 0 to 3 only.
 
 ==================  =====  =====  ============================================
 Name                Dir    Width  Description
 ==================  =====  =====  ============================================
-``m_axi_awid``      out    2      Write address ID (channel)
+``m_axi_awid``      out    3      Write address ID (channel)
 ``m_axi_awaddr``    out    32     Write address
 ``m_axi_awlen``     out    8      Burst length minus one
 ``m_axi_awsize``    out    3      Beat size
 ``m_axi_awburst``   out    2      Burst type
+``m_axi_awprot``    out    3      Protection, always 0b000 (data, unprivileged)
 ``m_axi_awvalid``   out    1      Write address valid
 ``m_axi_awready``   in     1      Write address ready
 ``m_axi_wdata``     out    64     Write data
@@ -115,18 +118,20 @@ Name                Dir    Width  Description
 ``m_axi_wlast``     out    1      Last write beat
 ``m_axi_wvalid``    out    1      Write data valid
 ``m_axi_wready``    in     1      Write data ready
-``m_axi_bid``       in     2      Write response ID
+``m_axi_bid``       in     3      Write response ID
 ``m_axi_bresp``     in     2      Write response
 ``m_axi_bvalid``    in     1      Write response valid
 ``m_axi_bready``    out    1      Write response ready
-``m_axi_arid``      out    2      Read address ID (channel)
+``m_axi_arid``      out    3      Read address ID (channel or 4)
 ``m_axi_araddr``    out    32     Read address
 ``m_axi_arlen``     out    8      Burst length minus one
 ``m_axi_arsize``    out    3      Beat size
 ``m_axi_arburst``   out    2      Burst type
+``m_axi_arprot``    out    3      Protection: 0b000 for the DMA, 0b10p for a refill
+                                  with p the privilege of the fetch
 ``m_axi_arvalid``   out    1      Read address valid
 ``m_axi_arready``   in     1      Read address ready
-``m_axi_rid``       in     2      Read data ID
+``m_axi_rid``       in     3      Read data ID
 ``m_axi_rdata``     in     64     Read data
 ``m_axi_rresp``     in     2      Read response
 ``m_axi_rlast``     in     1      Last read beat
@@ -134,10 +139,13 @@ Name                Dir    Width  Description
 ``m_axi_rready``    out    1      Read data ready
 ==================  =====  =====  ============================================
 
-2.4 Build N DMA master (AHB5)
------------------------------
+2.4 Build N system master (AHB5)
+--------------------------------
 
-Build N has a 32-bit AHB5 master in place of the AXI4 master.
+Build N has a 32-bit AHB5 master in place of the AXI4 master, shared in the
+same way. A DMA burst is an INCR burst with ``HPROT`` 0b0001. A cache refill
+is an INCR8 burst of one aligned line with ``HPROT`` 0b00p0, where p is the
+privilege of the fetch, so ``HPROT[0]`` tells an opcode fetch from data.
 
 ==================  =====  =====  ============================================
 Name                Dir    Width  Description
@@ -205,6 +213,7 @@ RW      Read and write
 RO      Read only, a write is refused
 W1C     A 1 written to a bit clears it, a 0 leaves it unchanged
 W1S     A 1 written to a bit sets it or starts its action, reads as 0
+WO      Write only, the write starts its action and reads return 0
 WC      A write of any value clears the register
 ======  ================================================================
 
@@ -212,8 +221,9 @@ WC      A write of any value clears the register
 ------------
 
 The system page holds identification, core reset, run status, the host
-interrupt, the DTCM arbiter settings and the DTCM error registers (section
-9). Core accesses need supervisor mode.
+interrupt, the DTCM arbiter settings, the DTCM error registers (section 9) and
+the instruction cache registers (section 10). Core accesses need supervisor
+mode. ``ICACHE_INV_ADDR`` is write-only and reads as 0.
 
 =========  =====================  ======  ===============  =================================
 Offset     Name                   Access  Reset            Fields
@@ -245,6 +255,12 @@ Offset     Name                   Access  Reset            Fields
 0x094      ``SYS_ECC_INJ_DATA``   RW      0                31:0 flips of data bits 31:0
 0x098      ``SYS_ECC_INJ_CTRL``   RW      0                6:0 flips of check bits 6:0,
                                                            9:8 REQUESTER, 16 ARM
+0x100      ``ICACHE_CTRL``        RW      0                0 ENABLE
+0x104      ``ICACHE_INV``         W1S     0                0 invalidate every line
+0x108      ``ICACHE_INV_ADDR``    WO      0                31:0 invalidate the line holding
+                                                           this address
+0x10C      ``ICACHE_HITS``        WC      0                31:0 line lookups that hit
+0x110      ``ICACHE_MISSES``      WC      0                31:0 refills started
 =========  =====================  ======  ===============  =================================
 
 While ``SYS_CTRL.CORE_RESET`` is 1 the core is held in reset. The core reset
@@ -853,6 +869,8 @@ DTCM and ITCM accesses of others   Proceed
 Core store granted by the DTCM     Completes
 Core store not yet granted         Dropped
 Core load or register access       Abandoned
+Cache refill already on the bus    Completes on the bus, line discarded (section 10.8)
+Cache refill not yet on the bus    Dropped
 =================================  ==================================================
 
 The core leaves the core reset halted with cause RESET and starts at
@@ -913,6 +931,12 @@ write grant of the selected          written value.
 requester
 ``SYS_ECC_STATUS`` clear and a new   The bit stays set, and the log takes the new error as if the
 error                                status were clear.
+Cache refill and DMA on the system   See section 10.5.
+master
+Invalidation and a refill of the     The refill completes on the bus and its line stays invalid
+same line in flight                  (section 10.3).
+``ICACHE_CTRL`` write and fetch      Fetch reads after the write use the new ENABLE, and the
+                                     loop buffer and fetch queue are flushed (section 10.3).
 ===================================  ===========================================================
 
 8. DTCM arbitration
@@ -1147,6 +1171,160 @@ the memory alone. It drops a DATA_ERROR that the core has not taken, and an
 error of a core access granted before the core reset is logged but not
 reported to the core. The ECC interrupt source stays pending through a core
 reset, and is taken once the restarted firmware enables it.
+
+10. Instruction cache
+=====================
+
+The core fetches code outside the block's 1 MiB window through an 8 KiB
+read-only instruction cache. Its refills go out on the system master beside
+the DMA. The ITCM, the loop buffer and the instruction set are unchanged, and
+a program may call between ITCM code and external code freely. Code in the
+window but outside the ITCM raises FETCH_FAULT as before.
+
+10.1 Operation
+--------------
+
+The cache is two-way set-associative with 32-byte lines, so a cache line is a
+fetch line. It is split by address bit 5 into an even and an odd half. Each
+half holds 64 sets indexed by address bits 11:6, with a tag of address bits
+31:12 and a valid bit for each way and one LRU bit for each set. A lookup of a
+two-line window looks up each line in its own half.
+
+External code is fetched through the cache only while ``ICACHE_CTRL.ENABLE``
+is 1. While it is 0, a fetch outside the window raises FETCH_FAULT as a fetch
+outside the ITCM did before. The execute check of the MPU applies to every
+cached fetch, hits included, so an MPU change applies to cached lines at once.
+While the MPU is disabled (``MPU_CTRL.ENABLE`` 0) every external address is
+executable, and firmware must enable the MPU before it runs code that must not
+reach a device region.
+
+Code whose lines are all in the cache runs in exactly the cycles of the same
+code in the ITCM at the same offset within 64 bytes, hardware loops and the
+loop buffer included.
+
+10.2 Refills
+------------
+
+A lookup that misses on a line that the fetcher needs starts a refill of that
+line, and the fetcher waits for it. The rules below govern refills.
+
+- Each half has one refill slot with a line buffer, so at most two refills
+  are in flight, one in each half. A slot is reserved before its request
+  goes out, so read data is never stalled.
+- A refill, demand or prefetch, starts only from an execute lookup of its own
+  line made in the cycle before it enters its slot, and only when that lookup
+  grants execute on every byte of the line. A denied line is never read.
+- A demand refill of a single line also looks up the next line in the cycle
+  after it starts, in which the fetcher makes no lookup of its own. If that
+  line is outside the window, misses, is executable and its slot is free, its
+  refill starts too (next-line prefetch).
+- A line whose refill is in flight is not requested again. A lookup of it
+  waits for it. A demand that finds its slot busy with another line waits for
+  that slot and is looked up again when the slot has its line.
+- No refill starts in a cycle in which the register bus drains for an MPU
+  write (Appendix A), and a refill whose lookup was made in the cycle in which
+  an MPU write took effect is dropped before its request goes out. A refill
+  whose lookup was made under the old settings and whose request the bridge
+  has not yet taken is pending for the MPU, so an MPU write waits for it.
+- A refill reads the aligned line as one burst, four 64-bit beats on AXI and
+  eight 32-bit beats on AHB. When its last beat has arrived, the line is
+  written whole into the LRU way of its set (an invalid way first), data, tag
+  and valid bit together, so a lookup sees either the old or the new line.
+- In the cycle in which a line is written, the line buffer answers a lookup
+  of that line directly.
+
+10.3 Invalidation and synchronization
+-------------------------------------
+
+The cache does not snoop. Software must invalidate a line after the code in
+it has changed in system memory, whoever changed it. A write of 1 to
+``ICACHE_INV`` bit 0 clears every valid bit in one cycle. A write to
+``ICACHE_INV_ADDR`` clears the line that holds the written address, in
+whichever way holds it. A refill in flight whose line an invalidation covers
+(every refill, for ``ICACHE_INV``) finishes on the bus, but its line is never
+made valid, and a fetcher waiting on it misses again and reads it again.
+
+Until a changed line is invalidated the cache may go on returning the old
+code. An invalidation while system memory is unchanged has no architectural
+effect.
+
+Every write to ``ICACHE_CTRL``, ``ICACHE_INV`` and ``ICACHE_INV_ADDR``
+invalidates the loop buffer and flushes the fetch queue, whatever value it
+writes, as an MPU write does. A core write to any of these three registers is
+a synchronizing write, so the next bundle is fetched under the new state. A
+host write takes effect at once, and bundles already past the fetch queue may
+still run the old code, as with a host ITCM write under a running core.
+These writes take effect in the cache one cycle after the bus accepts them.
+
+10.4 Counters
+-------------
+
+``ICACHE_HITS`` counts, for every fetch read of the cache, each line of the
+read that the cache finds valid, up to two for a two-line window, including
+reads that the fetcher later discards. ``ICACHE_MISSES`` counts refills
+started, demand and prefetch, including one dropped before its request by an
+MPU write or a core reset. Both saturate at ``0xFFFF_FFFF``. A write of any
+value clears one of them, and an event in the cycle in which the clear takes
+effect is not counted.
+
+10.5 System master
+------------------
+
+The system-bus ID is three bits wide. The DMA keeps IDs 0 to 3, and the cache
+uses ID 4 for all its reads, so its responses return in request order. Read
+data is routed by ID. The DMA keeps its 8 reads and 8 writes outstanding in
+build M, and the cache adds at most two reads of its own. The AXI master
+carries ``m_axi_arprot`` and ``m_axi_awprot``, and the AHB master ``HPROT``,
+as listed in section 2. The outcome where a refill and a DMA transfer meet is
+listed below.
+
+===================================  ===========================================================
+Meeting                              Outcome
+===================================  ===========================================================
+Refill and DMA read request, both    The refill goes first, in build M on the AXI read address
+waiting                              channel and in build N as the next AHB burst.
+Refill and a DMA read request        The DMA request stays until it is taken, as AXI requires,
+already on the AXI address channel   and the refill follows it.
+Refill and a DMA burst in progress   The refill waits for the end of that burst, then goes
+on AHB                               ahead of every DMA burst, read or write.
+Refill and DMA write (AXI)           Independent channels.
+Refill read data and DMA read data   Interleaved as the slave returns them, routed by ID.
+A refill of code that a DMA write    The refill returns what the slave holds when it reads.
+changes                              Software must invalidate after the write completes.
+===================================  ===========================================================
+
+10.6 Errors
+-----------
+
+A read error on any beat of a refill (``RRESP`` SLVERR or DECERR, AHB ERROR)
+drops the line. It is neither written nor made valid, and an AHB refill ends
+at the failing word. The fetcher gets the line marked with a bus error, and a
+bundle that takes a syllable from it raises FETCH_ERROR at commit
+(Cascais-DSP Instruction Set, section 9.2). A bundle that is never executed
+raises nothing, and a later fetch of the same line reads it again.
+
+10.7 Waiting on the bus
+-----------------------
+
+A refill waits as long as the slave takes. While the fetcher waits and EX2
+holds no bundle, the commit stage is at a boundary in every cycle, so a
+pending interrupt, DATA_ERROR or debug halt is taken before the awaited
+bundle, whose address becomes EPC or the halt PC. The fetcher drops its wait,
+and the refill still completes into the cache.
+
+10.8 Resets
+-----------
+
+A block reset leaves every line invalid, every slot empty, ``ENABLE`` 0 and
+both counters 0. The bridge handles refills in flight as it does DMA
+transfers. A core reset invalidates every line and the loop buffer, and keeps
+``ENABLE`` and the counters. A refill whose request is not yet on the bus is
+dropped. A refill whose request is on the bus completes on the bus, and its
+beats are taken and discarded, because the order of the outstanding reads is
+reset only by the block reset. Its slot stays busy until that read's last
+beat has been discarded, so a response to a read made before a core reset is
+never taken as the answer to a new read, and the cache never has more than
+two reads outstanding.
 
 Appendix A. Control register bus
 ================================

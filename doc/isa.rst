@@ -46,7 +46,16 @@ and enter supervisor mode in domain 0 with interrupts disabled
 The core loads and stores only to the data TCM (DTCM) and the control
 registers. Addresses follow the address map of the Cascais-DSP Interface
 Specification, section 3. All multi-byte data is little-endian. Bundles are
-fetched only from the instruction TCM (ITCM).
+fetched from the instruction TCM (ITCM) and, while ``ICACHE_CTRL.ENABLE`` is
+1, from system memory outside the block's 1 MiB window through the
+instruction cache (Interface Specification, section 10). A fetch elsewhere,
+or outside the window while ENABLE is 0, raises FETCH_FAULT.
+
+The cache is not seen by a program while system memory is unchanged: an
+invalidation then has no architectural effect. After code in system memory
+changes, the old code may run until its line is invalidated. A core write to
+``ICACHE_CTRL``, ``ICACHE_INV`` or ``ICACHE_INV_ADDR`` is synchronizing, so the
+next bundle is fetched under the new state.
 
 2 Syllable and bundle format
 ============================
@@ -1085,7 +1094,10 @@ faults, the one listed first is taken.
 =====  ============  ===========================================================================
 Code   Name          Condition
 =====  ============  ===========================================================================
-3      FETCH_FAULT   The MPU denies execute on a syllable of the bundle, or fetch left the ITCM
+3      FETCH_FAULT   The MPU denies execute on a syllable of the bundle, or a syllable lies
+                     outside the ITCM and is not fetched through the instruction cache
+13     FETCH_ERROR   A syllable of the bundle comes from a cache line whose refill failed
+                     with a bus error
 1      ILLEGAL       A bundle rule of section 2.2 is broken
 2      PRIVILEGED    RETT, WFI or a control-register access outside the LOOP page in user mode
 10     NEST_FAULT    RETT while ``TRAP_CAUSE.INTERRUPT`` is 1 and the priority stack is empty
@@ -1109,7 +1121,7 @@ fault of the bundle it replaces, and it is not ranked with the faults above
 
 A faulting bundle commits nothing. Trap entry sets ``EPC`` to the faulting
 bundle's address, ``CAUSE``, and ``TVAL`` (the data address of section 5.3 or
-5.5.3 for causes 4 to 7, 9 and 11, the bundle address otherwise), saves the mode in STATUS.PPRIV, STATUS.IE
+5.5.3 for causes 4 to 7, 9 and 11, the bundle address otherwise, FETCH_ERROR included), saves the mode in STATUS.PPRIV, STATUS.IE
 in STATUS.PIE and the domain in STATUS.PDOMAIN, clears STATUS.IE, enters
 supervisor mode and continues at ``TVEC``. The domain is unchanged.
 
@@ -1216,6 +1228,13 @@ Selection is made from registered state once a cycle. A change of STATUS.IE
 applies from the cycle after the commit that makes it. An IRQ page write, an
 entry or a RETT changes the selection from the second cycle after it, and no
 interrupt is taken in the cycle after an IRQ page write or an entry.
+
+While the fetcher waits for an instruction cache refill and EX2 holds no
+bundle, every cycle is a commit point with an empty EX2. An interrupt,
+DATA_ERROR or debug halt is then taken before the awaited bundle, whose
+address becomes ``EPC`` or the halt PC, with the latency below. The refill
+still completes into the cache, and the awaited bundle is fetched again after
+the return.
 
 The interrupt latency is 8 cycles. It is counted from the clock edge at which
 ``irq[n]`` is first sampled high by the synchronizer to the cycle in which the
@@ -1355,6 +1374,15 @@ has four trips or more. The figures were measured by ``make test`` with the
 top-level loop sweep (``top_loop_sweep``), whose register counts are written
 by a MOVI or a load zero to six bundles before the setup, and with the fetch
 unit bench (``fetch_grid_register``, ``fetch_grid_register_late``).
+
+Code in system memory whose lines are all in the instruction cache runs in
+exactly the cycle count of the same code in the ITCM at the same offset
+within 64 bytes, loops and the loop buffer included. With no other traffic on
+the system master and a slave whose first beat follows the accepted request by
+L cycles, a demand miss delays its line at the fetcher by at most L + B + 4
+cycles over a hit, where B is the number of beats of a line (4 in build M, 8
+in build N). Both are measured by ``make test`` (``top_icache_timing``,
+``top_icache_miss`` and their ``_n_`` versions).
 
 10.2 Turbo half-iteration schedule
 ----------------------------------

@@ -438,6 +438,52 @@ flush is dropped. An ITCM write inside the captured range or an MPU write
 invalidates the buffer and also flushes the fetch queue, so old code is never
 captured or replayed after a write.
 
+3.1 Instruction cache
+---------------------
+
+``cas_icache`` sits beside the ITCM in ``cas_fetch`` and serves lines outside
+the block window while ``ICACHE_CTRL.ENABLE`` is 1. Each half (address bit 5)
+has two data macros of 64x256, one a way, with the tags, valid bits and LRU
+bits in flops. F1 looks up both halves from the line fetcher's registered
+``pc``, as the ITCM does, reads the tags of both ways at the set of each line,
+compares them and reads both way macros of a half that it needs, so the
+compare never reaches a macro enable. The hit way, the forward select and the
+miss are registered for F2, which selects the line from registers only, beside
+the ITCM's macro select in ``cas_fetch``. A hit therefore reaches F2 in the
+cycle an ITCM line would, and the fetch queue, the align stage and the loop
+buffer see no difference.
+
+A hit never depends on F1's grant. F1 reads external code on the same terms as
+ITCM code, and a needed line that F2 finds missing makes F2 retry the window,
+as a window denied by the MPU does, with the same window and loop state. The
+cache then holds F1 (``hold``, from registers only) while the slot of a half
+that missed is busy and not yet full, and F1 looks the window up again in the
+cycle the slot has its line. In that cycle the slot writes the line into its
+way and the lookup takes the line buffer directly, so the fetcher never waits
+for a second read of the macro.
+
+The refill slots live in ``cas_icache_refill``. A slot steps through CHECK
+(one cycle after its lookup, dropped by a core reset or an MPU write that took
+effect in the lookup cycle), REQ (on the bus until taken), DATA and FULL.
+CHECK and REQ form the cache's MPU ``pending``, and no slot is started while
+the register bus drains for an MPU write, so a promised MPU write never finds
+a refill pending. The request port keeps the slot that it showed until the
+bridge takes it. A two-entry order queue records which slot each read belongs
+to, because both use ID 4 and the data returns in request order. A slot
+dropped by an invalidation or a core reset runs to FULL and then installs
+nothing.
+
+A demand refill of a single line also registers its next line. In the next
+cycle F1 is held, the next line takes its half's tag read, and the line
+fetcher's MPU port is switched to it, so the prefetch is checked by a lookup
+of its own.
+
+``cas_sysbus_merge`` in ``cas_dsp`` joins the cache's read port to the DMA's
+system-bus port. It passes the DMA's writes and routes read data by ID. A
+refill goes ahead of a DMA read that the bridge has not yet been shown. The
+AHB bridge runs an ID 4 read as an INCR8 burst and takes it before the next
+DMA burst.
+
 4 Memory path
 =============
 

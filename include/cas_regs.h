@@ -48,6 +48,11 @@
 #define CAS_SYS_ECC_INFO          0x090u
 #define CAS_SYS_ECC_INJ_DATA      0x094u
 #define CAS_SYS_ECC_INJ_CTRL      0x098u
+#define CAS_SYS_ICACHE_CTRL       0x100u
+#define CAS_SYS_ICACHE_INV        0x104u
+#define CAS_SYS_ICACHE_INV_ADDR   0x108u
+#define CAS_SYS_ICACHE_HITS       0x10Cu
+#define CAS_SYS_ICACHE_MISSES     0x110u
 
 #define CAS_SYS_ID_VALUE          0xCA5D0100u
 #define CAS_SYS_START_PC_RESET    0x00040000u
@@ -85,6 +90,11 @@
 #define CAS_ECC_REQ_LS1           1u
 #define CAS_ECC_REQ_DMA           2u
 #define CAS_ECC_REQ_HOST          3u
+
+/* Instruction cache */
+#define CAS_ICACHE_CTRL_ENABLE    (1u << 0)
+#define CAS_ICACHE_INV_ALL        (1u << 0)
+#define CAS_ICACHE_LINE_BYTES     32u
 
 #define CAS_DOORBELL              (1u << 0)
 
@@ -229,6 +239,7 @@
 #define CAS_CAUSE_NEST_FAULT      10u
 #define CAS_CAUSE_QPP_FAULT       11u
 #define CAS_CAUSE_DATA_ERROR      12u
+#define CAS_CAUSE_FETCH_ERROR     13u
 
 /* -------------------------------------------------------------------------- */
 /* IRQ page                                                                   */
