@@ -12,22 +12,22 @@ module cas_dma_chk
     input logic                                   ar_valid,
     input logic                                   ar_ready,
     input logic [    ADDR_W-1:0]                  ar_addr,
-    input logic [           1:0]                  ar_id,
+    input logic [  SYS_ID_W-1:0]                  ar_id,
     input logic [           2:0]                  ar_len,
     input logic                                   r_valid,
-    input logic [           1:0]                  r_id,
+    input logic [  SYS_ID_W-1:0]                  r_id,
     input logic                                   r_last,
     input logic                                   aw_valid,
     input logic                                   aw_ready,
     input logic [    ADDR_W-1:0]                  aw_addr,
-    input logic [           1:0]                  aw_id,
+    input logic [  SYS_ID_W-1:0]                  aw_id,
     input logic [           2:0]                  aw_len,
     input logic                                   w_valid,
     input logic                                   w_ready,
     input logic [          63:0]                  w_data,
     input logic                                   w_last,
     input logic                                   b_valid,
-    input logic [           1:0]                  b_id,
+    input logic [  SYS_ID_W-1:0]                  b_id,
     // DTCM port
     input logic                                   dtcm_req,
     input logic                                   dtcm_gnt,
@@ -70,10 +70,10 @@ module cas_dma_chk
       writes_q <= '0;
     end else begin
       for (int c = 0; c < 4; c++) begin
-        reads_q[c] <= reads_q[c] + COUNT_W'(ar_valid && ar_ready && ar_id == 2'(c)) -
-            COUNT_W'(r_valid && r_last && r_id == 2'(c));
-        writes_q[c] <= writes_q[c] + COUNT_W'(aw_valid && aw_ready && aw_id == 2'(c)) -
-            COUNT_W'(b_valid && b_id == 2'(c));
+        reads_q[c] <= reads_q[c] + COUNT_W'(ar_valid && ar_ready && ar_id == SYS_ID_W'(c)) -
+            COUNT_W'(r_valid && r_last && r_id == SYS_ID_W'(c));
+        writes_q[c] <= writes_q[c] + COUNT_W'(aw_valid && aw_ready && aw_id == SYS_ID_W'(c)) -
+            COUNT_W'(b_valid && b_id == SYS_ID_W'(c));
       end
     end
   end
@@ -95,12 +95,19 @@ module cas_dma_chk
   assert property (@(posedge clk) disable iff (rst) writes_total <= COUNT_W'(MAX_OUT))
   else $error("%0d writes outstanding", writes_total);
 
+  // The engine's IDs are its channels, and no other ID reaches it
+  a_channel_ids :
+  assert property (@(posedge clk) disable iff (rst)
+    !(ar_valid && ar_id[2]) && !(aw_valid && aw_id[2]) && !(r_valid && r_id[2]) &&
+    !(b_valid && b_id[2]))
+  else $error("system-bus ID outside the channels");
+
   a_read_data_expected :
-  assert property (@(posedge clk) disable iff (rst) r_valid |-> reads_q[r_id] != '0)
+  assert property (@(posedge clk) disable iff (rst) r_valid |-> reads_q[r_id[1:0]] != '0)
   else $error("read data for channel %0d with no read outstanding", r_id);
 
   a_write_response_expected :
-  assert property (@(posedge clk) disable iff (rst) b_valid |-> writes_q[b_id] != '0)
+  assert property (@(posedge clk) disable iff (rst) b_valid |-> writes_q[b_id[1:0]] != '0)
   else $error("write response for channel %0d with no write outstanding", b_id);
 
   // --------------------------------------------------------------------------

@@ -42,6 +42,39 @@ package cas_pkg;
   localparam int DTCM_HALVES    = 2;
 
   // --------------------------------------------------------------------------
+  // Instruction cache for code outside the block window
+  // --------------------------------------------------------------------------
+  localparam int IC_SETS        = 64;
+  localparam int IC_WAYS        = 2;
+  localparam int IC_HALVES      = 2;
+  localparam int IC_SET_W       = 6;
+  localparam int IC_TAG_LSB     = 12;
+  localparam int IC_TAG_W       = ADDR_W - IC_TAG_LSB;
+  localparam int IC_COUNT_W     = 32;
+  localparam int WIN_ADDR_W     = 20;
+
+  // Settings and pulses from the SYS page, applied by the cache in the next cycle
+  typedef struct packed {
+    logic              enable;
+    logic              write_ctrl;
+    logic              inv_all;
+    logic              inv_line;
+    logic [ADDR_W-1:0] inv_addr;
+    logic              clear_hits;
+    logic              clear_misses;
+  } icache_ctl_t;
+
+  typedef struct packed {
+    logic [IC_COUNT_W-1:0] hits;
+    logic [IC_COUNT_W-1:0] misses;
+  } icache_sts_t;
+
+  // System-bus IDs and protection, AXI AxPROT order (instruction, secure, privileged)
+  localparam int SYS_ID_W       = 3;
+  localparam logic [SYS_ID_W-1:0] SYS_ID_REFILL = 3'd4;
+  localparam logic [2:0] PROT_DMA = 3'b000;
+
+  // --------------------------------------------------------------------------
   // DTCM error correction, (39,32) Hsiao code on each bank half
   // --------------------------------------------------------------------------
   localparam int ECC_DATA_W     = 32;
@@ -142,6 +175,11 @@ package cas_pkg;
   localparam logic [11:0] SYS_ECC_INFO    = 12'h090;
   localparam logic [11:0] SYS_ECC_INJ_DATA = 12'h094;
   localparam logic [11:0] SYS_ECC_INJ_CTRL = 12'h098;
+  localparam logic [11:0] SYS_ICACHE_CTRL  = 12'h100;
+  localparam logic [11:0] SYS_ICACHE_INV   = 12'h104;
+  localparam logic [11:0] SYS_ICACHE_INV_ADDR = 12'h108;
+  localparam logic [11:0] SYS_ICACHE_HITS  = 12'h10C;
+  localparam logic [11:0] SYS_ICACHE_MISSES = 12'h110;
 
   localparam logic [31:0] SYS_ID_VALUE    = 32'hCA5D_0100;
 
@@ -437,7 +475,8 @@ package cas_pkg;
     CAUSE_MPU_CONFLICT = 5'd9,
     CAUSE_NEST_FAULT   = 5'd10,
     CAUSE_QPP_FAULT    = 5'd11,
-    CAUSE_DATA_ERROR   = 5'd12
+    CAUSE_DATA_ERROR   = 5'd12,
+    CAUSE_FETCH_ERROR  = 5'd13
   } cause_e;
 
   // --------------------------------------------------------------------------
@@ -450,6 +489,7 @@ package cas_pkg;
     logic [MAX_SYL-1:0][SYL_W-1:0] syl;
     logic [LANES-1:0]              tail_mask;
     logic                          fetch_fault;
+    logic                          fetch_error;
     logic                          no_stop;
   } fbundle_t;
 

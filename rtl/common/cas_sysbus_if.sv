@@ -1,10 +1,10 @@
 // ============================================================================
-// cas_sysbus_if.sv : DMA system-bus burst port
+// cas_sysbus_if.sv : system-bus burst port of the DMA and the cache
 // ============================================================================
 interface cas_sysbus_if;
   import cas_pkg::*;
 
-  localparam int ID_W = 2;
+  localparam int ID_W = SYS_ID_W;
   localparam int LEN_W = 3;
   localparam int DATA_W = 64;
 
@@ -14,6 +14,7 @@ interface cas_sysbus_if;
   logic [ADDR_W-1:0] ar_addr;
   logic [  ID_W-1:0] ar_id;
   logic [ LEN_W-1:0] ar_len;
+  logic [       2:0] ar_prot;
 
   // Read data, never stalled
   logic              r_valid;
@@ -28,6 +29,7 @@ interface cas_sysbus_if;
   logic [ADDR_W-1:0] aw_addr;
   logic [  ID_W-1:0] aw_id;
   logic [ LEN_W-1:0] aw_len;
+  logic [       2:0] aw_prot;
 
   // Write data, in the order of the write requests
   logic              w_valid;
@@ -49,6 +51,7 @@ interface cas_sysbus_if;
       output ar_addr,
       output ar_id,
       output ar_len,
+      output ar_prot,
       input r_valid,
       input r_id,
       input r_data,
@@ -59,6 +62,7 @@ interface cas_sysbus_if;
       output aw_addr,
       output aw_id,
       output aw_len,
+      output aw_prot,
       output w_valid,
       input w_ready,
       output w_data,
@@ -75,6 +79,7 @@ interface cas_sysbus_if;
       input ar_addr,
       input ar_id,
       input ar_len,
+      input ar_prot,
       output r_valid,
       output r_id,
       output r_data,
@@ -85,6 +90,7 @@ interface cas_sysbus_if;
       input aw_addr,
       input aw_id,
       input aw_len,
+      input aw_prot,
       input w_valid,
       output w_ready,
       input w_data,
@@ -101,6 +107,7 @@ interface cas_sysbus_if;
       input ar_addr,
       input ar_id,
       input ar_len,
+      input ar_prot,
       input r_valid,
       input r_id,
       input r_data,
@@ -111,6 +118,7 @@ interface cas_sysbus_if;
       input aw_addr,
       input aw_id,
       input aw_len,
+      input aw_prot,
       input w_valid,
       input w_ready,
       input w_data,

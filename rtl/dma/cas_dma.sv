@@ -297,6 +297,21 @@ module cas_dma
   // ==========================================================================
   // System reads
   // ==========================================================================
+  // ==========================================================================
+  // System-bus IDs and protection
+  // ==========================================================================
+  // The channel is the ID, and IDs above the channels belong to others on the
+  // bus, whose responses never reach the engine.
+  logic [CH_W-1:0] ar_chan;
+  logic [CH_W-1:0] aw_chan;
+  logic            unused_id;
+
+  assign sysbus.ar_id   = SYS_ID_W'(ar_chan);
+  assign sysbus.aw_id   = SYS_ID_W'(aw_chan);
+  assign sysbus.ar_prot = PROT_DMA;
+  assign sysbus.aw_prot = PROT_DMA;
+  assign unused_id      = ^{sysbus.r_id[SYS_ID_W-1:CH_W], sysbus.b_id[SYS_ID_W-1:CH_W]};
+
   cas_dma_rd u_rd (
       .clk        (clk),
       .rst        (rst),
@@ -317,10 +332,10 @@ module cas_dma
       .ar_valid   (sysbus.ar_valid),
       .ar_ready   (sysbus.ar_ready),
       .ar_addr    (sysbus.ar_addr),
-      .ar_id      (sysbus.ar_id),
+      .ar_id      (ar_chan),
       .ar_len     (sysbus.ar_len),
       .r_valid    (sysbus.r_valid),
-      .r_id       (sysbus.r_id),
+      .r_id       (sysbus.r_id[CH_W-1:0]),
       .r_data     (sysbus.r_data),
       .r_last     (sysbus.r_last),
       .r_err      (sysbus.r_err),
@@ -361,14 +376,14 @@ module cas_dma
       .aw_valid   (sysbus.aw_valid),
       .aw_ready   (sysbus.aw_ready),
       .aw_addr    (sysbus.aw_addr),
-      .aw_id      (sysbus.aw_id),
+      .aw_id      (aw_chan),
       .aw_len     (sysbus.aw_len),
       .w_valid    (sysbus.w_valid),
       .w_ready    (sysbus.w_ready),
       .w_data     (sysbus.w_data),
       .w_last     (sysbus.w_last),
       .b_valid    (sysbus.b_valid),
-      .b_id       (sysbus.b_id),
+      .b_id       (sysbus.b_id[CH_W-1:0]),
       .b_err      (sysbus.b_err),
       .events     (write_events),
       .quiet      (write_quiet),

@@ -1,5 +1,5 @@
 // ============================================================================
-// cas_dma_ahb.sv : DMA system port to AHB5 32-bit master
+// cas_dma_ahb.sv : system-bus port to AHB5 32-bit master
 // ============================================================================
 module cas_dma_ahb
   import cas_pkg::*;
@@ -24,8 +24,7 @@ module cas_dma_ahb
   localparam logic [1:0] TRANS_SEQ = 2'b11;
   localparam logic [2:0] SIZE_32 = 3'b010;
   localparam logic [2:0] BURST_INCR = 3'b001;
-  // Data, user, not bufferable, not cacheable
-  localparam logic [3:0] PROT_DATA_USER = 4'b0001;
+  localparam logic [2:0] BURST_INCR8 = 3'b101;
   localparam int BEAT_W = 4;
 
   // --------------------------------------------------------------------------
@@ -33,7 +32,8 @@ module cas_dma_ahb
   // --------------------------------------------------------------------------
   logic              busy_q;
   logic              write_q;
-  logic [       1:0] id_q;
+  logic [SYS_ID_W-1:0] id_q;
+  logic [       2:0] prot_q;
   logic [ADDR_W-1:0] base_q;
   logic [BEAT_W-1:0] last_beat_q;
   logic              addr_active_q;
@@ -55,7 +55,12 @@ module cas_dma_ahb
   logic              word_done;
   logic              flush_last;
 
-  assign take_write = !rst && !busy_q && sysbus.aw_valid && (prefer_write_q || !sysbus.ar_valid);
+  // A refill goes ahead of the next DMA burst, read or write
+  logic refill_waits;
+
+  assign refill_waits = sysbus.ar_valid && sysbus.ar_id == SYS_ID_REFILL;
+  assign take_write = !rst && !busy_q && sysbus.aw_valid && !refill_waits &&
+      (prefer_write_q || !sysbus.ar_valid);
   assign take_read = !rst && !busy_q && sysbus.ar_valid && !take_write;
 
   assign sysbus.ar_ready = take_read;
@@ -81,14 +86,19 @@ module cas_dma_ahb
       (addr_beat_q == '0) ? TRANS_NONSEQ : TRANS_SEQ;
   assign m_ahb_hwrite = write_q;
   assign m_ahb_hsize = SIZE_32;
-  assign m_ahb_hburst = BURST_INCR;
-  assign m_ahb_hprot = PROT_DATA_USER;
+  // A refill is one line of eight words, and HPROT[0] tells data from an opcode
+  assign m_ahb_hburst = (id_q == SYS_ID_REFILL) ? BURST_INCR8 : BURST_INCR;
+  assign m_ahb_hprot = {2'b00, prot_q[0], !prot_q[2]};
+
+  logic unused_prot;
+  assign unused_prot = prot_q[1];
 
   always_ff @(posedge clk) begin
     if (rst) begin
       busy_q         <= 1'b0;
       write_q        <= 1'b0;
       id_q           <= '0;
+      prot_q         <= '0;
       base_q         <= '0;
       last_beat_q    <= '0;
       addr_active_q  <= 1'b0;
@@ -104,6 +114,7 @@ module cas_dma_ahb
         busy_q         <= 1'b1;
         write_q        <= take_write;
         id_q           <= take_write ? sysbus.aw_id : sysbus.ar_id;
+        prot_q         <= take_write ? sysbus.aw_prot : sysbus.ar_prot;
         base_q         <= take_write ? sysbus.aw_addr : sysbus.ar_addr;
         last_beat_q    <= {take_write ? sysbus.aw_len : sysbus.ar_len, 1'b1};
         addr_active_q  <= !take_write;

@@ -1,5 +1,5 @@
 // ============================================================================
-// cas_dma_axi.sv : DMA system port to AXI4 64-bit master
+// cas_dma_axi.sv : system-bus port to AXI4 64-bit master
 // ============================================================================
 module cas_dma_axi
   import cas_pkg::*;
@@ -10,11 +10,12 @@ module cas_dma_axi
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                            rst,
            cas_sysbus_if.slave              sysbus,
-    output logic               [       1:0] m_axi_awid,
+    output logic               [SYS_ID_W-1:0] m_axi_awid,
     output logic               [ADDR_W-1:0] m_axi_awaddr,
     output logic               [       7:0] m_axi_awlen,
     output logic               [       2:0] m_axi_awsize,
     output logic               [       1:0] m_axi_awburst,
+    output logic               [       2:0] m_axi_awprot,
     output logic                            m_axi_awvalid,
     input  logic                            m_axi_awready,
     output logic               [      63:0] m_axi_wdata,
@@ -22,21 +23,22 @@ module cas_dma_axi
     output logic                            m_axi_wlast,
     output logic                            m_axi_wvalid,
     input  logic                            m_axi_wready,
-    input  logic               [       1:0] m_axi_bid,
+    input  logic               [SYS_ID_W-1:0] m_axi_bid,
     // Only bit 1 tells an error from OKAY and EXOKAY
     /* verilator lint_off UNUSEDSIGNAL */
     input  logic               [       1:0] m_axi_bresp,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                            m_axi_bvalid,
     output logic                            m_axi_bready,
-    output logic               [       1:0] m_axi_arid,
+    output logic               [SYS_ID_W-1:0] m_axi_arid,
     output logic               [ADDR_W-1:0] m_axi_araddr,
     output logic               [       7:0] m_axi_arlen,
     output logic               [       2:0] m_axi_arsize,
     output logic               [       1:0] m_axi_arburst,
+    output logic               [       2:0] m_axi_arprot,
     output logic                            m_axi_arvalid,
     input  logic                            m_axi_arready,
-    input  logic               [       1:0] m_axi_rid,
+    input  logic               [SYS_ID_W-1:0] m_axi_rid,
     input  logic               [      63:0] m_axi_rdata,
     /* verilator lint_off UNUSEDSIGNAL */
     input  logic               [       1:0] m_axi_rresp,
@@ -57,6 +59,7 @@ module cas_dma_axi
   assign m_axi_arlen     = 8'(sysbus.ar_len);
   assign m_axi_arsize    = SIZE_64;
   assign m_axi_arburst   = BURST_INCR;
+  assign m_axi_arprot    = sysbus.ar_prot;
   assign m_axi_arvalid   = sysbus.ar_valid && !rst;
   assign sysbus.ar_ready = m_axi_arready && !rst;
 
@@ -76,6 +79,7 @@ module cas_dma_axi
   assign m_axi_awlen     = 8'(sysbus.aw_len);
   assign m_axi_awsize    = SIZE_64;
   assign m_axi_awburst   = BURST_INCR;
+  assign m_axi_awprot    = sysbus.aw_prot;
   assign m_axi_awvalid   = sysbus.aw_valid && !rst;
   assign sysbus.aw_ready = m_axi_awready && !rst;
 
