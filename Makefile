@@ -88,7 +88,7 @@ test-times:
 # that no other unit reads, so only the unit check finds it. Every check runs,
 # and the target fails if any of them failed.
 ELAB_UNITS   = cas_dtcm cas_v0 cas_v1 cas_scalar cas_sync cas_fetch cas_decode cas_lsu cas_mpu \
-  cas_dma cas_sys
+  cas_dma cas_sys cas_sysbus_merge
 ELAB_UNITS_m = $(ELAB_UNITS) cas_dma_axi
 ELAB_UNITS_n = $(ELAB_UNITS) cas_dma_ahb
 

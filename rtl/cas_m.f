@@ -4,6 +4,7 @@ rtl/common/cas_itcm_host_if.sv
 rtl/common/cas_mpu_if.sv
 rtl/common/cas_regbus_if.sv
 rtl/common/cas_sysbus_if.sv
+rtl/common/cas_refill_if.sv
 rtl/common/cas_ram_sp.sv
 rtl/common/cas_ram_1r1w.sv
 rtl/common/cas_sync.sv
@@ -15,6 +16,8 @@ rtl/fetch/cas_fetch_line.sv
 rtl/fetch/cas_fetch_queue.sv
 rtl/fetch/cas_align.sv
 rtl/fetch/cas_lbuf.sv
+rtl/fetch/cas_icache_refill.sv
+rtl/fetch/cas_icache.sv
 rtl/fetch/cas_fetch.sv
 rtl/decode/cas_decode_pkg.sv
 rtl/decode/cas_steer.sv
@@ -73,5 +76,6 @@ rtl/sys/cas_sys_regs.sv
 rtl/sys/cas_dbg_regs.sv
 rtl/sys/cas_sys.sv
 rtl/top/cas_core.sv
+rtl/top/cas_sysbus_merge.sv
 rtl/top/cas_dsp.sv
 rtl/top/cas_top_m.sv

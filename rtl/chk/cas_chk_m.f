@@ -6,6 +6,8 @@ rtl/chk/cas_common_chk.sv
 rtl/chk/cas_common_bind.sv
 rtl/chk/cas_fetch_chk.sv
 rtl/chk/cas_fetch_bind.sv
+rtl/chk/cas_icache_chk.sv
+rtl/chk/cas_icache_bind.sv
 rtl/chk/cas_decode_chk.sv
 rtl/chk/cas_decode_bind.sv
 rtl/chk/cas_vector_chk.sv
@@ -25,3 +27,5 @@ rtl/chk/cas_dma_chk.sv
 rtl/chk/cas_dma_bind.sv
 rtl/chk/cas_sys_chk.sv
 rtl/chk/cas_sys_bind.sv
+rtl/chk/cas_sysbus_merge_chk.sv
+rtl/chk/cas_sysbus_merge_bind.sv

@@ -6,6 +6,8 @@ rtl/chk/cas_common_chk.sv
 rtl/chk/cas_common_bind.sv
 rtl/chk/cas_fetch_chk.sv
 rtl/chk/cas_fetch_bind.sv
+rtl/chk/cas_icache_chk.sv
+rtl/chk/cas_icache_bind.sv
 rtl/chk/cas_decode_chk.sv
 rtl/chk/cas_decode_bind.sv
 rtl/chk/cas_vector_chk.sv
@@ -25,5 +27,7 @@ rtl/chk/cas_dma_chk.sv
 rtl/chk/cas_dma_bind.sv
 rtl/chk/cas_sys_chk.sv
 rtl/chk/cas_sys_bind.sv
+rtl/chk/cas_sysbus_merge_chk.sv
+rtl/chk/cas_sysbus_merge_bind.sv
 rtl/chk/cas_dma_ahb_chk.sv
 rtl/chk/n/cas_dma_ahb_bind.sv

@@ -104,7 +104,7 @@ module cas_decode_chk
       end
     end
 
-    ex2_fault = ex2.fetch_fault || ex2.illegal || ex2.privileged ||
+    ex2_fault = ex2.fetch_fault || ex2.fetch_error || ex2.illegal || ex2.privileged ||
         (ex2.slot[SLOT_LS0].present && ls_ex2[0].fault) ||
         (ex2.slot[SLOT_LS1].present && ls_ex2[1].fault);
   end

@@ -34,7 +34,7 @@ bind cas_fetch cas_fetch_chk u_cas_fetch_chk (
     .host_rvalid      (itcm_host.rvalid),
     .priv             (priv),
     .domain           (domain),
-    .mpu_changed      (mpu_changed),
+    .mpu_changed      (code_changed),
     .loops_eff        (loops_eff),
     .emit             (emit),
     .replay           (replay),

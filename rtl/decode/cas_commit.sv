@@ -95,6 +95,8 @@ module cas_commit
     best_rank   = CAUSE_RANK_NONE;
     if (ex2.fetch_fault) begin
       fault_cause = CAUSE_FETCH_FAULT;
+    end else if (ex2.fetch_error) begin
+      fault_cause = CAUSE_FETCH_ERROR;
     end else if (ex2.illegal) begin
       fault_cause = CAUSE_ILLEGAL;
     end else if (ex2.privileged) begin

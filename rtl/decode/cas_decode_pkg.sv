@@ -96,6 +96,7 @@ package cas_decode_pkg;
     logic [ADDR_W-1:0]     fallthrough;
     logic [LANES-1:0]      tail;
     logic                  fetch_fault;
+    logic                  fetch_error;
     logic                  illegal;
     logic                  privileged;
     logic                  bp_hit;

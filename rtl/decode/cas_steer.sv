@@ -185,6 +185,9 @@ module cas_steer
     for (int b = 0; b < DBG_BREAKPOINTS; b++) bp_match |= bp_en[b] && (bp_addr[b] == fb.pc);
   end
 
+  logic fetch_trap;
+  assign fetch_trap = fb.fetch_fault || fb.fetch_error;
+
   always_comb begin
     bundle             = '0;
     bundle.valid       = 1'b1;
@@ -193,11 +196,12 @@ module cas_steer
     bundle.fallthrough = fb.pc + {27'd0, fb.nsyl, 2'b00};
     bundle.tail        = fb.tail_mask;
     bundle.fetch_fault = fb.fetch_fault;
-    bundle.illegal     = illegal && !fb.fetch_fault;
-    bundle.privileged  = user_privileged && !illegal && !fb.fetch_fault;
+    bundle.fetch_error = fb.fetch_error;
+    bundle.illegal     = illegal && !fetch_trap;
+    bundle.privileged  = user_privileged && !illegal && !fetch_trap;
     bundle.bp_hit      = bp_match;
     // A faulting bundle issues nothing and reads nothing
-    if (!(fb.fetch_fault || illegal || user_privileged)) bundle.slot = dec;
+    if (!(fetch_trap || illegal || user_privileged)) bundle.slot = dec;
   end
 
 endmodule

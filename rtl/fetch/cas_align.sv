@@ -151,6 +151,7 @@ module cas_align
   logic [        2:0]            used_head;
   logic [        2:0]            used_follow;
   logic                          fetch_fault;
+  logic                          fetch_error;
 
   always_comb begin
     used_head   = '0;
@@ -167,6 +168,7 @@ module cas_align
   end
 
   assign fetch_fault = head.fault || (used_follow != '0 && follow.fault);
+  assign fetch_error = head.error || (used_follow != '0 && follow.error);
 
   // --------------------------------------------------------------------------
   // Source select, fetched line or loop buffer
@@ -180,7 +182,8 @@ module cas_align
   assign src_syl     = replay ? lbuf_entry.syl : syllables;
   assign src_nsyl    = replay ? lbuf_entry.nsyl : nsyl;
   assign src_no_stop = replay ? lbuf_entry.no_stop : no_stop;
-  assign src_fault   = !replay && fetch_fault;
+  // A bundle from a denied or failed line traps, so nothing in it is decoded here
+  assign src_fault   = !replay && (fetch_fault || fetch_error);
 
   // Sums on src_pc are split at a line or page, and the stop bits and scalar offset add only into
   // the low part and pick an upper part that was incremented beside the scan
@@ -680,7 +683,8 @@ module cas_align
     emitted.nsyl        = src_nsyl;
     emitted.syl         = src_syl;
     emitted.tail_mask   = loop_tail_mask(loops_eff, src_pc);
-    emitted.fetch_fault = src_fault;
+    emitted.fetch_fault = !replay && fetch_fault;
+    emitted.fetch_error = !replay && fetch_error && !fetch_fault;
     emitted.no_stop     = src_no_stop;
   end
 

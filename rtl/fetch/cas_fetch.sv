@@ -28,7 +28,10 @@ module cas_fetch
     input  logic                                 mpu_changed,
            cas_mpu_if.requester                  mpu_fetch,
            cas_regbus_if.slave                   loop_rb,
-           cas_itcm_host_if.fetch                itcm_host
+           cas_itcm_host_if.fetch                itcm_host,
+    input  icache_ctl_t                          icache_ctl,
+    output icache_sts_t                          icache_sts,
+           cas_refill_if.cache                   refill
 );
 
   logic unused_build;
@@ -42,7 +45,21 @@ module cas_fetch
   logic      [ LINE_NUM_W-1:0]                  fetch_line;
   logic                                         fetch_window;
   logic                                         fetch_gnt;
+  logic      [LINE_ADDR_W-1:0]                  fetch_pc_line;
   logic      [            1:0][ITCM_LINE_W-1:0] fetch_data;
+  logic      [            1:0][ITCM_LINE_W-1:0] itcm_data;
+  logic      [            1:0][ITCM_LINE_W-1:0] cache_data;
+  logic      [            1:0]                  cache_cached;
+  logic      [            1:0]                  cache_miss;
+  logic      [            1:0]                  cache_error;
+  logic                                         cache_hold;
+  logic                                         cache_changed;
+  logic                                         pf_look;
+  logic      [     ADDR_W-1:0]                  pf_addr;
+  logic                                         look_allow;
+  logic                                         f2_wait;
+  logic      [            1:0]                  f2_wait_lines;
+  logic                                         code_changed;
   logic                                         host_write;
   logic      [ITCM_ADDR_W-1:0]                  host_write_addr;
   logic      [            1:0]                  push_valid;
@@ -78,7 +95,9 @@ module cas_fetch
   logic      [     ADDR_W-1:0]                  zero_from;
   logic      [     ADDR_W-1:0]                  zero_to;
 
-  assign resync      = host_write || mpu_changed;
+  // A cache setting or invalidation drops queued and buffered code as an MPU write does
+  assign code_changed = mpu_changed || cache_changed;
+  assign resync      = host_write || code_changed;
   assign queue_flush = redirect || (restart && !trim && !uncut) || park;
 
   // --------------------------------------------------------------------------
@@ -125,11 +144,45 @@ module cas_fetch
       .fetch_line     (fetch_line),
       .fetch_window   (fetch_window),
       .fetch_gnt      (fetch_gnt),
-      .fetch_data     (fetch_data),
+      .fetch_data     (itcm_data),
       .host_write     (host_write),
       .host_write_addr(host_write_addr),
       .host           (itcm_host)
   );
+
+  cas_icache u_icache (
+      .clk          (clk),
+      .rst          (rst),
+      .core_rst     (core_rst),
+      .ctl          (icache_ctl),
+      .sts          (icache_sts),
+      .changed      (cache_changed),
+      .mpu_changed  (mpu_changed),
+      .mpu_drain    (loop_rb.drain),
+      .look         (fetch_gnt),
+      .look_line    (fetch_pc_line),
+      .look_window  (fetch_window),
+      .look_allow   (look_allow),
+      .look_priv    (priv),
+      .hold         (cache_hold),
+      .pf_look      (pf_look),
+      .pf_addr      (pf_addr),
+      .f2_cached    (cache_cached),
+      .f2_miss      (cache_miss),
+      .f2_error     (cache_error),
+      .f2_data      (cache_data),
+      .f2_wait      (f2_wait),
+      .f2_wait_lines(f2_wait_lines),
+      .f1_flush     (redirect || park || restart),
+      .bus          (refill)
+  );
+
+  // F2 line source, from the registered select of each
+  always_comb begin
+    for (int k = 0; k < 2; k++) begin
+      fetch_data[k] = cache_cached[k] ? cache_data[k] : itcm_data[k];
+    end
+  end
 
   cas_fetch_line u_line (
       .clk             (clk),
@@ -156,6 +209,16 @@ module cas_fetch
       .fetch_window    (fetch_window),
       .fetch_gnt       (fetch_gnt),
       .fetch_data      (fetch_data),
+      .fetch_pc_line   (fetch_pc_line),
+      .cache_hold      (cache_hold),
+      .cache_cached    (cache_cached),
+      .cache_miss      (cache_miss),
+      .cache_error     (cache_error),
+      .pf_look         (pf_look),
+      .pf_addr         (pf_addr),
+      .look_allow      (look_allow),
+      .f2_wait         (f2_wait),
+      .f2_wait_lines   (f2_wait_lines),
       .priv            (priv),
       .domain          (domain),
       .mpu             (mpu_fetch),
@@ -256,7 +319,7 @@ module cas_fetch
       .rst             (core_rst),
       .priv            (priv),
       .domain          (domain),
-      .mpu_changed     (mpu_changed),
+      .mpu_changed     (code_changed),
       .host_write      (host_write),
       .host_write_addr (host_write_addr),
       .flush           (redirect),

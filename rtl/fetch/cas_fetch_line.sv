@@ -29,6 +29,16 @@ module cas_fetch_line
     output logic                                                   fetch_window,
     input  logic                                                   fetch_gnt,
     input  logic                [            1:0][ITCM_LINE_W-1:0] fetch_data,
+    output logic                [LINE_ADDR_W-1:0]                  fetch_pc_line,
+    input  logic                                                   cache_hold,
+    input  logic                [            1:0]                  cache_cached,
+    input  logic                [            1:0]                  cache_miss,
+    input  logic                [            1:0]                  cache_error,
+    input  logic                                                   pf_look,
+    input  logic                [     ADDR_W-1:0]                  pf_addr,
+    output logic                                                   look_allow,
+    output logic                                                   f2_wait,
+    output logic                [            1:0]                  f2_wait_lines,
     input  logic                                                   priv,
     input  logic                [   DOMAIN_W-1:0]                  domain,
            cas_mpu_if.requester                                    mpu,
@@ -176,17 +186,20 @@ module cas_fetch_line
 
   // The ITCM is read on the terms known early in the cycle. A restart, redirect or park arrives
   // late from AL or commit, so it drops the read at F2 and stays off the macro and host grant paths.
-  assign fetch_req = active && credit && !f2_retry && !wait_count;
+  assign fetch_req = active && credit && !f2_retry && !wait_count && !cache_hold;
   assign fetch_line = pc[ITCM_ADDR_W-1:5];
+  assign fetch_pc_line = pc[ADDR_W-1:5];
   assign fetch_window = window;
   assign fetch_go = fetch_gnt && !restart && !redirect && !park;
 
   // --------------------------------------------------------------------------
   // Execute lookup
   // --------------------------------------------------------------------------
-  assign mpu.valid = active && credit;
-  assign mpu.addr_first = pc;
-  assign mpu.addr_last = range_end - ADDR_W'(1);
+  // The cache's prefetch takes the port in a cycle in which F1 reads nothing
+  assign mpu.valid = (active && credit) || pf_look;
+  assign mpu.addr_first = pf_look ? pf_addr : pc;
+  assign mpu.addr_last = pf_look ? pf_addr + ONE_LINE - ADDR_W'(1) : range_end - ADDR_W'(1);
+  assign look_allow = mpu.allow;
   assign mpu.window = 1'b0;
   assign mpu.access = MPU_EXEC;
   assign mpu.priv = priv;
@@ -227,7 +240,7 @@ module cas_fetch_line
       reload <= 1'b0;
       if (f2_retry) begin
         pc       <= f2_pc;
-        window   <= 1'b0;
+        window   <= f2_allow && f2_window;
         suppress <= f2_suppress;
         target   <= f2_target;
         loops_q  <= loop_resolve(f2_loops, f2_loops, '0, count_fwd, 1'b1);
@@ -332,9 +345,15 @@ module cas_fetch_line
     end
   end
 
-  // A denied window may still hold an allowed first line, so it is fetched again line by line
-  assign f2_retry = f2_valid && f2_window && !f2_allow;
+  // A denied window may still hold an allowed first line, so it is fetched again line by line.
+  // A window with a needed line missing in the cache is read again once the cache lets F1 go.
+  logic f2_miss;
+
+  assign f2_miss  = f2_valid && f2_allow && (cache_miss[0] || (f2_second && cache_miss[1]));
+  assign f2_retry = f2_valid && ((f2_window && !f2_allow) || f2_miss);
   assign f2_held  = f2_valid && !f2_retry;
+  assign f2_wait  = f2_miss;
+  assign f2_wait_lines = {f2_second && cache_miss[1], cache_miss[0]};
 
   // The cut at the END of a loop applied one cycle late
   logic [ADDR_W-1:0] redo_offset;
@@ -349,14 +368,16 @@ module cas_fetch_line
     push_entry[0].line = f2_pc[ADDR_W-1:5];
     push_entry[0].first = f2_pc[4:2];
     push_entry[0].last = (redo && redo_first) ? redo_offset[SYL_CNT_W+1:2] : f2_last0;
-    push_entry[0].fault = f2_outside0 || !f2_allow;
-    push_entry[0].data = push_entry[0].fault ? '0 : fetch_data[0];
+    push_entry[0].fault = (f2_outside0 && !cache_cached[0]) || !f2_allow;
+    push_entry[0].error = cache_error[0];
+    push_entry[0].data = (push_entry[0].fault || push_entry[0].error) ? '0 : fetch_data[0];
     push_entry[1].line = f2_pc[ADDR_W-1:5] + LINE_ADDR_W'(1);
     push_entry[1].first = '0;
     push_entry[1].last  = (redo && !redo_first) ?
         SYL_CNT_W'(redo_offset[SYL_CNT_W+1:2] - SYL_CNT_W'(LINE_SYL)) : f2_last1;
-    push_entry[1].fault = f2_outside1 || !f2_allow;
-    push_entry[1].data = push_entry[1].fault ? '0 : fetch_data[1];
+    push_entry[1].fault = (f2_outside1 && !cache_cached[1]) || !f2_allow;
+    push_entry[1].error = cache_error[1];
+    push_entry[1].data = (push_entry[1].fault || push_entry[1].error) ? '0 : fetch_data[1];
   end
 
   // --------------------------------------------------------------------------
@@ -399,10 +420,11 @@ module cas_fetch_line
       if (w < LINE_SYL) begin
         win_syl[w] = fetch_data[0][w*SYL_W+:SYL_W];
         valid = WIN_IDX_W'(w) >= WIN_IDX_W'(f2_pc[4:2]) && SYL_CNT_W'(w) < f2_last0 &&
-            !push_entry[0].fault;
+            !push_entry[0].fault && !push_entry[0].error;
       end else begin
         win_syl[w] = fetch_data[1][(w-LINE_SYL)*SYL_W+:SYL_W];
-        valid = f2_second && SYL_CNT_W'(w - LINE_SYL) < f2_last1 && !push_entry[1].fault;
+        valid = f2_second && SYL_CNT_W'(w - LINE_SYL) < f2_last1 && !push_entry[1].fault &&
+            !push_entry[1].error;
       end
       win_stop[w] = valid && win_syl[w][STOP_BIT];
       win_zero[w] = valid && syl_class_e'(win_syl[w][30:28]) == CLS_S &&

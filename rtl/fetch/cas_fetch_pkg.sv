@@ -26,6 +26,7 @@ package cas_fetch_pkg;
     logic [SYL_IDX_W-1:0]           first;
     logic [SYL_CNT_W-1:0]           last;
     logic                           fault;
+    logic                           error;
     logic [LINE_SYL-1:0][SYL_W-1:0] data;
   } fq_entry_t;
 

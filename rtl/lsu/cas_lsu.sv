@@ -176,6 +176,7 @@ module cas_lsu
   logic      [SLOTS-1:0]                            dtcm;
   logic      [SLOTS-1:0]                            ctrl;
   logic      [SLOTS-1:0][    PAGE_W-1:0]            ctrl_page;
+  logic      [SLOTS-1:0]                            ctrl_code;
   bank_req_t [SLOTS-1:0]                            slot_req;
   logic      [SLOTS-1:0][DTCM_BANKS-1:0][ROW_W-1:0] slot_rows;
   logic      [SLOTS-1:0]                            allow;
@@ -205,6 +206,7 @@ module cas_lsu
         .dtcm        (dtcm[slot]),
         .ctrl        (ctrl[slot]),
         .ctrl_page   (ctrl_page[slot]),
+        .ctrl_code   (ctrl_code[slot]),
         .bank_req    (slot_req[slot]),
         .rows        (slot_rows[slot])
     );
@@ -290,7 +292,7 @@ module cas_lsu
   assign hold = ctrl_go && (!ctrl_done_q || (ctrl_we && !ctrl_err_q && !core_rb.promise));
   assign sync = ctrl_go && ctrl_we &&
       (ctrl_page[ctrl_slot] == PAGE_LOOP || ctrl_page[ctrl_slot] == PAGE_MPU ||
-       ctrl_page[ctrl_slot] == PAGE_TRAP);
+       ctrl_page[ctrl_slot] == PAGE_TRAP || ctrl_code[ctrl_slot]);
 
   // --------------------------------------------------------------------------
   // Faults of each slot

@@ -31,6 +31,7 @@ module cas_lsu_req
     output logic                                   dtcm,
     output logic                                   ctrl,
     output logic      [    PAGE_W-1:0]             ctrl_page,
+    output logic                                   ctrl_code,
     output bank_req_t                              bank_req,
     output logic      [DTCM_BANKS-1:0][ ROW_W-1:0] rows
 );
@@ -61,6 +62,7 @@ module cas_lsu_req
   assign ctrl = active && !misaligned && !in_dtcm && in_ctrl;
   assign target_fault = active && !misaligned && !qpp_fault && !in_dtcm && !in_ctrl;
   assign ctrl_page = addr[RB_ADDR_W-1-:PAGE_W];
+  assign ctrl_code = ctrl_page == PAGE_SYS && addr[11:8] == SYS_ICACHE_CTRL[11:8];
 
   // --------------------------------------------------------------------------
   // Byte lanes of the three-word span

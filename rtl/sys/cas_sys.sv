@@ -70,6 +70,10 @@ module cas_sys
     input logic       ecc_corrected,
     input logic       ecc_uncorrectable,
 
+    // Instruction cache
+    output icache_ctl_t icache_ctl,
+    input  icache_sts_t icache_sts,
+
     // Core doorbell and status outputs
     output logic        doorbell,
     output logic        host_irq,
@@ -217,6 +221,8 @@ module cas_sys
       .start_pc       (run_ctl.start_pc),
       .host_domain    (host_domain),
       .arb_cfg        (arb_cfg),
+      .icache_ctl     (icache_ctl),
+      .icache_sts     (icache_sts),
       .doorbell       (doorbell),
       .host_irq       (host_irq),
       .fault_addr     (fault_addr),

@@ -29,6 +29,10 @@ module cas_sys_regs
     output logic     [DOMAIN_W-1:0] host_domain,
     output arb_cfg_t                arb_cfg,
 
+    // Instruction cache
+    output icache_ctl_t icache_ctl,
+    input  icache_sts_t icache_sts,
+
     // Core doorbell, host interrupt and fault record
     output logic              doorbell,
     output logic              host_irq,
@@ -63,7 +67,8 @@ module cas_sys_regs
     case (offset)
       SYS_ID, SYS_STATUS, SYS_FAULT_ADDR, SYS_FAULT_SYND: read_only = 1'b1;
       SYS_CTRL, SYS_START_PC, SYS_HIRQ_STATUS, SYS_HIRQ_ENABLE, SYS_DOORBELL_H,
-          SYS_DOORBELL_C, SYS_HOST_DOMAIN:
+          SYS_DOORBELL_C, SYS_HOST_DOMAIN, SYS_ICACHE_CTRL, SYS_ICACHE_INV, SYS_ICACHE_INV_ADDR,
+          SYS_ICACHE_HITS, SYS_ICACHE_MISSES:
       ;
       default:
       known = (offset[11:4] == SYS_ARB_WEIGHT[11:4]) || (offset[11:4] == SYS_ARB_BOUND[11:4]);
@@ -112,6 +117,32 @@ module cas_sys_regs
         end
       endcase
     end
+  end
+
+  // --------------------------------------------------------------------------
+  // Instruction cache controls
+  // --------------------------------------------------------------------------
+  // Every write to ICACHE_CTRL drops queued and buffered code, whatever it
+  // writes, and the pulses take effect in the cache one cycle later.
+  logic icache_enable;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      icache_enable <= 1'b0;
+    end else if (write && offset == SYS_ICACHE_CTRL) begin
+      icache_enable <= rb.wdata[0];
+    end
+  end
+
+  always_comb begin
+    icache_ctl              = '0;
+    icache_ctl.enable       = icache_enable;
+    icache_ctl.write_ctrl   = write && offset == SYS_ICACHE_CTRL;
+    icache_ctl.inv_all      = write && offset == SYS_ICACHE_INV && rb.wdata[0];
+    icache_ctl.inv_line     = write && offset == SYS_ICACHE_INV_ADDR;
+    icache_ctl.inv_addr     = rb.wdata;
+    icache_ctl.clear_hits   = write && offset == SYS_ICACHE_HITS;
+    icache_ctl.clear_misses = write && offset == SYS_ICACHE_MISSES;
   end
 
   // --------------------------------------------------------------------------
@@ -185,6 +216,9 @@ module cas_sys_regs
       SYS_FAULT_ADDR: rb.rdata = fault_addr;
       SYS_FAULT_SYND: rb.rdata = fault_synd;
       SYS_HOST_DOMAIN: rb.rdata[DOMAIN_W-1:0] = host_domain;
+      SYS_ICACHE_CTRL: rb.rdata[0] = icache_enable;
+      SYS_ICACHE_HITS: rb.rdata = icache_sts.hits;
+      SYS_ICACHE_MISSES: rb.rdata = icache_sts.misses;
       default: begin
         if (offset[11:4] == SYS_ARB_WEIGHT[11:4]) begin
           rb.rdata[ARB_WEIGHT_W-1:0] = arb_cfg.weight[requester];

@@ -20,6 +20,11 @@ module cas_core
     cas_regbus_if.master          core_rb,
     cas_regbus_if.slave           loop_rb,
     cas_itcm_host_if.fetch        itcm_host,
+    cas_refill_if.cache           refill,
+
+    // Instruction cache settings and counters
+    input  icache_ctl_t           icache_ctl,
+    output icache_sts_t           icache_sts,
 
     // Trap unit
     output trap_req_t             trap_req,
@@ -108,7 +113,10 @@ module cas_core
       .mpu_changed  (mpu_changed),
       .mpu_fetch    (mpu_fetch),
       .loop_rb      (loop_rb),
-      .itcm_host    (itcm_host)
+      .itcm_host    (itcm_host),
+      .icache_ctl   (icache_ctl),
+      .icache_sts   (icache_sts),
+      .refill       (refill)
   );
 
   cas_decode #(

@@ -41,8 +41,8 @@ module cas_dsp
     output logic        s_axi_rvalid,
     input  logic        s_axi_rready,
 
-    // DMA system bus, to the build's bridge
-    cas_sysbus_if.master dma_sys,
+    // System bus of the DMA and the cache, to the build's bridge
+    cas_sysbus_if.master sys_bus,
 
     // Interrupt lines, asynchronous
     input  logic [IRQ_EXT-1:0] irq,
@@ -77,6 +77,9 @@ module cas_dsp
 
   cas_itcm_host_if itcm_host ();
 
+  cas_sysbus_if dma_sys ();
+  cas_refill_if refill_bus ();
+
   arb_cfg_t                 arb_cfg;
   logic [DOMAIN_W-1:0]      host_domain;
   logic                     core_rst;
@@ -107,6 +110,8 @@ module cas_dsp
   logic                     ecc_corrected;
   logic                     ecc_uncorrectable;
   logic                     ecc_pending;
+  icache_ctl_t              icache_ctl;
+  icache_sts_t              icache_sts;
 
   // --------------------------------------------------------------------------
   // Core
@@ -126,6 +131,9 @@ module cas_dsp
       .core_rb    (core_rb),
       .loop_rb    (loop_rb),
       .itcm_host  (itcm_host),
+      .refill     (refill_bus),
+      .icache_ctl (icache_ctl),
+      .icache_sts (icache_sts),
       .trap_req   (trap_req),
       .trap_sts   (trap_sts),
       .mpu_changed(mpu_changed),
@@ -181,6 +189,17 @@ module cas_dsp
   );
 
   // --------------------------------------------------------------------------
+  // Cache refills beside the DMA on the system bus
+  // --------------------------------------------------------------------------
+  cas_sysbus_merge u_merge (
+      .clk   (clk),
+      .rst   (rst),
+      .dma   (dma_sys),
+      .refill(refill_bus),
+      .sys   (sys_bus)
+  );
+
+  // --------------------------------------------------------------------------
   // MPU, privilege, traps and interrupts
   // --------------------------------------------------------------------------
   cas_sync #(
@@ -211,7 +230,7 @@ module cas_dsp
       .ecc_irq     (ecc_pending),
       .ls_pending  (ls_pending),
       .host_pending(host_pending),
-      .dma_pending (dma_pending),
+      .dma_pending (dma_pending || refill_bus.pending),
       .mpu_lock    (mpu_lock),
       .mpu_changed (mpu_changed),
       .fault       (mpu_fault),
@@ -284,6 +303,8 @@ module cas_dsp
       .dma_err      (dma_err),
       .ecc_corrected    (ecc_corrected),
       .ecc_uncorrectable(ecc_uncorrectable),
+      .icache_ctl   (icache_ctl),
+      .icache_sts   (icache_sts),
       .doorbell     (doorbell),
       .host_irq     (host_irq),
       .halted       (halted),

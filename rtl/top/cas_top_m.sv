@@ -39,12 +39,13 @@ module cas_top_m (
     // Interrupt lines
     input  logic [15:0] irq,
 
-    // DMA system master, AXI4 64-bit
-    output logic [1:0]  m_axi_awid,
+    // System master of the DMA and the instruction cache, AXI4 64-bit
+    output logic [2:0]  m_axi_awid,
     output logic [31:0] m_axi_awaddr,
     output logic [7:0]  m_axi_awlen,
     output logic [2:0]  m_axi_awsize,
     output logic [1:0]  m_axi_awburst,
+    output logic [2:0]  m_axi_awprot,
     output logic        m_axi_awvalid,
     input  logic        m_axi_awready,
     output logic [63:0] m_axi_wdata,
@@ -52,18 +53,19 @@ module cas_top_m (
     output logic        m_axi_wlast,
     output logic        m_axi_wvalid,
     input  logic        m_axi_wready,
-    input  logic [1:0]  m_axi_bid,
+    input  logic [2:0]  m_axi_bid,
     input  logic [1:0]  m_axi_bresp,
     input  logic        m_axi_bvalid,
     output logic        m_axi_bready,
-    output logic [1:0]  m_axi_arid,
+    output logic [2:0]  m_axi_arid,
     output logic [31:0] m_axi_araddr,
     output logic [7:0]  m_axi_arlen,
     output logic [2:0]  m_axi_arsize,
     output logic [1:0]  m_axi_arburst,
+    output logic [2:0]  m_axi_arprot,
     output logic        m_axi_arvalid,
     input  logic        m_axi_arready,
-    input  logic [1:0]  m_axi_rid,
+    input  logic [2:0]  m_axi_rid,
     input  logic [63:0] m_axi_rdata,
     input  logic [1:0]  m_axi_rresp,
     input  logic        m_axi_rlast,
@@ -88,7 +90,7 @@ module cas_top_m (
 
   assign rst = ~rst_n;
 
-  cas_sysbus_if dma_sys ();
+  cas_sysbus_if sys_bus ();
 
   cas_dsp #(
       .BUILD_M(BUILD_M),
@@ -130,22 +132,23 @@ module cas_top_m (
       .halted       (halted),
       .fault        (fault),
       .fault_addr   (fault_addr),
-      .dma_sys      (dma_sys),
+      .sys_bus      (sys_bus),
       .fault_synd   (fault_synd)
   );
 
   // --------------------------------------------------------------------------
-  // DMA system bus bridge
+  // System bus bridge
   // --------------------------------------------------------------------------
   cas_dma_axi u_bridge (
       .clk           (clk),
       .rst           (rst),
-      .sysbus        (dma_sys),
+      .sysbus        (sys_bus),
       .m_axi_awid    (m_axi_awid),
       .m_axi_awaddr  (m_axi_awaddr),
       .m_axi_awlen   (m_axi_awlen),
       .m_axi_awsize  (m_axi_awsize),
       .m_axi_awburst (m_axi_awburst),
+      .m_axi_awprot  (m_axi_awprot),
       .m_axi_awvalid (m_axi_awvalid),
       .m_axi_awready (m_axi_awready),
       .m_axi_wdata   (m_axi_wdata),
@@ -162,6 +165,7 @@ module cas_top_m (
       .m_axi_arlen   (m_axi_arlen),
       .m_axi_arsize  (m_axi_arsize),
       .m_axi_arburst (m_axi_arburst),
+      .m_axi_arprot  (m_axi_arprot),
       .m_axi_arvalid (m_axi_arvalid),
       .m_axi_arready (m_axi_arready),
       .m_axi_rid     (m_axi_rid),

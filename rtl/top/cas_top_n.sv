@@ -39,7 +39,7 @@ module cas_top_n (
     // Interrupt lines
     input  logic [15:0] irq,
 
-    // DMA system master, AHB5 32-bit
+    // System master of the DMA and the instruction cache, AHB5 32-bit
     output logic [31:0] m_ahb_haddr,
     output logic [1:0]  m_ahb_htrans,
     output logic        m_ahb_hwrite,
@@ -69,7 +69,7 @@ module cas_top_n (
 
   assign rst = ~rst_n;
 
-  cas_sysbus_if dma_sys ();
+  cas_sysbus_if sys_bus ();
 
   cas_dsp #(
       .BUILD_M(BUILD_M),
@@ -111,17 +111,17 @@ module cas_top_n (
       .halted       (halted),
       .fault        (fault),
       .fault_addr   (fault_addr),
-      .dma_sys      (dma_sys),
+      .sys_bus      (sys_bus),
       .fault_synd   (fault_synd)
   );
 
   // --------------------------------------------------------------------------
-  // DMA system bus bridge
+  // System bus bridge
   // --------------------------------------------------------------------------
   cas_dma_ahb u_bridge (
       .clk           (clk),
       .rst           (rst),
-      .sysbus        (dma_sys),
+      .sysbus        (sys_bus),
       .m_ahb_haddr   (m_ahb_haddr),
       .m_ahb_htrans  (m_ahb_htrans),
       .m_ahb_hwrite  (m_ahb_hwrite),
