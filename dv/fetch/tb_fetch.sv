@@ -43,6 +43,18 @@ module tb_fetch;
   cas_regbus_if rb ();
   cas_itcm_host_if host ();
 
+  // The cache stays disabled on this bench, which fetches from the ITCM only
+  cas_refill_if refill ();
+  icache_ctl_t  icache_ctl;
+  icache_sts_t  icache_sts;
+
+  assign icache_ctl     = '0;
+  assign refill.ar_ready = 1'b0;
+  assign refill.r_valid = 1'b0;
+  assign refill.r_data  = '0;
+  assign refill.r_last  = 1'b0;
+  assign refill.r_err   = 1'b0;
+
   // With split_regions set, code sits in 64-byte regions that start at odd lines, so a lookup
   // that spans two of them is refused although both allow execution
   bit split_regions = 1'b0;
@@ -132,7 +144,10 @@ module tb_fetch;
       .mpu_changed  (mpu_changed),
       .mpu_fetch    (mpu),
       .loop_rb      (rb),
-      .itcm_host    (host)
+      .itcm_host    (host),
+      .icache_ctl   (icache_ctl),
+      .icache_sts   (icache_sts),
+      .refill       (refill)
   );
 
   // --------------------------------------------------------------------------

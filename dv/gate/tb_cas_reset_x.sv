@@ -101,22 +101,24 @@ module tb_cas_reset_x;
   // HTRANS is the transfer valid of the AHB5 master
   wire [1:0] master_controls = m_ahb_htrans;
 `else
-  logic [ 1:0] m_axi_awid;
+  logic [ 2:0] m_axi_awid;
   logic [31:0] m_axi_awaddr;
   logic [ 7:0] m_axi_awlen;
   logic [ 2:0] m_axi_awsize;
   logic [ 1:0] m_axi_awburst;
+  logic [ 2:0] m_axi_awprot;
   logic        m_axi_awvalid;
   logic [63:0] m_axi_wdata;
   logic [ 7:0] m_axi_wstrb;
   logic        m_axi_wlast;
   logic        m_axi_wvalid;
   logic        m_axi_bready;
-  logic [ 1:0] m_axi_arid;
+  logic [ 2:0] m_axi_arid;
   logic [31:0] m_axi_araddr;
   logic [ 7:0] m_axi_arlen;
   logic [ 2:0] m_axi_arsize;
   logic [ 1:0] m_axi_arburst;
+  logic [ 2:0] m_axi_arprot;
   logic        m_axi_arvalid;
   logic        m_axi_rready;
 
@@ -158,6 +160,7 @@ module tb_cas_reset_x;
       .m_axi_awlen  (m_axi_awlen),
       .m_axi_awsize (m_axi_awsize),
       .m_axi_awburst(m_axi_awburst),
+      .m_axi_awprot (m_axi_awprot),
       .m_axi_awvalid(m_axi_awvalid),
       .m_axi_awready(1'b1),
       .m_axi_wdata  (m_axi_wdata),
@@ -174,6 +177,7 @@ module tb_cas_reset_x;
       .m_axi_arlen  (m_axi_arlen),
       .m_axi_arsize (m_axi_arsize),
       .m_axi_arburst(m_axi_arburst),
+      .m_axi_arprot (m_axi_arprot),
       .m_axi_arvalid(m_axi_arvalid),
       .m_axi_arready(1'b1),
       .m_axi_rid    ('0),

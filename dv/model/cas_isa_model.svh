@@ -227,6 +227,12 @@ class cas_isa_model;
   bit            dtcm_touched[   ];
   logic  [ 31:0] itcm        [16384];
 
+  // Code in system memory, fetched through the instruction cache while it is
+  // enabled, and the code lines that answer a refill with a bus error
+  logic  [ 31:0] ext_code    [logic [29:0]];
+  bit            error_lines [logic [26:0]];
+  bit            icache_enable;
+
   // Diagnostics
   int            bundles;
   string         warnings    [    $];
@@ -330,6 +336,7 @@ class cas_isa_model;
     fault_addr  = '0;
     fault_synd  = '0;
     ecc_check   = 0;
+    icache_enable = 0;
     ecc_corrected_seen     = 0;
     ecc_uncorrectable_seen = 0;
     core_reset();
@@ -340,7 +347,9 @@ class cas_isa_model;
   // --------------------------------------------------------------------------
   function void load_program(cas_prog prog);
     foreach (prog.words[index]) begin
-      itcm[((prog.base-cas_pkg::ITCM_BASE)>>2)+index] = prog.words[index];
+      logic [31:0] addr = prog.base + 32'(4 * index);
+      if (in_itcm(addr)) itcm[(addr-cas_pkg::ITCM_BASE)>>2] = prog.words[index];
+      else ext_code[addr[31:2]] = prog.words[index];
     end
   endfunction
 
@@ -554,6 +563,26 @@ class cas_isa_model;
 
   function bit in_itcm(logic [31:0] addr);
     return addr >= cas_pkg::ITCM_BASE && addr < cas_pkg::ITCM_BASE + cas_pkg::ITCM_SIZE;
+  endfunction
+
+  // Outside the block window, where code is fetched through the cache
+  function bit in_system(logic [31:0] addr);
+    return addr >= cas_pkg::WIN_SIZE;
+  endfunction
+
+  function bit code_readable(logic [31:0] addr);
+    return in_itcm(addr) || (in_system(addr) && icache_enable);
+  endfunction
+
+  // A system word never written reads as the pattern of the memory model
+  function logic [31:0] code_word(logic [31:0] addr);
+    if (in_itcm(addr)) return itcm[(addr-cas_pkg::ITCM_BASE)>>2];
+    if (ext_code.exists(addr[31:2])) return ext_code[addr[31:2]];
+    return addr[2] ? (addr & ~32'h7) ^ 32'hC0DE_0000 : ~(addr & ~32'h7);
+  endfunction
+
+  function bit code_error(logic [31:0] addr);
+    return !in_itcm(addr) && error_lines.exists(addr[31:5]);
   endfunction
 
   // --------------------------------------------------------------------------
@@ -806,6 +835,19 @@ class cas_isa_model;
             any_value = 1;
             return 1;
           end
+          cas_pkg::SYS_ICACHE_CTRL: begin
+            rdata = {31'd0, icache_enable};
+            if (write && apply) icache_enable = wdata[0];
+            return 1;
+          end
+          cas_pkg::SYS_ICACHE_INV, cas_pkg::SYS_ICACHE_INV_ADDR: begin
+            // Invalidations have no architectural effect on unchanged memory
+            return 1;
+          end
+          cas_pkg::SYS_ICACHE_HITS, cas_pkg::SYS_ICACHE_MISSES: begin
+            any_value = 1;
+            return 1;
+          end
           cas_pkg::SYS_STATUS, cas_pkg::SYS_FAULT_ADDR, cas_pkg::SYS_FAULT_SYND,
           cas_pkg::SYS_ECC_ADDR, cas_pkg::SYS_ECC_INFO: begin
             any_value = 1;
@@ -1009,8 +1051,8 @@ class cas_isa_model;
     logic [31:0] fallthrough = addr;
     for (int index = 0; index < 5; index++) begin
       fallthrough += 4;
-      if (!in_itcm(addr + 32'(4 * index))) break;
-      if (itcm[(addr+32'(4*index)-cas_pkg::ITCM_BASE)>>2][31]) break;
+      if (!code_readable(addr + 32'(4 * index))) break;
+      if (code_word(addr + 32'(4 * index))[31]) break;
     end
     for (int loop = 0; loop < 2; loop++) begin
       if (loop_active[loop] && loop_end[loop] == fallthrough) return 1;
@@ -1022,8 +1064,8 @@ class cas_isa_model;
   function bit holds_qpp(logic [31:0] addr);
     for (int index = 0; index < 5; index++) begin
       logic [31:0] word;
-      if (!in_itcm(addr + 32'(4 * index))) break;
-      word = itcm[(addr+32'(4*index)-cas_pkg::ITCM_BASE)>>2];
+      if (!code_readable(addr + 32'(4 * index))) break;
+      word = code_word(addr + 32'(4 * index));
       if (word[30:28] == 3'd1 && word[27:25] == 3'b010) return 1;
       if (word[31]) break;
     end
@@ -1035,8 +1077,8 @@ class cas_isa_model;
     logic [2:0] kinds = '0;
     for (logic [31:0] addr = from; addr < to && addr - from < 32'd1024; addr += 4) begin
       logic [31:0] word;
-      if (!in_itcm(addr)) break;
-      word = itcm[(addr-cas_pkg::ITCM_BASE)>>2];
+      if (!code_readable(addr)) break;
+      word = code_word(addr);
       if (word[30:28] != 3'd1 || word[27:25] != 3'b010) continue;
       if (word[24:22] < 3'd2) kinds[0] = 1;
       else if (word[24:22] < 3'd5) kinds[1] = 1;
@@ -1116,6 +1158,7 @@ class cas_isa_model;
     int count;
     bit stop_found;
     bit fetch_fault;
+    bit fetch_error;
     bit illegal;
     logic [7:0] tmask;
     logic [31:0] fallthrough;
@@ -1133,13 +1176,20 @@ class cas_isa_model;
     count       = 0;
     stop_found  = 0;
     fetch_fault = 0;
+    fetch_error = 0;
     for (int index = 0; index < 5; index++) begin
       logic [31:0] addr = pc + 32'(4 * index);
-      if (!in_itcm(addr) || !mpu_byte_ok(addr, 2, priv, domain)) begin
+      if (!code_readable(addr) || !mpu_byte_ok(addr, 2, priv, domain)) begin
         fetch_fault = 1;
         break;
       end
-      words[index] = itcm[(addr-cas_pkg::ITCM_BASE)>>2];
+      // A line whose refill failed reaches the bundle as words with no stop bit
+      if (code_error(addr)) begin
+        fetch_error  = 1;
+        words[index] = '0;
+      end else begin
+        words[index] = code_word(addr);
+      end
       rec.words.push_back(words[index]);
       count++;
       if (words[index][31]) begin
@@ -1151,6 +1201,10 @@ class cas_isa_model;
     fallthrough   = pc + 32'(4 * count);
     if (fetch_fault) begin
       take_trap(rec, cas_pkg::CAUSE_FETCH_FAULT, pc, pc);
+      return rec;
+    end
+    if (fetch_error) begin
+      take_trap(rec, cas_pkg::CAUSE_FETCH_ERROR, pc, pc);
       return rec;
     end
 

@@ -54,6 +54,8 @@ module tb_sys #(
   logic                        deny_enable;
   int                          mpu_priv_errors;
 
+  icache_ctl_t icache_ctl;
+
   cas_sys #(
       .BUILD_M(BUILD_M)
   ) u_dut (
@@ -109,6 +111,8 @@ module tb_sys #(
       .dma_err      (dma_err),
       .ecc_corrected    (1'b0),
       .ecc_uncorrectable(1'b0),
+      .icache_ctl       (icache_ctl),
+      .icache_sts       ('0),
       .doorbell     (doorbell),
       .host_irq     (host_irq),
       .halted       (halted),
@@ -533,8 +537,16 @@ module tb_sys #(
     expect_write(32'h000F_000C, 32'h0004_1003, OKAY, "SYS_START_PC");
     expect_read(32'h000F_000C, 32'h0004_1000, OKAY, "SYS_START_PC low bits");
     check(run_ctl.start_pc == 32'h0004_1000, "run_ctl.start_pc");
-    expect_read(32'h000F_0100, 0, SLVERR, "unmapped SYS offset");
-    expect_write(32'h000F_0100, 0, SLVERR, "unmapped SYS offset write");
+    expect_read(32'h000F_0200, 0, SLVERR, "unmapped SYS offset");
+    expect_write(32'h000F_0200, 0, SLVERR, "unmapped SYS offset write");
+    expect_read(32'h000F_0114, 0, SLVERR, "offset past the cache registers");
+    expect_write(32'h000F_0100, 32'h0000_0003, OKAY, "ICACHE_CTRL");
+    expect_read(32'h000F_0100, 32'h0000_0001, OKAY, "ICACHE_CTRL.ENABLE");
+    check(icache_ctl.enable, "icache_ctl.enable");
+    expect_write(32'h000F_0100, 32'h0000_0000, OKAY, "ICACHE_CTRL clear");
+    expect_read(32'h000F_0104, 0, OKAY, "ICACHE_INV reads as 0");
+    expect_read(32'h000F_010C, 0, OKAY, "ICACHE_HITS");
+    expect_read(32'h000F_0110, 0, OKAY, "ICACHE_MISSES");
     expect_read(32'h000F_2000, 0, DECERR, "unmapped page 2");
     expect_write(32'h000F_7004, 0, DECERR, "unmapped page 7");
     expect_read(32'h000F_F000, 0, DECERR, "unmapped page F");

@@ -20,6 +20,16 @@ interface cas_tb_ctl_if;
   logic   [REQUESTERS-1:0][7:0] arb_wait;
   logic   [REQUESTERS-1:0]      arb_urgent;
 
+  // Line fetcher probes: a window read again for a line missing in the cache,
+  // the first line of a window taken into the fetch queue, and a redirect or
+  // restart of the line fetcher
+  logic                         fetch_wait;
+  logic   [          26:0]      fetch_wait_line;
+  logic   [           1:0]      fetch_wait_lines;
+  logic                         fetch_push;
+  logic                         fetch_flush;
+  logic   [          26:0]      fetch_push_line;
+
   // One bit of a DTCM macro word inverted at the next falling edge, a test
   // action on the SRAM model and never a port of the design
   logic                         flip_req;

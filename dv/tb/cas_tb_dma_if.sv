@@ -7,11 +7,12 @@ interface cas_tb_dma_if (
     input logic clk
 );
   // AXI4 master of build M
-  logic [ 1:0] awid;
+  logic [ 2:0] awid;
   logic [31:0] awaddr;
   logic [ 7:0] awlen;
   logic [ 2:0] awsize;
   logic [ 1:0] awburst;
+  logic [ 2:0] awprot;
   logic        awvalid;
   logic        awready;
   logic [63:0] wdata;
@@ -19,18 +20,19 @@ interface cas_tb_dma_if (
   logic        wlast;
   logic        wvalid;
   logic        wready;
-  logic [ 1:0] bid;
+  logic [ 2:0] bid;
   logic [ 1:0] bresp;
   logic        bvalid;
   logic        bready;
-  logic [ 1:0] arid;
+  logic [ 2:0] arid;
   logic [31:0] araddr;
   logic [ 7:0] arlen;
   logic [ 2:0] arsize;
   logic [ 1:0] arburst;
+  logic [ 2:0] arprot;
   logic        arvalid;
   logic        arready;
-  logic [ 1:0] rid;
+  logic [ 2:0] rid;
   logic [63:0] rdata;
   logic [ 1:0] rresp;
   logic        rlast;

@@ -111,6 +111,7 @@ module cas_tb_dut #(
       .m_axi_awlen  (dma.awlen),
       .m_axi_awsize (dma.awsize),
       .m_axi_awburst(dma.awburst),
+      .m_axi_awprot (dma.awprot),
       .m_axi_awvalid(dma.awvalid),
       .m_axi_awready(dma.awready),
       .m_axi_wdata  (dma.wdata),
@@ -127,6 +128,7 @@ module cas_tb_dut #(
       .m_axi_arlen  (dma.arlen),
       .m_axi_arsize (dma.arsize),
       .m_axi_arburst(dma.arburst),
+      .m_axi_arprot (dma.arprot),
       .m_axi_arvalid(dma.arvalid),
       .m_axi_arready(dma.arready),
       .m_axi_rid    (dma.rid),
@@ -152,10 +154,23 @@ module cas_tb_dut #(
   assign trace          = '0;
   assign ctl.arb_wait   = '0;
   assign ctl.arb_urgent = '0;
+  assign ctl.fetch_wait = 1'b0;
+  assign ctl.fetch_wait_line = '0;
+  assign ctl.fetch_wait_lines = '0;
+  assign ctl.fetch_push = 1'b0;
+  assign ctl.fetch_flush = 1'b0;
+  assign ctl.fetch_push_line = '0;
 `else
   assign trace          = dut.u_dsp.u_core.trace;
   assign ctl.arb_wait   = dut.u_dsp.u_dtcm.wait_cycles;
   assign ctl.arb_urgent = dut.u_dsp.u_dtcm.urgent;
+  assign ctl.fetch_wait = dut.u_dsp.u_core.u_fetch.u_line.f2_wait;
+  assign ctl.fetch_wait_line = dut.u_dsp.u_core.u_fetch.u_line.f2_pc[31:5];
+  assign ctl.fetch_wait_lines = dut.u_dsp.u_core.u_fetch.u_line.f2_wait_lines;
+  assign ctl.fetch_push = dut.u_dsp.u_core.u_fetch.u_line.push_valid[0];
+  assign ctl.fetch_flush = dut.u_dsp.u_core.u_fetch.u_line.redirect ||
+      dut.u_dsp.u_core.u_fetch.u_line.restart || dut.u_dsp.u_core.u_fetch.u_line.park;
+  assign ctl.fetch_push_line = dut.u_dsp.u_core.u_fetch.u_line.push_entry[0].line;
 `endif
 
   // The arbiter monitor needs the requester ports, which a netlist lacks

@@ -109,9 +109,25 @@ class cas_env;
     foreach (words[index]) model.set_dtcm_word(addr + 32'(4 * index), words[index]);
   endtask
 
+  // Code outside the block window goes straight into the system memory model
   task automatic load_program(cas_prog prog);
-    host.write_words(prog.base, prog.words);
+    if (prog.base >= cas_pkg::WIN_SIZE) begin
+      foreach (prog.words[index]) begin
+        logic [31:0] addr = prog.base + 32'(4 * index);
+        sysmem.write64(addr & ~32'h7, {prog.words[index], prog.words[index]},
+                       addr[2] ? 8'hF0 : 8'h0F);
+      end
+    end else begin
+      host.write_words(prog.base, prog.words);
+    end
     model.load_program(prog);
+  endtask
+
+  // Refills use the system master, so its idle check is off from then on
+  task automatic icache_enable(bit enable);
+    host.poke(SYS + 32'(cas_pkg::SYS_ICACHE_CTRL), 32'(enable));
+    model.icache_enable = enable;
+    if (enable) dma_used = 1;
   endtask
 
   task automatic load_random_data(cas_gen gen);

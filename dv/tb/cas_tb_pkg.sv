@@ -24,5 +24,6 @@ package cas_tb_pkg;
   `include "cas_tb_tests_qpp.svh"
   `include "cas_tb_tests_refusal.svh"
   `include "cas_tb_tests_ecc.svh"
+  `include "cas_tb_tests_icache.svh"
 
 endpackage

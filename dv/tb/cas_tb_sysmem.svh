@@ -1,5 +1,5 @@
 // ============================================================================
-// cas_tb_sysmem.svh : system memory slave on the DMA master port
+// cas_tb_sysmem.svh : system memory slave on the system master port
 // ============================================================================
 
 // Like the host, the slave drives at the falling edge and judges each
@@ -7,16 +7,26 @@
 class cas_sysmem;
   localparam int SETTLE = 1;
   localparam int CHANNELS = 4;
+  localparam int IDS = 8;
+  localparam logic [2:0] REFILL_ID = cas_pkg::SYS_ID_REFILL;
   localparam int MAX_OUTSTANDING = 16;
   localparam logic [31:0] SYSTEM_BASE = cas_pkg::WIN_SIZE;
 
   typedef struct {
-    logic [1:0]  id;
+    logic [2:0]  id;
     logic [31:0] addr;
     int          beats;
     int          done;
     longint      due;
+    longint      taken;
   } burst_t;
+
+  // A line refill taken by the slave
+  typedef struct {
+    logic [31:0] addr;
+    logic        priv;
+    longint      cycle;
+  } refill_t;
 
   typedef struct {
     logic [63:0] data;
@@ -52,11 +62,21 @@ class cas_sysmem;
   bit                          phase_write;
   logic                 [31:0] phase_addr;
   int                          phase_wait;
+  bit                          phase_instr;
+  int                          phase_error;
 
   // Statistics and byte counts per address range
   int                          max_reads;
   int                          max_writes;
-  longint                      beats_by_id        [CHANNELS];
+  longint                      beats_by_id        [IDS];
+
+  // Code lines that answer an instruction read with an error, and the refills seen
+  bit                          error_lines        [logic [26:0]];
+  refill_t                     refills            [$];
+  int                          refill_outstanding;
+  int                          max_refills;
+  bit                          refill_hold;
+  longint                      refill_latency_max;
   longint                      bytes_by_range     [CHANNELS];
   logic                 [31:0] range_base         [CHANNELS];
   logic                 [31:0] range_size         [CHANNELS];
@@ -75,6 +95,7 @@ class cas_sysmem;
       range_base[index] = '0;
       range_size[index] = '0;
     end
+    refill_hold = 0;
     clear();
   endfunction
 
@@ -107,6 +128,10 @@ class cas_sysmem;
     read_shown       = 0;
     response_current = -1;
     phase_valid      = 0;
+    phase_error      = 0;
+    refill_outstanding = 0;
+    max_refills      = 0;
+    refill_latency_max = 0;
     max_reads        = 0;
     max_writes       = 0;
     foreach (beats_by_id[index]) begin
@@ -151,9 +176,36 @@ class cas_sysmem;
       error($sformatf("%s burst at %08h of %0d beats crosses 64 bytes", kind, addr, len + 1));
   endfunction
 
+  function bit error_line(logic [31:0] addr);
+    return error_lines.exists(addr[31:5]);
+  endfunction
+
+  // The DMA reads and writes data unprivileged, and a refill reads one aligned line
+  function void check_prot(string kind, logic [2:0] id, logic [31:0] addr, logic [7:0] len,
+                           logic [2:0] prot);
+    if (id == REFILL_ID) begin
+      if (prot[2:1] !== 2'b10)
+        error($sformatf("refill at %08h has PROT %03b", addr, prot));
+      if (addr[4:0] != 0 || len != 8'd3)
+        error($sformatf("refill at %08h of %0d beats is not one aligned line", addr, len + 1));
+      if (kind != "read") error($sformatf("write at %08h with the refill ID", addr));
+    end else begin
+      if (prot !== 3'b000) error($sformatf("%s at %08h has PROT %03b", kind, addr, prot));
+      if (id >= 3'(CHANNELS)) error($sformatf("%s at %08h has ID %0d", kind, addr, id));
+    end
+  endfunction
+
+  function void note_refill(logic [31:0] addr, logic priv);
+    refills.push_back('{addr, priv, cycle});
+    refill_outstanding++;
+    if (refill_outstanding > max_refills) max_refills = refill_outstanding;
+    if (refill_outstanding > 2)
+      error($sformatf("%0d refills outstanding at %08h", refill_outstanding, addr));
+  endfunction
+
   // First burst of each ID whose latency has run out
   function void ready_bursts(ref burst_t pending[$], output int picks[$]);
-    bit seen[CHANNELS];
+    bit seen[IDS];
     picks.delete();
     foreach (seen[index]) seen[index] = 0;
     foreach (pending[index]) begin
@@ -192,13 +244,18 @@ class cas_sysmem;
       if (read_current < 0 || chance(interleave_percent)) begin
         int choice = int'(next() % 16);
         ready_bursts(reads, picks);
+        if (refill_hold) begin
+          int kept[$];
+          foreach (picks[index]) if (reads[picks[index]].id != REFILL_ID) kept.push_back(picks[index]);
+          picks = kept;
+        end
         read_current = (picks.size() == 0) ? -1 : picks[choice%picks.size()];
       end
       if (read_current >= 0 && !chance(stall_percent)) begin
         burst_t burst = reads[read_current];
         vif.rid    = burst.id;
         vif.rdata  = read64(burst.addr + 32'(8 * burst.done));
-        vif.rresp  = 2'b00;
+        vif.rresp  = (burst.id == REFILL_ID && error_line(burst.addr)) ? 2'b10 : 2'b00;
         vif.rlast  = (burst.done == burst.beats - 1);
         read_shown = 1;
       end
@@ -220,13 +277,16 @@ class cas_sysmem;
 
   function void take_axi();
     if (vif.awvalid === 1'b1 && vif.awready) begin
-      burst_t burst = '{vif.awid, vif.awaddr, int'(vif.awlen) + 1, 0, 0};
+      burst_t burst = '{vif.awid, vif.awaddr, int'(vif.awlen) + 1, 0, 0, cycle};
       check_burst("write", vif.awaddr, vif.awlen, vif.awsize, vif.awburst);
+      check_prot("write", vif.awid, vif.awaddr, vif.awlen, vif.awprot);
       writes.push_back(burst);
     end
     if (vif.arvalid === 1'b1 && vif.arready) begin
-      burst_t burst = '{vif.arid, vif.araddr, int'(vif.arlen) + 1, 0, cycle + latency()};
+      burst_t burst = '{vif.arid, vif.araddr, int'(vif.arlen) + 1, 0, cycle + latency(), cycle};
       check_burst("read", vif.araddr, vif.arlen, vif.arsize, vif.arburst);
+      check_prot("read", vif.arid, vif.araddr, vif.arlen, vif.arprot);
+      if (vif.arid == REFILL_ID) note_refill(vif.araddr, vif.arprot[0]);
       reads.push_back(burst);
     end
     if (vif.wvalid === 1'b1 && vif.wready)
@@ -262,11 +322,15 @@ class cas_sysmem;
 
     if (read_shown && vif.rready === 1'b1) begin
       burst_t burst = reads[read_current];
+      // Cycles from the taken request to the first beat, for the miss target
+      if (burst.id == REFILL_ID && burst.done == 0 && cycle - burst.taken > refill_latency_max)
+        refill_latency_max = cycle - burst.taken;
       beats_by_id[burst.id]++;
       count_bytes(burst.addr + 32'(8 * burst.done), 8);
       reads[read_current].done++;
       read_shown = 0;
       if (reads[read_current].done == burst.beats) begin
+        if (burst.id == REFILL_ID) refill_outstanding--;
         reads.delete(read_current);
         read_current = -1;
       end
@@ -291,13 +355,20 @@ class cas_sysmem;
       end
       vif.hready = !phase_valid || phase_wait == 0;
       vif.hresp  = 1'b0;
+      // An erroring code line answers each word with the two-cycle ERROR response
+      if (phase_valid && phase_wait == 0 && phase_instr && error_line(phase_addr)) begin
+        vif.hready  = phase_error == 1;
+        vif.hresp   = 1'b1;
+        phase_error = phase_error + 1;
+      end
+      if (phase_valid && phase_instr && refill_hold) vif.hready = 1'b0;
       if (phase_valid && !phase_write) begin
         logic [63:0] word = read64(phase_addr);
         vif.hrdata = phase_addr[2] ? word[63:32] : word[31:0];
       end
       #(SETTLE);
       if (!vif.hready) begin
-        phase_wait--;
+        if (phase_wait > 0) phase_wait--;
         continue;
       end
       if (phase_valid) begin
@@ -305,18 +376,32 @@ class cas_sysmem;
           write64(phase_addr, {vif.hwdata, vif.hwdata}, phase_addr[2] ? 8'hF0 : 8'h0F);
         count_bytes(phase_addr, 4);
       end
+      if (phase_valid && phase_instr && (phase_addr[4:2] == 3'd7 || vif.hresp === 1'b1))
+        refill_outstanding = 0;
       phase_valid = 0;
+      phase_error = 0;
       if (vif.htrans === 2'b10 || vif.htrans === 2'b11) begin
         if (vif.hsize !== 3'd2)
           error($sformatf("transfer at %08h has size %0d", vif.haddr, vif.hsize));
         if (vif.haddr[1:0] != 0) error($sformatf("transfer at %08h is not aligned", vif.haddr));
         if (vif.haddr < SYSTEM_BASE)
           error($sformatf("transfer at %08h is inside the block window", vif.haddr));
-        if (vif.hprot[1:0] !== 2'b01)
+        if (vif.hprot[0] === 1'b1 && vif.hprot[1] !== 1'b0)
           error($sformatf("transfer at %08h has HPROT %04b", vif.haddr, vif.hprot));
+        if (vif.hprot[0] === 1'b0) begin
+          if (vif.hwrite !== 1'b0 || vif.hburst !== 3'b101)
+            error($sformatf("refill transfer at %08h is not an INCR8 read", vif.haddr));
+          if (vif.htrans === 2'b10) begin
+            if (vif.haddr[4:0] != 0) error($sformatf("refill at %08h is not aligned", vif.haddr));
+            note_refill(vif.haddr, vif.hprot[1]);
+          end
+        end else if (vif.hburst !== 3'b001) begin
+          error($sformatf("DMA transfer at %08h has HBURST %03b", vif.haddr, vif.hburst));
+        end
         phase_valid = 1;
         phase_write = vif.hwrite;
         phase_addr  = vif.haddr;
+        phase_instr = vif.hprot[0] === 1'b0;
         phase_wait  = chance(stall_percent) ? 1 + int'(next() % ahb_wait_max) : 0;
       end else if ($isunknown(vif.htrans)) begin
         error("HTRANS is unknown");

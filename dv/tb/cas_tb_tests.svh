@@ -14,6 +14,10 @@ class cas_tests;
   cas_gen gen;
   int     seed;
 
+  // Base of the directed programs that frame() starts, the ITCM unless a
+  // test runs them from system memory
+  logic [31:0] frame_base = cas_pkg::ITCM_BASE;
+
   function new(cas_env env, int seed);
     this.env  = env;
     this.seed = seed;
@@ -26,7 +30,7 @@ class cas_tests;
   // The handler returns to EPC plus r27. When r26 is not zero it returns to
   // r26 instead, in supervisor mode and domain 0.
   function cas_prog frame();
-    cas_prog prog = new();
+    cas_prog prog = new(frame_base);
     logic [31:0] handler;
     prog.add_ref(cas_enc::j("J", 0), "start", FIX_J);
     prog.stop();

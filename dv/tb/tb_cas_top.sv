@@ -79,7 +79,7 @@ module tb_cas_top;
     string name;
     int seed;
     bit known;
-    cas_ecc_tests tests;
+    cas_icache_tests tests;
     if (!$value$plusargs("test=%s", name)) name = "smoke";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     ctl.irq   = '0;

@@ -1,0 +1,461 @@
+// ============================================================================
+// cas_tb_tests_icache.svh : code in system memory through the cache
+// ============================================================================
+// Every run keeps the scoreboard on, so the ISA model judges each bundle of
+// the external code. Timing is judged from the commit stamps of the loop
+// tests and from the line fetcher's probes.
+class cas_icache_tests extends cas_ecc_tests;
+  localparam logic [31:0] CODE_EXT = 32'h8000_0000;
+  localparam int REFILL_LATENCY = 10;
+
+  // Demand miss watch, shared with the thread that watches the probes
+  longint miss_start[logic [26:0]];
+  longint miss_worst;
+  int     miss_count;
+  bit     miss_watch;
+  bit     miss_trace;
+
+  function new(cas_env env, int seed);
+    super.new(env, seed);
+  endfunction
+
+  // A single line waited for, from the cycle a hit would have reached F2, to
+  // the cycle its window is taken into the queue. A redirect or restart of the
+  // line fetcher drops the wait, and the line is then read at the program's pace.
+  task automatic watch_misses();
+    while (miss_watch) begin
+      @(negedge env.ctl.clk);
+      if (miss_trace && (env.ctl.fetch_wait || env.ctl.fetch_push))
+        $display("icache_miss: cycle %0d (memory %0d) wait %b on %08h lines %b, push %b of %08h",
+                 env.ctl.cycle, env.sysmem.cycle, env.ctl.fetch_wait,
+                 {env.ctl.fetch_wait_line, 5'd0}, env.ctl.fetch_wait_lines, env.ctl.fetch_push,
+                 {env.ctl.fetch_push_line, 5'd0});
+      if (env.ctl.fetch_flush) miss_start.delete();
+      if (env.ctl.fetch_wait && env.ctl.fetch_wait_lines != 2'b11 &&
+          !miss_start.exists(env.ctl.fetch_wait_line))
+        miss_start[env.ctl.fetch_wait_line] = env.ctl.cycle;
+      if (env.ctl.fetch_push && miss_start.exists(env.ctl.fetch_push_line)) begin
+        longint delay = env.ctl.cycle - miss_start[env.ctl.fetch_push_line];
+        $display("icache_miss: line %08h waited from cycle %0d, %0d cycles", {
+                 env.ctl.fetch_push_line, 5'd0}, miss_start[env.ctl.fetch_push_line], delay);
+        if (delay > miss_worst) miss_worst = delay;
+        miss_count++;
+        miss_start.delete(env.ctl.fetch_push_line);
+      end
+    end
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Program of loops, the same words at any base
+  // --------------------------------------------------------------------------
+  // The program is kept under 8 KiB, so a warm cache holds all of it.
+  function cas_prog loop_program(logic [31:0] base);
+    cas_prog prog = new(base);
+    int shapes[4] = '{SHAPE_SINGLE, SHAPE_NEST_SAME, SHAPE_NEST_DIFF, SHAPE_SINGLE};
+    int trips[4] = '{3, 2, 9, 0};
+    int bodies[4] = '{8, 1, 5, 64};
+    vector_constants(prog);
+    for (int number = 0; number < 4; number++) begin
+      sweep_case_t item;
+      item.shape    = shape_e'(shapes[number]);
+      item.mode     = (number == 2) ? MODE_TAIL : MODE_PLAIN;
+      item.count    = (item.mode == MODE_TAIL) ? 8 * trips[number] - 3 : trips[number];
+      item.trips    = trips[number];
+      item.body     = bodies[number];
+      item.distance = 0;
+      item.bundles  = shape_bundles(item.shape, item.trips, item.body);
+      emit_case(prog, item, number);
+    end
+    for (int bundle = 0; bundle < 40; bundle++) begin
+      prog.add(body_add(bundle));
+      if (bundle % 2 == 0) prog.add(cas_enc::m_imm("LW", 19, R_POINTER, 2));
+      prog.stop();
+    end
+    clear_loops(prog);
+    finish(prog);
+    return prog;
+  endfunction
+
+  // Cycles of each commit from the first, over one run
+  task automatic stamped_run(cas_prog prog, output longint offsets[$], output bit reached);
+    stamps.delete();
+    env.run(prog, 200000, reached);
+    offsets.delete();
+    foreach (stamps[index]) offsets.push_back(stamps[index].cycle - stamps[0].cycle);
+  endtask
+
+  // --------------------------------------------------------------------------
+  // A warm cache runs code in the cycles of the ITCM
+  // --------------------------------------------------------------------------
+  task automatic icache_timing();
+    cas_prog itcm_prog = loop_program(cas_pkg::ITCM_BASE);
+    cas_prog ext_prog = loop_program(CODE_EXT + (cas_pkg::ITCM_BASE & 32'h3F));
+    longint itcm_cycles[$];
+    longint cold_cycles[$];
+    longint warm_cycles[$];
+    bit reached;
+    fork
+      watch_commits();
+    join_none
+    env.load_random_data(gen);
+    if (ext_prog.words.size() * 4 > 8192) env.error("program larger than the cache");
+
+    env.load_program(itcm_prog);
+    stamped_run(itcm_prog, itcm_cycles, reached);
+    if (!reached) return;
+
+    env.load_program(ext_prog);
+    env.icache_enable(1);
+    stamped_run(ext_prog, cold_cycles, reached);
+    if (!reached) return;
+    stamped_run(ext_prog, warm_cycles, reached);
+    if (!reached) return;
+
+    env.checks++;
+    if (warm_cycles.size() != itcm_cycles.size()) begin
+      env.error($sformatf("warm run committed %0d bundles, the ITCM run %0d", warm_cycles.size(),
+                          itcm_cycles.size()));
+      return;
+    end
+    foreach (itcm_cycles[index]) begin
+      if (warm_cycles[index] != itcm_cycles[index]) begin
+        env.error($sformatf("bundle %0d of the warm run at cycle %0d, in the ITCM at %0d", index,
+                            warm_cycles[index], itcm_cycles[index]));
+        break;
+      end
+    end
+    $display("icache_timing: %0d bundles in %0d cycles from the ITCM, %0d warm, %0d cold",
+             itcm_cycles.size(), itcm_cycles[$], warm_cycles[$], cold_cycles[$]);
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Demand miss delay with a fixed-latency slave and an idle master
+  // --------------------------------------------------------------------------
+  task automatic icache_miss();
+    cas_prog prog = loop_program(CODE_EXT + 32'h1000);
+    int beats = env.build_m ? 4 : 8;
+    longint latency;
+    bit reached;
+    env.sysmem.stall_percent = 0;
+    env.sysmem.latency_min   = REFILL_LATENCY;
+    env.sysmem.latency_max   = REFILL_LATENCY;
+    env.sysmem.ahb_wait_max  = 1;
+    env.load_random_data(gen);
+    env.load_program(prog);
+    env.icache_enable(1);
+    miss_start.delete();
+    miss_worst = 0;
+    miss_count = 0;
+    miss_watch = 1;
+    miss_trace = $test$plusargs("refills");
+    fork
+      watch_misses();
+    join_none
+    env.run(prog, 200000, reached);
+    miss_watch = 0;
+    if ($test$plusargs("refills"))
+      foreach (env.sysmem.refills[index])
+        $display("icache_miss: refill of %08h taken in cycle %0d", env.sysmem.refills[index].addr,
+                 env.sysmem.refills[index].cycle);
+    latency = env.build_m ? env.sysmem.refill_latency_max : 1;
+    env.checks++;
+    if (miss_count == 0) env.error("no demand miss measured");
+    if (miss_worst > latency + beats + 4)
+      env.error($sformatf("a demand miss took %0d cycles over a hit, over L + B + 4 = %0d",
+                          miss_worst, latency + beats + 4));
+    $display("icache_miss: %0d demand misses, worst %0d cycles over a hit, L %0d, B %0d",
+             miss_count, miss_worst, latency, beats);
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Changed code runs from the cache until it is invalidated
+  // --------------------------------------------------------------------------
+  task automatic icache_stale();
+    cas_prog first = new(CODE_EXT + 32'h2000);
+    cas_prog second = new(CODE_EXT + 32'h2000);
+    logic [31:0] value;
+    bit reached;
+    first.one(cas_enc::u("MOVI", 10, 111));
+    finish(first);
+    second.one(cas_enc::u("MOVI", 10, 222));
+    finish(second);
+    env.load_random_data(gen);
+    env.icache_enable(1);
+    env.load_program(first);
+    env.run(first, 20000, reached);
+    if (!reached) return;
+    // The memory changes and the model keeps the cached words
+    foreach (second.words[index]) begin
+      logic [31:0] addr = second.base + 32'(4 * index);
+      env.sysmem.write64(addr & ~32'h7, {second.words[index], second.words[index]},
+                         addr[2] ? 8'hF0 : 8'h0F);
+    end
+    env.run(first, 20000, reached);
+    if (!reached) return;
+    env.reg_read(0, 10, 0, value);
+    env.expect_equal("r10 from the stale line", value, 32'd111);
+    env.host.poke(env.SYS + 32'(cas_pkg::SYS_ICACHE_INV_ADDR), second.base + 32'h4);
+    env.model.load_program(second);
+    env.run(second, 20000, reached);
+    if (!reached) return;
+    env.reg_read(0, 10, 0, value);
+    env.expect_equal("r10 after the invalidation", value, 32'd222);
+  endtask
+
+  // --------------------------------------------------------------------------
+  // FETCH_FAULT with the cache off, and FETCH_ERROR from a failing line
+  // --------------------------------------------------------------------------
+  task automatic icache_errors();
+    cas_prog prog = new(CODE_EXT + 32'h3000);
+    bit reached;
+    prog.one(cas_enc::u("MOVI", 10, 5));
+    finish(prog);
+    env.load_random_data(gen);
+    env.load_program(prog);
+    // Disabled: the first bundle faults, and the core stops with IE at 0
+    env.icache_enable(0);
+    env.run(prog, 20000, reached);
+    env.block_reset(8);
+    env.load_random_data(gen);
+    env.load_program(prog);
+    env.icache_enable(1);
+    env.sysmem.error_lines[prog.base[31:5]] = 1;
+    env.model.error_lines[prog.base[31:5]] = 1;
+    env.run(prog, 20000, reached);
+    env.sysmem.error_lines.delete();
+    env.model.error_lines.delete();
+  endtask
+
+
+  // --------------------------------------------------------------------------
+  // Interrupt and debug halt while the fetcher waits on a held refill
+  // --------------------------------------------------------------------------
+  localparam int R_JUMP = 12;
+
+  // ITCM frame that jumps to external code, which jumps back to a spin
+  function void jump_out(cas_prog prog, cas_prog ext, int bundles);
+    prog.li(R_JUMP, ext.base);
+    prog.one(cas_enc::r("JR", 0, R_JUMP, 0));
+    spin(prog, "spin");
+    for (int bundle = 0; bundle < bundles; bundle++) ext.one(body_add(bundle));
+    ext.li(R_JUMP, prog.addr_of("spin"));
+    ext.one(cas_enc::r("JR", 0, R_JUMP, 0));
+    ext.finish();
+  endfunction
+
+  task automatic icache_wait();
+    cas_prog prog;
+    cas_prog ext = new(CODE_EXT + 32'h4000);
+    bit seen;
+    longint raised;
+    enable     = '0;
+    enable[0]  = 1;
+    prio[0]    = 1;
+    actions[0] = ACT_MASK;
+    prog = irq_frame();
+    jump_out(prog, ext, 20);
+    edge_data();
+    env.load_program(ext);
+    env.icache_enable(1);
+    env.sysmem.refill_hold = 1;
+    start(prog);
+    wait_pc("icache_wait", ext.base, STEP_CYCLES, seen);
+    if (!seen) return;
+
+    // The slave holds the line for thousands of cycles, and an interrupt
+    // is taken at the boundary before the awaited bundle
+    cycles(4000);
+    @(negedge env.ctl.clk);
+    raised = env.ctl.cycle;
+    env.set_line(0, 1);
+    wait_entry("icache_wait", 0, 1, 500, seen);
+    cycles(20);
+    env.set_line(0, 0);
+    if (seen) begin
+      cas_scoreboard::irq_event_t entry = env.sb.irq_log[$];
+      int latency = int'(entry.handler_cycle - raised);
+      env.expect_equal("interrupt entry address", entry.pc, ext.base);
+      env.expect_equal("interrupt latency during a refill wait", latency, LATENCY_TARGET);
+      $display("icache_wait: interrupt latency %0d cycles during the wait", latency);
+    end
+
+    // After the return the fetcher waits again, and a debug halt stops it
+    cycles(3000);
+    halt_and_compare("icache_wait");
+    env.sysmem.refill_hold = 0;
+  endtask
+
+  // --------------------------------------------------------------------------
+  // ENABLE cleared by a handler under a buffered external loop
+  // --------------------------------------------------------------------------
+  // The handler of line 0 clears ICACHE_CTRL.ENABLE and returns into the
+  // loop, whose next bundle must then raise FETCH_FAULT.
+  task automatic icache_disable_handler();
+    cas_prog prog = new();
+    cas_prog ext = new(CODE_EXT + 32'h5000);
+    logic [31:0] words[4];
+    bit seen;
+    enable    = '0;
+    enable[0] = 1;
+    prio[0]   = 1;
+    prog.add_ref(cas_enc::j("J", 0), "start", FIX_J);
+    prog.stop();
+
+    // An interrupt turns the cache off and returns, a fault ends in the spin
+    prog.label("handler");
+    prog.li(R_ADDR, env.TRAP + 32'(cas_pkg::TRAP_CAUSE));
+    prog.one(cas_enc::m_imm("LW", 20, R_ADDR, 0));
+    prog.one(cas_enc::i("SRLI", 22, 20, 31));
+    prog.one(cas_enc::u("MOVI", 23, 0));
+    prog.add_ref(cas_enc::b("BEQ", 22, 23, 0), "fault", FIX_B);
+    prog.stop();
+    prog.li(R_ADDR, IRQ + 32'(cas_pkg::IRQ_ENABLE));
+    prog.one(cas_enc::u("MOVI", R_SCRATCH, 0));
+    prog.one(cas_enc::m_imm("SW", R_SCRATCH, R_ADDR, 0));
+    prog.li(R_ADDR, env.SYS + 32'(cas_pkg::SYS_ICACHE_CTRL));
+    prog.one(cas_enc::m_imm("SW", R_SCRATCH, R_ADDR, 0));
+    prog.one(cas_enc::rett());
+    prog.label("fault");
+    prog.li(R_ADDR, env.TRAP + 32'(cas_pkg::TRAP_EPC));
+    prog.one(cas_enc::m_imm("LW", 21, R_ADDR, 0));
+    prog.add_ref(cas_enc::j("J", 0), "spin", FIX_J);
+    prog.stop();
+
+    prog.label("start");
+    prog.li(R_ADDR, env.TRAP + 32'(cas_pkg::TRAP_TVEC));
+    prog.li(R_SCRATCH, prog.addr_of("handler"));
+    prog.one(cas_enc::m_imm("SW", R_SCRATCH, R_ADDR, 0));
+    prio_words(words);
+    cas_gen::irq_config(prog, enable, words);
+    set_ie(prog, 1);
+    prog.li(R_JUMP, ext.base);
+    prog.one(cas_enc::r("JR", 0, R_JUMP, 0));
+    spin(prog, "spin");
+
+    // External loop of 4 bundles and many trips, held in the loop buffer
+    ext.add_ref(cas_enc::loopi(0, 0, 4000, 0), "loop_end", FIX_END);
+    ext.stop();
+    for (int bundle = 0; bundle < 4; bundle++) ext.one(body_add(bundle));
+    ext.label("loop_end");
+    ext.li(R_JUMP, prog.addr_of("spin"));
+    ext.one(cas_enc::r("JR", 0, R_JUMP, 0));
+    ext.finish();
+
+    edge_data();
+    env.load_program(ext);
+    env.icache_enable(1);
+    start(prog);
+    wait_pc("icache_disable_handler", ext.base, STEP_CYCLES, seen);
+    if (!seen) return;
+    cycles(600);
+    env.set_line(0, 1);
+    wait_pc("icache_disable_handler", prog.addr_of("spin"), 2000, seen);
+    env.set_line(0, 0);
+    cycles(100);
+    halt_and_compare("icache_disable_handler");
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Core reset with both refill slots reading, and an immediate restart
+  // --------------------------------------------------------------------------
+  task automatic icache_core_reset();
+    cas_prog first = loop_program(CODE_EXT + 32'h6000);
+    cas_prog second = new(CODE_EXT + 32'h6000);
+    bit reached;
+    env.load_random_data(gen);
+    env.load_program(first);
+    env.icache_enable(1);
+    env.sysmem.latency_min = 200;
+    env.sysmem.latency_max = 400;
+    env.begin_run(first);
+    // Both slots have a read out once two refills are outstanding in build M.
+    // The AHB bridge runs one burst at a time, so build N waits for one.
+    begin
+      int wanted = env.build_m ? 2 : 1;
+      for (int wait_cycles = 0; wait_cycles < 5000 && env.sysmem.refill_outstanding < wanted;
+           wait_cycles++)
+        @(negedge env.ctl.clk);
+      env.checks++;
+      if (env.sysmem.refill_outstanding < wanted)
+        env.error($sformatf("never %0d refills outstanding", wanted));
+    end
+    env.sb.armed = 0;
+    env.core_reset();
+    // New code behind the old reads, so an old answer taken as new shows
+    for (int bundle = 0; bundle < 30; bundle++) second.one(body_add(bundle, 3));
+    finish(second);
+    env.load_program(second);
+    env.sysmem.latency_min = 2;
+    env.sysmem.latency_max = 12;
+    env.run(second, 20000, reached);
+    env.checks++;
+    if (env.sysmem.max_refills > 2)
+      env.error($sformatf("%0d refills outstanding", env.sysmem.max_refills));
+    if (reached) env.compare_state();
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Block reset in the middle of a refill, and an access right after it
+  // --------------------------------------------------------------------------
+  task automatic icache_block_reset();
+    cas_prog prog = loop_program(CODE_EXT + 32'h7000);
+    bit reached;
+    env.load_random_data(gen);
+    env.load_program(prog);
+    env.icache_enable(1);
+    env.sysmem.latency_min = 100;
+    env.sysmem.latency_max = 200;
+    env.begin_run(prog);
+    for (int wait_cycles = 0; wait_cycles < 5000 && env.sysmem.refill_outstanding == 0; wait_cycles++)
+      @(negedge env.ctl.clk);
+    env.sb.armed = 0;
+    env.block_reset(4);
+    // The cache comes out of the block reset disabled, empty and readable
+    begin
+      logic [31:0] value;
+      env.host.peek(env.SYS + 32'(cas_pkg::SYS_ICACHE_CTRL), value);
+      env.expect_equal("ICACHE_CTRL after a block reset", value, 32'd0);
+      env.host.peek(env.SYS + 32'(cas_pkg::SYS_ICACHE_MISSES), value);
+      env.expect_equal("ICACHE_MISSES after a block reset", value, 32'd0);
+    end
+    env.sysmem.latency_min = 2;
+    env.sysmem.latency_max = 12;
+    env.load_random_data(gen);
+    env.load_program(prog);
+    env.icache_enable(1);
+    env.run(prog, 200000, reached);
+    if (reached) env.compare_state();
+  endtask
+
+  // --------------------------------------------------------------------------
+  // The full DTCM and DMA load with the core's program in system memory
+  // --------------------------------------------------------------------------
+  // Refills share the system master with the four DMA channels, and the wait
+  // bound, the shares and the outstanding reads are judged as in dma_load.
+  task automatic icache_dma_load();
+    frame_base = CODE_EXT + (cas_pkg::ITCM_BASE & 32'h3F);
+    env.icache_enable(1);
+    dma_load();
+    $display("icache_dma_load: %0d refills, at most %0d outstanding", env.sysmem.refills.size(),
+             env.sysmem.max_refills);
+    env.checks++;
+    if (env.sysmem.refills.size() == 0) env.error("no refill made under the load");
+    frame_base = cas_pkg::ITCM_BASE;
+  endtask
+
+  virtual task automatic run_test(string name, output bit known);
+    known = 1;
+    case (name)
+      "icache_timing": icache_timing();
+      "icache_miss":   icache_miss();
+      "icache_stale":  icache_stale();
+      "icache_errors": icache_errors();
+      "icache_wait": icache_wait();
+      "icache_disable_handler": icache_disable_handler();
+      "icache_core_reset": icache_core_reset();
+      "icache_block_reset": icache_block_reset();
+      "icache_dma_load": icache_dma_load();
+      default: super.run_test(name, known);
+    endcase
+  endtask
+endclass
