@@ -1264,8 +1264,8 @@ read that the cache finds valid, up to two for a two-line window, including
 reads that the fetcher later discards. ``ICACHE_MISSES`` counts refills
 started, demand and prefetch, including one dropped before its request by an
 MPU write or a core reset. Both saturate at ``0xFFFF_FFFF``. A write of any
-value clears one of them, and an event in the cycle in which the clear takes
-effect is not counted.
+value clears one of them, and an event in the cycle of the write is not
+counted. A counter shows an event two cycles after it.
 
 10.5 System master
 ------------------

@@ -421,8 +421,12 @@ module cas_icache
   // --------------------------------------------------------------------------
   // Counters
   // --------------------------------------------------------------------------
+  // The events of a cycle are registered and added in the next, which keeps
+  // the 32-bit adds off the lookup paths.
   logic [1:0] hit_count;
   logic [1:0] start_count;
+  logic [1:0] hit_count_q;
+  logic [1:0] start_count_q;
 
   always_comb begin
     hit_count   = '0;
@@ -434,10 +438,20 @@ module cas_icache
   end
 
   always_ff @(posedge clk) begin
+    if (rst) begin
+      hit_count_q   <= '0;
+      start_count_q <= '0;
+    end else begin
+      hit_count_q   <= hit_count;
+      start_count_q <= start_count;
+    end
+  end
+
+  always_ff @(posedge clk) begin
     if (rst || clear_hits_q) begin
       sts.hits <= '0;
-    end else if (IC_COUNT_W'(hit_count) <= ~sts.hits) begin
-      sts.hits <= sts.hits + IC_COUNT_W'(hit_count);
+    end else if (IC_COUNT_W'(hit_count_q) <= ~sts.hits) begin
+      sts.hits <= sts.hits + IC_COUNT_W'(hit_count_q);
     end else begin
       sts.hits <= '1;
     end
@@ -446,8 +460,8 @@ module cas_icache
   always_ff @(posedge clk) begin
     if (rst || clear_misses_q) begin
       sts.misses <= '0;
-    end else if (IC_COUNT_W'(start_count) <= ~sts.misses) begin
-      sts.misses <= sts.misses + IC_COUNT_W'(start_count);
+    end else if (IC_COUNT_W'(start_count_q) <= ~sts.misses) begin
+      sts.misses <= sts.misses + IC_COUNT_W'(start_count_q);
     end else begin
       sts.misses <= '1;
     end
