@@ -195,10 +195,6 @@ module cas_pipe
   always_comb begin
     logic                 [5:0] opcode;
     amode_e                     amode;
-    // Only the vector flag of the kind is read here
-    /* verilator lint_off UNUSEDSIGNAL */
-    cas_lsu_pkg::ls_kind_t      kind;
-    /* verilator lint_on UNUSEDSIGNAL */
     logic                       is_vec;
     logic                       is_qpp;
     logic                       uses_desc;
@@ -206,9 +202,8 @@ module cas_pipe
     for (int l = 0; l < 2; l++) begin
       opcode = ex1_q.slot[SLOT_LS0+l].op[27:22];
       amode = amode_e'(ex1_q.slot[SLOT_LS0+l].op[11:10]);
-      kind = cas_lsu_pkg::ls_kind(opcode);
       is_qpp = cas_lsu_pkg::is_qpp(opcode);
-      is_vec = kind.vec;
+      is_vec = cas_lsu_pkg::ls_kind(opcode).vec;
       uses_desc = (amode == AM_CIRC) || is_qpp;
       uses_index        = !is_qpp && ((amode == AM_REG) || (amode == AM_BREV) ||
           ((amode == AM_CIRC) && !ex1_q.slot[SLOT_LS0+l].op[4]));
