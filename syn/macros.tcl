@@ -26,6 +26,7 @@ set itcm_gap 12.0
 set dtcm {}
 set itcm {}
 set lbuf {}
+set icache {}
 set pool {}
 foreach inst [$block getInsts] {
   if {![[$inst getMaster] isBlock]} {
@@ -37,6 +38,8 @@ foreach inst [$block getInsts] {
     lappend dtcm [list $bank $half $name]
   } elseif {[regexp {u_itcm\.g_macro\[(\d+)\]} $plain -> index]} {
     lappend itcm [list $index $name]
+  } elseif {[regexp {u_icache\.g_half\[(\d+)\]\.g_way\[(\d+)\]} $plain -> half way]} {
+    lappend icache [list [expr {2 * $half + $way}] $name]
   } elseif {[string match "*u_lbuf.*" $plain]} {
     lappend lbuf $name
   } elseif {[string match "*u_dma.*" $plain]} {
@@ -95,6 +98,25 @@ foreach name $lbuf {
 }
 
 # ----------------------------------------------------------------------------
+# Instruction cache beside the ITCM
+# ----------------------------------------------------------------------------
+# A third column east of the inner ITCM column, with its pins facing east
+# toward the fetch logic like the ITCM's, even half below the odd half.
+set west_end [expr {$inner_x + $itcm_w}]
+if {[llength $icache] > 0} {
+  set icache [lsort -integer -index 0 $icache]
+  lassign [macro_size [lindex $icache 0 1]] cache_w cache_h
+  set cache_x [expr {$inner_x + $itcm_w + $channel}]
+  set cache_column_h [expr {[llength $icache] * $cache_h + ([llength $icache] - 1) * $itcm_gap}]
+  set cache_y [expr {$core_y + ($core_h - $cache_column_h) / 2}]
+  foreach entry $icache {
+    lassign $entry index name
+    put $name $cache_x [expr {$cache_y + $index * ($cache_h + $itcm_gap)}] MY
+  }
+  set west_end [expr {$cache_x + $cache_w}]
+}
+
+# ----------------------------------------------------------------------------
 # DTCM banks around the arbiter and the load-store path
 # ----------------------------------------------------------------------------
 # Banks 0 to 3 in a row on the south edge and banks 4 to 7 on the north edge,
@@ -124,7 +146,7 @@ foreach entry $dtcm {
 # ----------------------------------------------------------------------------
 # On the south edge between the instruction and data macros, where the DMA
 # meets the DTCM arbiter and the system ports.
-set pool_x [expr {$inner_x + $itcm_w + ($first_x - $inner_x - $itcm_w) / 2}]
+set pool_x [expr {$west_end + ($first_x - $west_end) / 2}]
 foreach name [lsort $pool] {
   lassign [macro_size $name] pool_w pool_h
   put $name $pool_x [expr {$core_y + $edge}] MY
