@@ -1,7 +1,10 @@
 // ============================================================================
 // cas_icache_bind.sv : binds the instruction cache checker
 // ============================================================================
-bind cas_icache cas_icache_chk u_cas_icache_chk (
+bind cas_icache cas_icache_chk #(
+    .SETS (SETS),
+    .TAG_W(TAG_W)
+) u_cas_icache_chk (
     .clk          (clk),
     .rst_in       (rst),
     .core_rst     (core_rst),

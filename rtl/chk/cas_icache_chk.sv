@@ -4,12 +4,15 @@
 module cas_icache_chk
   import cas_pkg::*;
   import cas_fetch_pkg::*;
-(
+#(
+    parameter int SETS  = IC_SETS,
+    parameter int TAG_W = IC_TAG_W
+) (
     input logic                                                                   clk,
     input logic                                                                   rst_in,
     input logic                                                                   core_rst,
-    input logic [IC_HALVES-1:0][IC_WAYS-1:0][IC_SETS-1:0][IC_TAG_W-1:0]             tag_q,
-    input logic [IC_HALVES-1:0][IC_WAYS-1:0][IC_SETS-1:0]                           valid_q,
+    input logic [IC_HALVES-1:0][IC_WAYS-1:0][SETS-1:0][TAG_W-1:0]                   tag_q,
+    input logic [IC_HALVES-1:0][IC_WAYS-1:0][SETS-1:0]                              valid_q,
     input logic [IC_HALVES-1:0]                                                   start,
     input logic [IC_HALVES-1:0]                                                   cacheable,
     input logic                                                                   look_allow,
@@ -103,7 +106,7 @@ module cas_icache_chk
       |=> slot_dropped[h] || !slot_busy[h])
     else $error("refill of an invalidated line not dropped");
 
-    for (genvar s = 0; s < IC_SETS; s++) begin : g_set
+    for (genvar s = 0; s < SETS; s++) begin : g_set
       // At most one valid copy of a line
       a_one_copy :
       assert property (@(posedge clk) disable iff (rst)

@@ -4,7 +4,9 @@
 module cas_icache
   import cas_pkg::*;
   import cas_fetch_pkg::*;
-(
+#(
+    parameter int SETS = IC_SETS
+) (
     input  logic                                                  clk,
     input  logic                                                  rst,
     input  logic                                                  core_rst,
@@ -36,17 +38,20 @@ module cas_icache
            cas_refill_if.cache                                    bus
 );
 
-  localparam int TAG_MSB = LINE_ADDR_W - 1;
-  localparam int TAG_LSB = IC_TAG_LSB - 5;
+  // The proofs run at fewer sets, where the tag takes the bits above the set
+  localparam int SET_W = $clog2(SETS);
   localparam int SET_LSB = 1;
+  localparam int TAG_LSB = SET_LSB + SET_W;
+  localparam int TAG_MSB = LINE_ADDR_W - 1;
+  localparam int TAG_W = TAG_MSB - TAG_LSB + 1;
 
   // Each function reads its own field of the line address
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic [IC_SET_W-1:0] set_of(logic [LINE_ADDR_W-1:0] line);
-    return line[SET_LSB+:IC_SET_W];
+  function automatic logic [SET_W-1:0] set_of(logic [LINE_ADDR_W-1:0] line);
+    return line[SET_LSB+:SET_W];
   endfunction
 
-  function automatic logic [IC_TAG_W-1:0] tag_of(logic [LINE_ADDR_W-1:0] line);
+  function automatic logic [TAG_W-1:0] tag_of(logic [LINE_ADDR_W-1:0] line);
     return line[TAG_MSB:TAG_LSB];
   endfunction
 
@@ -59,9 +64,9 @@ module cas_icache
   // --------------------------------------------------------------------------
   // Tags, valid bits and replacement
   // --------------------------------------------------------------------------
-  logic [IC_HALVES-1:0][IC_WAYS-1:0][IC_SETS-1:0][IC_TAG_W-1:0] tag_q;
-  logic [IC_HALVES-1:0][IC_WAYS-1:0][IC_SETS-1:0]               valid_q;
-  logic [IC_HALVES-1:0][IC_SETS-1:0]                            lru_q;
+  logic [IC_HALVES-1:0][IC_WAYS-1:0][SETS-1:0][TAG_W-1:0] tag_q;
+  logic [IC_HALVES-1:0][IC_WAYS-1:0][SETS-1:0]            valid_q;
+  logic [IC_HALVES-1:0][SETS-1:0]                         lru_q;
 
   // --------------------------------------------------------------------------
   // Settings and invalidation, one cycle after the register write
@@ -142,7 +147,7 @@ module cas_icache
   // valid together, unless it was dropped or failed
   logic [IC_HALVES-1:0]               install;
   logic [IC_HALVES-1:0]               install_way;
-  logic [IC_HALVES-1:0][IC_SET_W-1:0] install_set;
+  logic [IC_HALVES-1:0][SET_W-1:0] install_set;
 
   always_comb begin
     for (int h = 0; h < IC_HALVES; h++) begin
@@ -229,7 +234,7 @@ module cas_icache
   end
 
   // One line of next-line prefetch behind a demand for a single line
-  assign pf_next = demand[look_line[0]] && !look_window;
+  assign pf_next = look && !look_window && demand[look_line[0]];
 
   always_ff @(posedge clk) begin
     if (rst || core_rst) begin
@@ -249,7 +254,7 @@ module cas_icache
   // --------------------------------------------------------------------------
   // Array state
   // --------------------------------------------------------------------------
-  logic [IC_SET_W-1:0] inv_set;
+  logic [SET_W-1:0] inv_set;
   logic [ IC_WAYS-1:0] inv_way;
 
   assign inv_set = set_of(inv_target_q);
@@ -305,7 +310,7 @@ module cas_icache
   // --------------------------------------------------------------------------
   logic [IC_HALVES-1:0][IC_WAYS-1:0]                  ram_ce;
   logic [IC_HALVES-1:0][IC_WAYS-1:0]                  ram_we;
-  logic [IC_HALVES-1:0][IC_WAYS-1:0][ IC_SET_W-1:0]   ram_addr;
+  logic [IC_HALVES-1:0][IC_WAYS-1:0][ SET_W-1:0]   ram_addr;
   logic [IC_HALVES-1:0][IC_WAYS-1:0][ITCM_LINE_W-1:0] ram_rdata;
 
   always_comb begin
@@ -321,7 +326,7 @@ module cas_icache
   for (genvar h = 0; h < IC_HALVES; h++) begin : g_half
     for (genvar w = 0; w < IC_WAYS; w++) begin : g_way
       cas_ram_sp #(
-          .DEPTH(IC_SETS),
+          .DEPTH(SETS),
           .WIDTH(ITCM_LINE_W)
       ) u_ram (
           .clk  (clk),
@@ -447,24 +452,30 @@ module cas_icache
     end
   end
 
+  logic [IC_COUNT_W-1:0] hits_q;
+  logic [IC_COUNT_W-1:0] misses_q;
+
   always_ff @(posedge clk) begin
     if (rst || clear_hits_q) begin
-      sts.hits <= '0;
-    end else if (IC_COUNT_W'(hit_count_q) <= ~sts.hits) begin
-      sts.hits <= sts.hits + IC_COUNT_W'(hit_count_q);
+      hits_q <= '0;
+    end else if (IC_COUNT_W'(hit_count_q) <= ~hits_q) begin
+      hits_q <= hits_q + IC_COUNT_W'(hit_count_q);
     end else begin
-      sts.hits <= '1;
+      hits_q <= '1;
     end
   end
 
   always_ff @(posedge clk) begin
     if (rst || clear_misses_q) begin
-      sts.misses <= '0;
-    end else if (IC_COUNT_W'(start_count_q) <= ~sts.misses) begin
-      sts.misses <= sts.misses + IC_COUNT_W'(start_count_q);
+      misses_q <= '0;
+    end else if (IC_COUNT_W'(start_count_q) <= ~misses_q) begin
+      misses_q <= misses_q + IC_COUNT_W'(start_count_q);
     end else begin
-      sts.misses <= '1;
+      misses_q <= '1;
     end
   end
+
+  assign sts.hits   = hits_q;
+  assign sts.misses = misses_q;
 
 endmodule
