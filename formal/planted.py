@@ -53,6 +53,13 @@ BUGS = [
      "a_single"),
     ("rtl/dtcm/cas_ecc_enc.sv", "check[c] = ^(data & ECC_ROWS[c]);",
      "check[c] = ^(data & ECC_ROWS[c]) ^ data[c];", "ecc/cas_ecc.sby", "prove", "a_clean"),
+    ("rtl/fetch/cas_icache.sv", "slot_full[h] && !slot_dropped[h] && !slot_error[h] && !drop[h]",
+     "slot_full[h] && !slot_error[h] && !drop[h]", "icache/cas_icache.sby", "bmc", "a_taken_valid"),
+    ("rtl/fetch/cas_icache.sv", "half_data[h] = ram_rdata[h][f2_way_q[h]];",
+     "half_data[h] = ram_rdata[h][0];", "icache/cas_icache.sby", "bmc", "a_taken_data"),
+    ("rtl/fetch/cas_icache.sv", "slot_full[h] && !slot_dropped[h] && !slot_error[h] && !drop[h]",
+     "slot_full[h] && !slot_dropped[h] && !drop[h]", "icache/cas_icache.sby", "bmc",
+     "a_taken"),
 ]
 
 
@@ -87,17 +94,21 @@ def run_bug(number, bug, build):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--build", default="build/formal/planted", help="work folder")
+    parser.add_argument("--only", default="", help="run only the bugs of proofs naming this text")
     args = parser.parse_args()
     build = (REPO / args.build).resolve()
     build.mkdir(parents=True, exist_ok=True)
     caught = 0
     for number, bug in enumerate(BUGS, 1):
+        if args.only not in bug[3]:
+            continue
         passed, detail = run_bug(number, bug, build)
         caught += passed
         mark = "CAUGHT" if passed else "MISSED"
         print(f"{mark}  bug {number:2d}  {bug[0]}: {detail}", flush=True)
-    print(f"{caught} caught, {len(BUGS) - caught} missed")
-    return 0 if caught == len(BUGS) else 1
+    chosen = sum(args.only in bug[3] for bug in BUGS)
+    print(f"{caught} caught, {chosen - caught} missed")
+    return 0 if caught == chosen else 1
 
 
 if __name__ == "__main__":

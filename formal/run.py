@@ -30,6 +30,10 @@ SIMS = [
      ["formal/mpu/cas_mpu_sva.sv", "formal/mpu/cas_mpu_lookup_sva.sv",
       "formal/mpu/cas_mpu_sva_bind.sv"]),
     ("ecc_code", "formal/ecc/cas_ecc_sva.f", "cas_ecc_sva", 1, [], []),
+    ("icache_random", "dv/icache/bench.f", "tb_icache", 1, ["+test=random", "+seed=1"],
+     ["formal/icache/cas_icache_track.sv", "formal/icache/cas_icache_track_bind.sv"]),
+    ("icache_core_reset", "dv/icache/bench.f", "tb_icache", 4, ["+test=core_reset", "+seed=4"],
+     ["formal/icache/cas_icache_track.sv", "formal/icache/cas_icache_track_bind.sv"]),
 ]
 
 HITS_LINE = re.compile(r"^SVA-HITS (\S+) (\S+) (\d+)\s*$")
