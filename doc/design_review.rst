@@ -466,9 +466,10 @@ yet, the column says which are missing.
      - Every write to ``ICACHE_CTRL``, from the core or the host, invalidates
        the loop buffer and flushes the fetch queue, and the core write is
        synchronizing.
-     - The flush is in the RTL and the model follows ENABLE. No test yet
-       clears ENABLE under a buffered loop, from a handler or from the host,
-       and no random test toggles it.
+     - ``top_icache_disable_handler`` and ``top_n_icache_disable_handler``
+       (an ITCM handler clears ENABLE under an external loop held in the loop
+       buffer, and the next bundle raises FETCH_FAULT, against the model).
+       The host case and random runs that toggle ENABLE are not written yet.
    * - C2
      - A demand miss on odd line n prefetches line n+1, which no region lets
        execute, so a device is read. A demand waiting for a busy slot keeps a
@@ -478,9 +479,12 @@ yet, the column says which are missing.
        cycle before it enters its slot. A waiting demand is looked up again,
        the prefetch has a lookup of its own, and the MPU drain counts a
        refill from that lookup on.
-     - ``icache_mpu`` (unit bench: MPU changes under random fetch, any read
-       of a denied line fails), ``icache_random``. The top-level directed
-       tests with a bus monitor are not written yet.
+     - ``icache_mpu`` (unit bench: MPU changes under random fetch, with the
+       drain rule, any read of a denied line fails), ``top_icache_region_end``
+       and ``top_n_icache_region_end`` (code up to the end of an executable
+       region, with a memory model that fails any refill past it), and the
+       checker ``a_start_allowed``. An MPU write while a demand waits for a
+       busy slot is not yet tested at the top level.
    * - C3
      - A miss waits on a slave that takes 15,000 cycles or never answers. The
        pipeline drains and EX2 stays empty, so no interrupt, DATA_ERROR or
@@ -488,9 +492,11 @@ yet, the column says which are missing.
      - High
      - While EX2 holds no bundle the commit stage is at a boundary in every
        cycle, and the redirect drops the fetcher's wait.
-     - ``icache_hold`` (unit bench, a slave that stops for 3,000 cycles). The
-       top-level tests with an interrupt, a halt and a DATA_ERROR during the
-       wait are not written yet.
+     - ``top_icache_wait`` and ``top_n_icache_wait`` (a refill held for
+       4,000 cycles, an interrupt taken in place of the awaited bundle with
+       the latency of 8 cycles, and a debug halt during the next wait, against
+       the model), ``icache_hold`` (unit bench). A slave that never answers
+       and a DATA_ERROR during the wait are not tested yet.
    * - C4
      - A miss registers in cycle 0, the request is taken in cycle 2, the
        line buffer fills by L + B + 1, and a macro write, a retry and F2
@@ -519,5 +525,7 @@ yet, the column says which are missing.
        beat has been discarded.
      - ``icache_core_reset`` (unit bench: repeated core resets with both
        slots reading, the memory changed under each reset, old data never
-       returned, at most two reads outstanding). The top-level test is not
-       written yet.
+       returned, at most two reads outstanding), ``top_icache_core_reset`` and
+       ``top_n_icache_core_reset`` (a core reset with refills out behind a
+       slow slave, new code at the same address, an immediate restart judged
+       by the model), and the checker ``a_two_reads``.

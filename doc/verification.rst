@@ -2730,6 +2730,104 @@ count to saturate at 0xFFFF.
 The following is not covered yet: a CHECK change while the core runs that
 the model judges (``ecc_check_toggle`` judges only the entries it causes).
 
+3.15 Instruction cache
+----------------------
+
+The instruction cache (Interface Specification, section 10) is checked on a
+bench of its own, by a bounded proof with a simulation copy, by the bound
+checkers of the cache and the system-bus merge, and at the top level in both
+builds against the ISA model, which fetches from the system memory model
+while ENABLE is 1 and raises FETCH_ERROR for a line that the model marks as
+failing.
+
+The unit bench ``dv/icache`` drives the cache as the line fetcher does: F1
+looks up a window when the cache does not hold it, F2 retries a window with a
+needed line missing, and a flush drops the request. Its slave takes requests
+at random, returns four beats after a random latency, and fails a random beat
+of one read in ten, ending the burst early in half of those as the AHB bridge
+does. Each line of the pool holds data made from its address and a version.
+A change of a line is followed by an invalidation of that line or of all
+lines, and until the invalidation has taken effect either version may be read.
+Every line that F2 takes must hold one of the versions it may hold. The tests
+are listed below.
+
+========================  ==========================================================
+Test                      Content
+========================  ==========================================================
+``icache_random``         32 lines over four sets of each half, so two ways overflow,
+``icache_random_b``       windows and single lines, 400 rounds of changes with
+                          invalidations of one line and of all, and fetcher flushes
+``icache_counters``       One demand and its prefetch, then three window hits, the
+                          exact counts, and each counter cleared alone
+``icache_core_reset``     30 core resets with both slots reading behind a slow slave,
+                          every line changed under each reset, so an old answer taken
+                          for a new read shows
+``icache_hold``           A slave that stops for 3,000 cycles, at most two reads out
+``icache_mpu``            MPU changes under random fetch, made only when no refill is
+                          pending as the MPU's drain rule requires, and any read of a
+                          denied line fails
+========================  ==========================================================
+
+The proof ``formal/icache/cas_icache.sby`` runs the cache at two sets with a
+tracker (``cas_icache_track``) that follows one line through its refills on
+the bus. A clean refill of the line that no invalidation or core reset covered
+after its request was taken sets the expected contents, and an invalidation
+or core reset clears them. Every line that F2 takes from the cache, hit or
+forward, must be present in the tracker and match it. Lines come from 16
+external lines and four bits of each beat are free. The proof is bounded at
+depth 14. Three planted bugs in ``formal/planted.py`` (an install of a dropped
+refill, an install of a failed refill, and the F2 select of the wrong way)
+each make it fail. The same tracker, bound into the unit bench, runs under
+the simulator in ``make formal`` on ``icache_random`` and
+``icache_core_reset``.
+
+The top-level tests are listed below. Each runs in build M and, as
+``top_n_...``, in build N.
+
+==============================  ====================================================
+Test                            Content
+==============================  ====================================================
+``top_icache_timing``           A program of single, nested and masked-tail loops
+                                with a 64-bundle body, run from the ITCM and then
+                                twice from system memory at the same offset within
+                                64 bytes. Every commit of the warm run must fall in
+                                the cycle of the ITCM run
+``top_icache_miss``             The same program from a cold cache with a slave of
+                                fixed latency and no other traffic. Each wait for a
+                                single line, from the cycle a hit would have reached
+                                F2 to the cycle its window enters the fetch queue, is
+                                judged against L + B + 4, where L is measured on the
+                                bus in build M and taken as one cycle in build N
+``top_icache_stale``            A line changed in system memory still runs its old
+                                code until ``ICACHE_INV_ADDR`` names it
+``top_icache_errors``           FETCH_FAULT with ENABLE at 0, FETCH_ERROR from a
+                                failing line, and a failing line only read ahead
+``top_icache_wait``             A refill held for 4,000 cycles, an interrupt taken in
+                                place of the awaited bundle with its latency measured,
+                                and a debug halt during the next wait
+``top_icache_disable_handler``  An ITCM handler clears ENABLE under an external loop
+                                held in the loop buffer, and the next bundle raises
+                                FETCH_FAULT
+``top_icache_core_reset``       A core reset with refills out behind a slow slave,
+                                new code at the same address, and a restart at once
+``top_icache_block_reset``      A block reset in a refill, the registers read right
+                                after it, and the program run again
+``top_icache_dma``              The full DTCM load of ``top_dma_load`` with the
+                                program in system memory, judged by the same wait,
+                                share and outstanding-read rules
+``top_icache_region_end``       Code up to the end of an executable region, with a
+                                memory model that fails any refill of the line past it
+==============================  ====================================================
+
+The memory model of the top-level bench checks every request: the DMA reads
+and writes with IDs 0 to 3 and protection 0b000, a refill reads one aligned
+line with ID 4 and an instruction protection, an AHB refill is an INCR8 burst,
+and at most two refills are outstanding. It answers a failing code line with
+an error on every beat, so that the model can predict FETCH_ERROR whatever the
+cache has read ahead.
+
+The cases that are not covered yet are listed under the README's known issues.
+
 4 Cover points
 ==============
 

@@ -76,6 +76,9 @@ class cas_sysmem;
   int                          refill_outstanding;
   int                          max_refills;
   bit                          refill_hold;
+  // Lines that no refill may read, such as lines past an executable region
+  logic                 [31:0] refill_forbid_base;
+  logic                 [31:0] refill_forbid_limit;
   longint                      refill_latency_max;
   longint                      bytes_by_range     [CHANNELS];
   logic                 [31:0] range_base         [CHANNELS];
@@ -96,6 +99,8 @@ class cas_sysmem;
       range_size[index] = '0;
     end
     refill_hold = 0;
+    refill_forbid_base  = '0;
+    refill_forbid_limit = '0;
     clear();
   endfunction
 
@@ -196,6 +201,8 @@ class cas_sysmem;
   endfunction
 
   function void note_refill(logic [31:0] addr, logic priv);
+    if (addr >= refill_forbid_base && addr < refill_forbid_limit)
+      error($sformatf("refill of %08h, which the MPU does not let execute", addr));
     refills.push_back('{addr, priv, cycle});
     refill_outstanding++;
     if (refill_outstanding > max_refills) max_refills = refill_outstanding;

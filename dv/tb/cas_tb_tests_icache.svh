@@ -224,6 +224,58 @@ class cas_icache_tests extends cas_ecc_tests;
     env.run(prog, 20000, reached);
     env.sysmem.error_lines.delete();
     env.model.error_lines.delete();
+
+    // A failing line that is read with the window but never executed
+    env.block_reset(8);
+    env.load_random_data(gen);
+    env.load_program(prog);
+    env.icache_enable(1);
+    env.sysmem.error_lines[prog.base[31:5] + 27'd1] = 1;
+    env.model.error_lines[prog.base[31:5] + 27'd1] = 1;
+    env.run(prog, 20000, reached);
+    env.checks++;
+    if (!reached) env.error("a line only read ahead stopped the program");
+    env.sysmem.error_lines.delete();
+    env.model.error_lines.delete();
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Code up to the end of an executable region
+  // --------------------------------------------------------------------------
+  // The last line of the region is odd, so its demand refill would prefetch
+  // the next line, which no region lets execute. The memory model fails any
+  // refill of that line.
+  task automatic icache_region_end();
+    cas_prog prog = frame();
+    cas_prog ext = new(CODE_EXT + 32'h8000);
+    logic [31:0] region_end = ext.base + 32'h400;
+    mpu_region(prog, 0, cas_pkg::ITCM_BASE, cas_pkg::ITCM_BASE + 32'hFFC0, 3'b101, 24'd0);
+    // The host reads the DTCM back in domain 0 at the end
+    mpu_region(prog, 1, 32'h0, cas_pkg::DTCM_SIZE_N - 32'h40, 3'b011, 24'o00000003);
+    mpu_region(prog, 2, ext.base, region_end - 32'h40, 3'b100, 24'd0);
+    mpu_region(prog, 3, cas_pkg::CTRL_BASE, cas_pkg::CTRL_BASE + 32'hFFC0, 3'b011, 24'd0);
+    prog.li(R_ADDR, env.MPU);
+    prog.one(cas_enc::u("MOVI", 20, 1));
+    prog.one(cas_enc::m_imm("SW", 20, R_ADDR, 0));
+    prog.li(R_JUMP, ext.base);
+    prog.one(cas_enc::r("JR", 0, R_JUMP, 0));
+    prog.label("back");
+    finish(prog);
+    for (int bundle = 0; ext.here() < region_end - 32'hC; bundle++) ext.one(body_add(bundle));
+    ext.li(R_JUMP, prog.addr_of("back"));
+    ext.one(cas_enc::r("JR", 0, R_JUMP, 0));
+    ext.finish();
+    env.checks++;
+    if (ext.here() != region_end) env.error("external code does not end at the region end");
+    edge_data();
+    env.load_program(ext);
+    env.icache_enable(1);
+    env.sysmem.refill_forbid_base  = region_end;
+    env.sysmem.refill_forbid_limit = region_end + 32'h400;
+    env.run_and_compare(prog);
+    env.sysmem.refill_forbid_base  = '0;
+    env.sysmem.refill_forbid_limit = '0;
+    $display("icache_region_end: %0d refills, none past the region", env.sysmem.refills.size());
   endtask
 
 
@@ -455,6 +507,7 @@ class cas_icache_tests extends cas_ecc_tests;
       "icache_core_reset": icache_core_reset();
       "icache_block_reset": icache_block_reset();
       "icache_dma_load": icache_dma_load();
+      "icache_region_end": icache_region_end();
       default: super.run_test(name, known);
     endcase
   endtask

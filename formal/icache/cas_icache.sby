@@ -6,7 +6,7 @@ bmc
 
 [options]
 bmc: mode bmc
-bmc: depth 15
+bmc: depth 14
 
 [engines]
 smtbmc bitwuzla

@@ -9,8 +9,8 @@ at a target clock of 307.2 MHz.
 This is release 1.0 with three items of later work, the Viterbi
 add-compare-select VVACS, the radix-4 FFT butterfly VFFT4 and the QPP address
 generator of the load-store unit with its gather VLDQ and scatter VSTQ, and
-a fourth, SECDED on the data TCM, whose verification is not complete (see
-Known issues). The features
+two more, SECDED on the data TCM and an instruction cache for code in system
+memory, whose verification is not complete (see Known issues). The features
 below work in both builds unless a build is named, every figure under
 "Measured results" names the make target that measured it, and what is missed
 or untested is listed under "Known issues". Build M has a 128 KiB DTCM, the
@@ -20,22 +20,24 @@ AHB5 master, and takes the turbo instructions as illegal.
 ## Block diagram
 
 ```
-              +---------------------------------------------------------------+
-  s_axi_* <-->| cas_sys: AXI4 slave, register bus, SYS and DBG registers      |
-              |    | host DTCM      | host ITCM        | register bus         |
-              |    v                v                  v                      |
-              | cas_dtcm  <---- cas_core ---------------------------------+   |
-              | 8 banks   |     cas_fetch  ITCM, align, loops, loop buffer |   |
-              | arbiter   |     cas_decode steer, scoreboard, bypass,      |   |
-              | SECDED,   |                commit, register files          |   |
-              | error log |     cas_scalar   | cas_v0 MAC, ALU, ext, VVACS,|   |
-              |   ^       |     cas_lsu, QPP |        VFFT4, VEXTR         |   |
-              |   |       |                  | cas_v1 ALU, permute, pack,  |   |
-              |   |       |                  |        ACS                  |   |
-              |   |       +------------------------------------------------+   |
-              |   +------ cas_dma: 4 channels, read pool, write staging --+--> |--> m_axi_* (M)
-              | cas_mpu: 16 regions, 5 lookup ports, traps, interrupts    |    |--> m_ahb_* (N)
-              +---------------------------------------------------------------+
+              +--------------------------------------------------------------------+
+  s_axi_* <-->| cas_sys: AXI4 slave, register bus, SYS and DBG registers           |
+              |    | host DTCM      | host ITCM        | register bus              |
+              |    v                v                  v                           |
+              | cas_dtcm  <---- cas_core -------------------------------------+    |
+              | 8 banks   |     cas_fetch  ITCM, align, loops, loop buffer,   |    |
+              | arbiter   |                cas_icache 8 KiB, 2 refill slots --+--+ |
+              | SECDED,   |     cas_decode steer, scoreboard, bypass,         |  | |
+              | error log |                commit, register files             |  | |
+              |   ^       |     cas_scalar   | cas_v0 MAC, ALU, ext, VVACS,   |  | |
+              |   |       |     cas_lsu, QPP |        VFFT4, VEXTR            |  | |
+              |   |       |                  | cas_v1 ALU, permute, pack, ACS |  | |
+              |   |       +---------------------------------------------------+  | |
+              |   +------ cas_dma: 4 channels, read pool, write staging ---+     | |
+              |                                                           v     v  |
+              |      cas_sysbus_merge: refills ahead of DMA reads, by ID ----------|--> m_axi_* (M)
+              | cas_mpu: 16 regions, 5 lookup ports, traps, interrupts             |--> m_ahb_* (N)
+              +--------------------------------------------------------------------+
   irq[15:0] -->  synchronizer --> cas_mpu interrupt controller
 ```
 
@@ -87,6 +89,18 @@ AHB5 master, and takes the turbo instructions as illegal.
   channel with cause DATA_ERROR, and answers the host with SLVERR.
 - ITCM fetch with alignment across lines, two nested hardware loops with
   element-mode tail masks, and a 64-bundle loop buffer.
+- An 8 KiB two-way instruction cache for code outside the block window
+  (Interface Specification, section 10), enabled by `ICACHE_CTRL`. It is
+  split into even and odd halves like the ITCM, looked up in F1 from the
+  fetch line's registered address and selected in F2 from registers, so a
+  warm cache runs code in the cycles of the ITCM, loops and the loop buffer
+  included. Two refill slots, one a half, with next-line prefetch; each
+  refill starts only from an execute lookup of its own line. Invalidation of
+  all lines or of one line from the core or the host, with the loop buffer
+  and fetch queue flushed, FETCH_ERROR for a line whose refill failed, hit
+  and miss counters, and a commit point while fetch waits on the bus.
+  Refills use ID 4 on the system master beside the DMA, marked as
+  instruction reads in `m_axi_arprot` or `HPROT`.
 - MPU with 16 regions, supervisor and per-domain user permissions, lock, and
   ordering of MPU writes against accesses in flight.
 - Interrupt controller with 16 synchronized lines, DMA done and error events
@@ -96,8 +110,22 @@ AHB5 master, and takes the turbo instructions as illegal.
   breakpoints and register access.
 - Four-channel DMA engine with descriptor chains, 2-D strides, a domain and a
   weight per channel, abort and error recovery, a shared read pool and write
-  staging, and an AXI4 master (8 reads and 8 writes outstanding, build M) or
-  an AHB5 master (build N).
+  staging, and an AXI4 master (8 reads and 8 writes outstanding, build M,
+  with up to two cache reads beside them) or an AHB5 master (build N).
+
+## Instruction cache registers
+
+The cache registers sit on the SYS page (Cascais-DSP Interface Specification,
+sections 4.1 and 10). Core accesses need supervisor mode, and a core write to
+the first three synchronizes fetch.
+
+| Offset | Register | Access | Use |
+|---|---|---|---|
+| 0x100 | `ICACHE_CTRL` | RW | Bit 0 ENABLE, reset 0. Every write flushes the loop buffer and fetch queue |
+| 0x104 | `ICACHE_INV` | W1S | Bit 0 invalidates every line |
+| 0x108 | `ICACHE_INV_ADDR` | WO | Invalidates the line holding the written address |
+| 0x10C | `ICACHE_HITS` | WC | Saturating count of lines found valid by fetch reads |
+| 0x110 | `ICACHE_MISSES` | WC | Saturating count of refills started |
 
 ## Documents
 
@@ -320,6 +348,35 @@ which is now 50 ps in build N.
 
 The known issues are listed below, one line each with its reason.
 
+- The verification of the instruction cache is not finished. The unit bench,
+  the bounded proof and the directed top-level tests of both builds pass
+  (Cascais-DSP Verification, section 3.15). No random top-level program yet
+  runs code in system memory, calls between ITCM and external code under
+  traffic, invalidates or changes ENABLE at random times, ends an MPU region
+  inside the code or single-steps external code. These directed cases are
+  not written yet: ENABLE cleared by the host under a running loop, an MPU
+  write while a demand waits for a busy slot, a slave that never answers, a
+  DATA_ERROR taken during a refill wait, and an invalidation of all lines or
+  of one line during a refill at the top level (the unit bench covers the
+  last). The cache has no cover points yet, and its mutant rows are not yet
+  live.
+- The bounded proof of the cache (`formal/icache`) runs at two sets, 16
+  external lines and four free bits a beat, to depth 14, which covers about
+  one refill with its lookups. It is not an unbounded proof.
+- The saturation of `ICACHE_HITS` and `ICACHE_MISSES` is not tested, because
+  it takes 2^32 events.
+- A demand miss whose half's slot holds a refill of another line, such as a
+  prefetch, waits for that refill and then makes its own, so it can take two
+  refill times. The miss target was judged only on the misses of
+  `top_icache_miss`, and it is not known whether one of them met this case.
+- The miss target of build N takes L as one cycle, the AHB data phase of the
+  memory model without wait states, and does not measure it.
+- A failing cache line reaches the align stage as words with no stop bit, so
+  a bundle that starts in it and runs on into a denied line raises
+  FETCH_FAULT, not FETCH_ERROR. The ISA model does the same, and the
+  Instruction Set does not state this case.
+- The ECC core interrupt source is still not taken in `top_irq_sources`.
+
 - The verification of SECDED on the DTCM is not finished. The random
   programs of `top_ecc_model` run with flips of weight 1 and 2 and are
   judged by the ISA model, DATA_ERROR entries, their TVAL and the bound on
@@ -374,12 +431,6 @@ The known issues are listed below, one line each with its reason.
   operand stage) and 7.2 ps (N, at the write data of a DTCM macro), after a
   hold repair margin of 50 ps, because detailed routing takes up to 33 ps of
   hold slack at the macro inputs. With 30 ps, build M missed by 1.5 ps.
-- The load-store unit decodes the readback syllables from the opcode again
-  for its EX4 path, beside the engines' own decode, and each engine stores
-  its window's last byte, formed at QSETB behind the operand bypass, where
-  forming it from BASE and K in the access's EX1 would take an adder off
-  that path. Neither was changed, so the layouts and proofs above hold for
-  the RTL as it stands.
 - The loop overhead target is missed by one cycle in the first-run cases of
   a count of 0 listed above, so `top_loop_sweep_strict` and
   `top_n_loop_sweep_strict` and five grid tests of the fetch bench are known
@@ -415,9 +466,6 @@ The known issues are listed below, one line each with its reason.
   waived with its reason in `mutants/README.rst`. It was not proved
   equivalent by a formal tool. The waived row M058 left the table, because
   its line is gone: a DTCM request now names the halves it reads.
-- The planted lock bug of the MPU register proof (`formal/planted.py`) can
-  no longer be applied, because its line is gone from `cas_mpu.sv`, so no
-  planted bug shows that the lock property can fail.
 - The mutant row M061 (the predicate of every QPP syllable read) survives
   every test, so it stays out of `make mutants-ci`. `mutants/prove.py M061`
   proves it equivalent to the design with eqy, for `cas_decode` of both
