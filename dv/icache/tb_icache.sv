@@ -388,13 +388,27 @@ module tb_icache
     end
     if (sts.hits != 6) fail($sformatf("hits %0d after three window hits", sts.hits));
     if (sts.misses != 2) fail($sformatf("misses %0d after hits", sts.misses));
+    // An invalidation of another line of the same set and half leaves it
+    pulse_inv_line(pool_line(13));
+    run_cycles(2);
+    @(negedge clk);
+    f1_line   = line;
+    f1_window = 1'b1;
+    f1_busy   = 1'b1;
+    fetch_on  = 1'b1;
+    wait (done_lookups == 5);
+    fetch_on = 1'b0;
+    run_cycles(2);
+    if (sts.hits != 8) fail($sformatf("hits %0d after an invalidation of a neighbour", sts.hits));
+    if (sts.misses != 2) fail($sformatf("misses %0d after an invalidation of a neighbour",
+                                        sts.misses));
     @(negedge clk);
     ctl.clear_misses = 1'b1;
     @(negedge clk);
     ctl.clear_misses = 1'b0;
     run_cycles(2);
     if (sts.misses != 0) fail($sformatf("misses %0d after a clear", sts.misses));
-    if (sts.hits != 6) fail($sformatf("hits %0d after a clear of the misses", sts.hits));
+    if (sts.hits != 8) fail($sformatf("hits %0d after a clear of the misses", sts.hits));
     @(negedge clk);
     ctl.clear_hits = 1'b1;
     @(negedge clk);

@@ -25,6 +25,9 @@ class cas_gen;
   bit                 build_m;
   int unsigned        state;
   cas_prog            prog;
+  // Base of the random programs, the ITCM unless a test runs them from
+  // system memory
+  logic        [31:0] code_base                   = cas_pkg::ITCM_BASE;
   logic        [31:0] dtcm_words    [DATA_WORDS];
 
   // Interrupt handler: stack and per-source action words in the DTCM, out of
@@ -1751,7 +1754,7 @@ class cas_gen;
   endfunction
 
   function cas_prog program_random_irq(int bundles);
-    prog = new();
+    prog = new(code_base);
     s_history.delete();
     v_history.delete();
     prologue_irq();
@@ -1833,7 +1836,7 @@ class cas_gen;
   endfunction
 
   function cas_prog program_random(int bundles);
-    prog = new();
+    prog = new(code_base);
     s_history.delete();
     v_history.delete();
     prologue();

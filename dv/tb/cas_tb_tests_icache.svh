@@ -244,7 +244,7 @@ class cas_icache_tests extends cas_ecc_tests;
   // --------------------------------------------------------------------------
   // The last line of the region is odd, so its demand refill would prefetch
   // the next line, which no region lets execute. The memory model fails any
-  // refill of that line.
+  // refill of that line. Only the last bundles of the code run.
   task automatic icache_region_end();
     cas_prog prog = frame();
     cas_prog ext = new(CODE_EXT + 32'h8000);
@@ -257,7 +257,10 @@ class cas_icache_tests extends cas_ecc_tests;
     prog.li(R_ADDR, env.MPU);
     prog.one(cas_enc::u("MOVI", 20, 1));
     prog.one(cas_enc::m_imm("SW", 20, R_ADDR, 0));
-    prog.li(R_JUMP, ext.base);
+    // The jump lands in the last line of the region, so the redirect window is
+    // denied, the line is read alone, and its demand refill looks the next
+    // line up for a prefetch
+    prog.li(R_JUMP, region_end - 32'h1C);
     prog.one(cas_enc::r("JR", 0, R_JUMP, 0));
     prog.label("back");
     finish(prog);
@@ -495,6 +498,49 @@ class cas_icache_tests extends cas_ecc_tests;
     frame_base = cas_pkg::ITCM_BASE;
   endtask
 
+  // --------------------------------------------------------------------------
+  // Random programs from system memory under host invalidations
+  // --------------------------------------------------------------------------
+  // The generator's default mix runs from system memory, and the host
+  // invalidates all lines or one line of the program at random times, which
+  // the model does not see because it changes nothing.
+  task automatic icache_random(int bundles);
+    cas_prog prog;
+    cas_fill fill;
+    bit reached;
+    bit done = 0;
+    int invalidations = 0;
+    gen.code_base = CODE_EXT + 32'h1_0000 + (cas_pkg::ITCM_BASE & 32'h3F);
+    prog = gen.program_random(bundles);
+    gen.code_base = cas_pkg::ITCM_BASE;
+    fill = new(env, seed);
+    env.load_random_data(gen);
+    fill.dtcm(32'(4 * cas_gen::DATA_WORDS));
+    env.load_program(prog);
+    fill.report("icache_random");
+    env.icache_enable(1);
+    fork
+      begin
+        env.run(prog, 50 * bundles + 100000, reached);
+        done = 1;
+      end
+      while (!done) begin
+        repeat (gen.range(40, 400)) @(negedge env.ctl.clk);
+        if (done) break;
+        if (gen.chance(30)) begin
+          env.host.poke(env.SYS + 32'(cas_pkg::SYS_ICACHE_INV), 32'd1);
+        end else begin
+          env.host.poke(env.SYS + 32'(cas_pkg::SYS_ICACHE_INV_ADDR),
+                        prog.base + 32'(4 * gen.range(0, prog.words.size() - 1)));
+        end
+        invalidations++;
+      end
+    join
+    if (reached) env.compare_state(32'h0, env.model.dtcm_size);
+    $display("icache_random: %0d bundles committed, %0d traps, %0d host invalidations, %0d refills",
+             env.sb.commits, env.sb.traps, invalidations, env.sysmem.refills.size());
+  endtask
+
   virtual task automatic run_test(string name, output bit known);
     known = 1;
     case (name)
@@ -508,6 +554,7 @@ class cas_icache_tests extends cas_ecc_tests;
       "icache_block_reset": icache_block_reset();
       "icache_dma_load": icache_dma_load();
       "icache_region_end": icache_region_end();
+      "icache_random": icache_random(600);
       default: super.run_test(name, known);
     endcase
   endtask
