@@ -146,6 +146,7 @@ module tb_icache
   bit     slave_hold;
   int     max_outstanding;
   int     refills;
+  int     refills_of[logic [LINE_ADDR_W-1:0]];
 
   logic   accept_now;
 
@@ -170,6 +171,7 @@ module tb_icache
       if (bus.ar_addr[31:20] == 0) fail($sformatf("refill inside the window %08h", bus.ar_addr));
       reads.push_back(read);
       refills++;
+      refills_of[read.line] = refills_of.exists(read.line) ? refills_of[read.line] + 1 : 1;
       if (reads.size() > max_outstanding) max_outstanding = reads.size();
       if (reads.size() > 2) fail($sformatf("%0d refills outstanding", reads.size()));
     end
@@ -417,6 +419,47 @@ module tb_icache
     if (sts.hits != 0) fail($sformatf("hits %0d after a clear", sts.hits));
   endtask
 
+  // One single-line lookup, run to its end with no refill left in flight
+  task automatic fetch_one(logic [LINE_ADDR_W-1:0] line);
+    int lookups_before = done_lookups;
+    @(negedge clk);
+    f1_line   = line;
+    f1_window = 1'b0;
+    f1_busy   = 1'b1;
+    fetch_on  = 1'b1;
+    wait (done_lookups == lookups_before + 1);
+    fetch_on = 1'b0;
+    wait (reads.size() == 0 && u_dut.u_refill.busy == '0);
+    run_cycles(2);
+  endtask
+
+  function automatic int refills_of_line(logic [LINE_ADDR_W-1:0] line);
+    return refills_of.exists(line) ? refills_of[line] : 0;
+  endfunction
+
+  // Three lines of one set and half: the LRU line goes, the recent one stays
+  task automatic test_replace();
+    logic [LINE_ADDR_W-1:0] first = pool_line(1);
+    logic [LINE_ADDR_W-1:0] second = pool_line(9);
+    logic [LINE_ADDR_W-1:0] third = pool_line(17);
+    error_pct = 0;
+    fetch_one(first);
+    fetch_one(second);
+    fetch_one(second);
+    fetch_one(third);
+    fetch_one(second);
+    if (refills_of_line(second) != 1)
+      fail($sformatf("the recently used line was refilled %0d times", refills_of_line(second)));
+    fetch_one(first);
+    if (refills_of_line(first) != 2)
+      fail($sformatf("the least recently used line was refilled %0d times",
+                     refills_of_line(first)));
+    fetch_one(third);
+    if (refills_of_line(third) != 2)
+      fail($sformatf("the line after the refill of the LRU line was refilled %0d times",
+                     refills_of_line(third)));
+  endtask
+
   // Core reset with both slots reading, and new data behind them
   task automatic test_core_reset();
     fetch_on = 1'b1;
@@ -495,6 +538,7 @@ module tb_icache
       "core_reset": test_core_reset();
       "hold":       test_hold();
       "mpu":        test_mpu();
+      "replace":    test_replace();
       default:      fail($sformatf("unknown test %s", test));
     endcase
     if (done_lookups == 0) fail("no lookup finished");

@@ -504,12 +504,16 @@ class cas_icache_tests extends cas_ecc_tests;
   // The generator's default mix runs from system memory, and the host
   // invalidates all lines or one line of the program at random times, which
   // the model does not see because it changes nothing.
-  task automatic icache_random(int bundles);
+  // With DMA set, all four channels stream between system memory and a DTCM
+  // area above the program's data, so refills meet DMA reads on the master.
+  task automatic icache_random(int bundles, bit dma = 0);
     cas_prog prog;
     cas_fill fill;
     bit reached;
     bit done = 0;
     int invalidations = 0;
+    int weights[CHANNELS] = '{1, 2, 3, 4};
+    desc_t descs[CHANNELS];
     gen.code_base = CODE_EXT + 32'h1_0000 + (cas_pkg::ITCM_BASE & 32'h3F);
     prog = gen.program_random(bundles);
     gen.code_base = cas_pkg::ITCM_BASE;
@@ -519,6 +523,10 @@ class cas_icache_tests extends cas_ecc_tests;
     env.load_program(prog);
     fill.report("icache_random");
     env.icache_enable(1);
+    if (dma) begin
+      dma_saturate(weights, descs);
+      foreach (descs[channel]) start_channel(channel);
+    end
     fork
       begin
         env.run(prog, 50 * bundles + 100000, reached);
@@ -536,7 +544,12 @@ class cas_icache_tests extends cas_ecc_tests;
         invalidations++;
       end
     join
-    if (reached) env.compare_state(32'h0, env.model.dtcm_size);
+    if (dma) begin
+      dma_release("icache_random", descs);
+      if (reached) env.compare_state(32'h0, 32'(4 * cas_gen::DATA_WORDS));
+    end else if (reached) begin
+      env.compare_state(32'h0, env.model.dtcm_size);
+    end
     $display("icache_random: %0d bundles committed, %0d traps, %0d host invalidations, %0d refills",
              env.sb.commits, env.sb.traps, invalidations, env.sysmem.refills.size());
   endtask
@@ -555,6 +568,7 @@ class cas_icache_tests extends cas_ecc_tests;
       "icache_dma_load": icache_dma_load();
       "icache_region_end": icache_region_end();
       "icache_random": icache_random(600);
+      "icache_random_dma": icache_random(600, 1);
       default: super.run_test(name, known);
     endcase
   endtask
