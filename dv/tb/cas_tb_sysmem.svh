@@ -67,6 +67,7 @@ class cas_sysmem;
 
   // Statistics and byte counts per address range
   int                          max_reads;
+  int                          max_dma_reads;
   int                          max_writes;
   longint                      beats_by_id        [IDS];
 
@@ -138,6 +139,7 @@ class cas_sysmem;
     max_refills      = 0;
     refill_latency_max = 0;
     max_reads        = 0;
+    max_dma_reads    = 0;
     max_writes       = 0;
     foreach (beats_by_id[index]) begin
       beats_by_id[index]    = 0;
@@ -301,6 +303,11 @@ class cas_sysmem;
     if (writes.size() + responses.size() > max_writes)
       max_writes = writes.size() + responses.size();
     if (reads.size() > max_reads) max_reads = reads.size();
+    begin
+      int dma_reads = 0;
+      foreach (reads[index]) if (reads[index].id != REFILL_ID) dma_reads++;
+      if (dma_reads > max_dma_reads) max_dma_reads = dma_reads;
+    end
 
     // Write beats in address order, as AXI4 has no write data ID
     while (write_beats.size() != 0 && writes.size() != 0) begin

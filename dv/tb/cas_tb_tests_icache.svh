@@ -524,6 +524,9 @@ class cas_icache_tests extends cas_ecc_tests;
     fill.report("icache_random");
     env.icache_enable(1);
     if (dma) begin
+      // A slow slave lets the DMA fill its eight reads beside the refills
+      env.sysmem.latency_min = 30;
+      env.sysmem.latency_max = 60;
       dma_saturate(weights, descs);
       foreach (descs[channel]) start_channel(channel);
     end
@@ -546,6 +549,12 @@ class cas_icache_tests extends cas_ecc_tests;
     join
     if (dma) begin
       dma_release("icache_random", descs);
+      $display("icache_random: up to %0d DMA reads and %0d refills outstanding",
+               env.sysmem.max_dma_reads, env.sysmem.max_refills);
+      env.checks++;
+      if (env.build_m && env.sysmem.max_dma_reads != 8)
+        env.error($sformatf("the DMA held %0d reads out beside the refills, not 8",
+                            env.sysmem.max_dma_reads));
       if (reached) env.compare_state(32'h0, 32'(4 * cas_gen::DATA_WORDS));
     end else if (reached) begin
       env.compare_state(32'h0, env.model.dtcm_size);
