@@ -2826,6 +2826,14 @@ and at most two refills are outstanding. It answers a failing code line with
 an error on every beat, so that the model can predict FETCH_ERROR whatever the
 cache has read ahead.
 
+The checker ``cas_icache_chk`` holds the covergroup ``icache_cg``, sampled in
+every cycle out of block reset, with one bin for each of these events: a hit
+in the even half and in the odd half, a demand refill started in each half,
+both lines of a window missing, a prefetch started, a lookup of a line whose
+refill is in flight, an invalidation of a refill in flight, a failed refill,
+a core reset with a refill in flight, and a redirect of the line fetcher
+while it waits on a refill. The unit bench hits all of them.
+
 The cases that are not covered yet are listed under the README's known issues.
 
 4 Cover points

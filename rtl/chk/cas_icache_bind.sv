@@ -30,5 +30,13 @@ bind cas_icache cas_icache_chk #(
     .order_count  (u_refill.order_count_q),
     .beat_slot    (u_refill.beat_slot),
     .slot_busy    (slot_busy),
-    .slot_full    (slot_full)
+    .slot_full    (slot_full),
+    .need         (need),
+    .tag_hit      (tag_hit),
+    .in_slot      (in_slot),
+    .forward      (forward),
+    .demand       (demand),
+    .pf_start     (pf_start),
+    .hold         (hold),
+    .f1_flush     (f1_flush)
 );

@@ -33,7 +33,15 @@ module cas_icache_chk
     input logic [              1:0]                                               order_count,
     input logic                                                                   beat_slot,
     input logic [IC_HALVES-1:0]                                                   slot_busy,
-    input logic [IC_HALVES-1:0]                                                   slot_full
+    input logic [IC_HALVES-1:0]                                                   slot_full,
+    input logic [IC_HALVES-1:0]                                                   need,
+    input logic [IC_HALVES-1:0]                                                   tag_hit,
+    input logic [IC_HALVES-1:0]                                                   in_slot,
+    input logic [IC_HALVES-1:0]                                                   forward,
+    input logic [IC_HALVES-1:0]                                                   demand,
+    input logic                                                                   pf_start,
+    input logic                                                                   hold,
+    input logic                                                                   f1_flush
 );
 
   logic rst;
@@ -113,6 +121,51 @@ module cas_icache_chk
         !(valid_q[h][0][s] && valid_q[h][1][s] && tag_q[h][0][s] == tag_q[h][1][s]))
       else $error("two valid copies of one line in half %0d set %0d", h, s);
     end
+  end
+
+  // --------------------------------------------------------------------------
+  // Cover points
+  // --------------------------------------------------------------------------
+  logic [IC_HALVES-1:0] hit_seen;
+  logic [IC_HALVES-1:0] miss_seen;
+  logic                 both_missed;
+  logic                 in_flight;
+  logic                 refill_dropped;
+  logic                 refill_failed;
+  logic                 reset_in_flight;
+  logic                 wait_dropped;
+
+  assign hit_seen        = need & cacheable & tag_hit;
+  assign miss_seen       = demand;
+  assign both_missed     = demand == '1;
+  assign in_flight       = (need & cacheable & in_slot & ~forward) != '0;
+  assign refill_dropped  = (drop & slot_busy & ~slot_full) != '0;
+  assign refill_failed   = (slot_full & slot_error) != '0;
+  assign reset_in_flight = core_rst && (slot_busy & ~slot_full) != '0;
+  assign wait_dropped    = hold && f1_flush;
+
+  // The simulator adds members of its own to a covergroup, which lint sees
+  // as unused signals
+  /* verilator lint_off UNUSEDSIGNAL */
+  covergroup icache_cg;
+    cp_hit_even: coverpoint hit_seen[0] {bins seen = {1'b1};}
+    cp_hit_odd: coverpoint hit_seen[1] {bins seen = {1'b1};}
+    cp_miss_even: coverpoint miss_seen[0] {bins seen = {1'b1};}
+    cp_miss_odd: coverpoint miss_seen[1] {bins seen = {1'b1};}
+    cp_both_missed: coverpoint both_missed {bins seen = {1'b1};}
+    cp_prefetch: coverpoint pf_start {bins seen = {1'b1};}
+    cp_in_flight: coverpoint in_flight {bins seen = {1'b1};}
+    cp_refill_dropped: coverpoint refill_dropped {bins seen = {1'b1};}
+    cp_refill_failed: coverpoint refill_failed {bins seen = {1'b1};}
+    cp_reset_in_flight: coverpoint reset_in_flight {bins seen = {1'b1};}
+    cp_wait_dropped: coverpoint wait_dropped {bins seen = {1'b1};}
+  endgroup
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  icache_cg icache_cov = new();
+
+  always @(posedge clk) begin
+    if (!rst_in) icache_cov.sample();
   end
 
 endmodule
