@@ -563,6 +563,95 @@ class cas_icache_tests extends cas_ecc_tests;
              env.sb.commits, env.sb.traps, invalidations, env.sysmem.refills.size());
   endtask
 
+  // --------------------------------------------------------------------------
+  // An invalidation while the refill of its line is held on the bus
+  // --------------------------------------------------------------------------
+  // The held refill finishes on the bus once the slave lets go, but its line
+  // stays invalid, so the awaited line is read a second time.
+  task automatic icache_inv_refill(bit all);
+    cas_prog prog = frame();
+    cas_prog ext = new(CODE_EXT + (all ? 32'h9000 : 32'hA000));
+    int reads_of_line = 0;
+    bit left_halt;
+    bit reached;
+    prog.li(R_JUMP, ext.base);
+    prog.one(cas_enc::r("JR", 0, R_JUMP, 0));
+    prog.label("back");
+    finish(prog);
+    for (int bundle = 0; bundle < 12; bundle++) ext.one(body_add(bundle));
+    ext.li(R_JUMP, prog.addr_of("back"));
+    ext.one(cas_enc::r("JR", 0, R_JUMP, 0));
+    ext.finish();
+    edge_data();
+    env.load_program(prog);
+    env.load_program(ext);
+    env.icache_enable(1);
+    env.sysmem.refill_hold = 1;
+    env.begin_run(prog);
+    for (int wait_cycles = 0; wait_cycles < 20000; wait_cycles++) begin
+      @(negedge env.ctl.clk);
+      if (env.sysmem.refills.size() != 0 && env.sysmem.refills[$].addr == ext.base) break;
+    end
+    repeat (50) @(negedge env.ctl.clk);
+    if (all) env.host.poke(env.SYS + 32'(cas_pkg::SYS_ICACHE_INV), 32'd1);
+    else env.host.poke(env.SYS + 32'(cas_pkg::SYS_ICACHE_INV_ADDR), ext.base + 32'h8);
+    repeat (50) @(negedge env.ctl.clk);
+    env.sysmem.refill_hold = 0;
+    env.wait_stop(50000, left_halt);
+    env.end_run(prog, 50000, left_halt, reached);
+    if (reached) env.compare_state();
+    foreach (env.sysmem.refills[index]) if (env.sysmem.refills[index].addr == ext.base) reads_of_line++;
+    env.expect_equal("reads of the invalidated line", reads_of_line, 2);
+  endtask
+
+  // --------------------------------------------------------------------------
+  // ENABLE cleared by the host under a buffered external loop
+  // --------------------------------------------------------------------------
+  // Which bundle faults depends on where the core is when the write lands, so
+  // the scoreboard stops at the write. The loop would run from the loop
+  // buffer for 16,000 cycles, and the next bundle fetched after the write
+  // must fault instead.
+  task automatic icache_disable_host();
+    cas_prog prog = frame();
+    cas_prog ext = new(CODE_EXT + 32'hB000);
+    logic [31:0] cause;
+    logic [31:0] epc;
+    bit seen = 0;
+    prog.li(R_JUMP, ext.base);
+    prog.one(cas_enc::r("JR", 0, R_JUMP, 0));
+    prog.label("back");
+    finish(prog);
+    ext.add_ref(cas_enc::loopi(0, 0, 4000, 0), "loop_end", FIX_END);
+    ext.stop();
+    for (int bundle = 0; bundle < 4; bundle++) ext.one(body_add(bundle));
+    ext.label("loop_end");
+    ext.li(R_JUMP, prog.addr_of("back"));
+    ext.one(cas_enc::r("JR", 0, R_JUMP, 0));
+    ext.finish();
+    edge_data();
+    env.load_program(prog);
+    env.load_program(ext);
+    env.icache_enable(1);
+    env.begin_run(prog);
+    repeat (1500) @(negedge env.ctl.clk);
+    env.sb.armed = 0;
+    env.sb.quiet = 1;
+    env.host.poke(env.SYS + 32'(cas_pkg::SYS_ICACHE_CTRL), 32'd0);
+    env.model.icache_enable = 0;
+    repeat (300) @(negedge env.ctl.clk);
+    env.host.poke(env.DBG + 32'(cas_pkg::DBG_CTRL), 32'd1);
+    repeat (100) @(negedge env.ctl.clk);
+    env.host.peek(env.TRAP + 32'(cas_pkg::TRAP_CAUSE), cause);
+    env.host.peek(env.TRAP + 32'(cas_pkg::TRAP_EPC), epc);
+    env.expect_equal("cause after ENABLE was cleared under the loop", cause,
+                     32'(cas_pkg::CAUSE_FETCH_FAULT));
+    env.checks++;
+    if (epc < ext.base + 4 || epc >= ext.addr_of("loop_end"))
+      env.error($sformatf("FETCH_FAULT at %08h, outside the loop body", epc));
+    env.sb.quiet = 0;
+    $display("icache_disable_host: FETCH_FAULT at %08h within 300 cycles of the write", epc);
+  endtask
+
   virtual task automatic run_test(string name, output bit known);
     known = 1;
     case (name)
@@ -578,6 +667,9 @@ class cas_icache_tests extends cas_ecc_tests;
       "icache_region_end": icache_region_end();
       "icache_random": icache_random(600);
       "icache_random_dma": icache_random(600, 1);
+      "icache_inv_line_refill": icache_inv_refill(0);
+      "icache_inv_all_refill": icache_inv_refill(1);
+      "icache_disable_host": icache_disable_host();
       default: super.run_test(name, known);
     endcase
   endtask
