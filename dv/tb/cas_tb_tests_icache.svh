@@ -652,6 +652,60 @@ class cas_icache_tests extends cas_ecc_tests;
     $display("icache_disable_host: FETCH_FAULT at %08h within 300 cycles of the write", epc);
   endtask
 
+  // --------------------------------------------------------------------------
+  // DATA_ERROR taken while fetch waits on a held refill
+  // --------------------------------------------------------------------------
+  // A load of an uncorrectable half shares its bundle with the jump to
+  // external code, so the error arrives while EX2 is empty and the refill of
+  // the jump target is held. The entry must replace the awaited bundle.
+  task automatic icache_wait_error();
+    logic [38:0] flips;
+    logic [31:0] word;
+    logic [31:0] epc;
+    logic [31:0] cause;
+    logic [31:0] tval;
+    logic [31:0] status;
+    cas_prog     prog = new();
+    cas_prog     ext = new(CODE_EXT + 32'hC000);
+    bit          reached;
+    ecc_setup();
+    flips = two_flips();
+    plant(9, flips, word);
+    for (int bundle = 0; bundle < 8; bundle++) ext.one(body_add(bundle));
+    ext.finish();
+    prog.add_ref(cas_enc::j("J", 0), "start", FIX_J);
+    prog.stop();
+    prog.label("handler");
+    prog.add_ref(cas_enc::j("J", 0), "end", FIX_J);
+    prog.stop();
+    prog.label("start");
+    prog.li(1, AREA + 32'd36);
+    prog.li(R_ADDR, env.TRAP + 32'(cas_pkg::TRAP_TVEC));
+    prog.li(R_SCRATCH, prog.addr_of("handler"));
+    prog.one(cas_enc::m_imm("SW", R_SCRATCH, R_ADDR, 0));
+    set_status(prog, 1);
+    prog.li(R_JUMP, ext.base);
+    prog.add(cas_enc::m_imm("LW", 6, 1, 0));
+    prog.add(cas_enc::r("JR", 0, R_JUMP, 0));
+    prog.stop();
+    finish(prog);
+    env.load_program(ext);
+    env.icache_enable(1);
+    env.sysmem.refill_hold = 1;
+    run_free(prog, reached);
+    trap_regs(epc, cause, tval, status);
+    env.expect_equal("DATA_ERROR during a refill wait: TRAP_CAUSE", cause,
+                     32'(cas_pkg::CAUSE_DATA_ERROR));
+    env.expect_equal("DATA_ERROR during a refill wait: TRAP_EPC", epc, ext.base);
+    env.expect_equal("DATA_ERROR during a refill wait: TRAP_TVAL", tval, AREA + 32'd36);
+    env.sysmem.refill_hold = 0;
+    $display("icache_wait_error: DATA_ERROR taken at %08h, TVAL %08h", epc, tval);
+
+    // A block reset, then a program under the scoreboard from a clean state
+    env.block_reset(8);
+    smoke();
+  endtask
+
   virtual task automatic run_test(string name, output bit known);
     known = 1;
     case (name)
@@ -670,6 +724,7 @@ class cas_icache_tests extends cas_ecc_tests;
       "icache_inv_line_refill": icache_inv_refill(0);
       "icache_inv_all_refill": icache_inv_refill(1);
       "icache_disable_host": icache_disable_host();
+      "icache_wait_error": icache_wait_error();
       default: super.run_test(name, known);
     endcase
   endtask
