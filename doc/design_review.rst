@@ -469,7 +469,13 @@ yet, the column says which are missing.
      - ``top_icache_disable_handler`` and ``top_n_icache_disable_handler``
        (an ITCM handler clears ENABLE under an external loop held in the loop
        buffer, and the next bundle raises FETCH_FAULT, against the model).
-       The host case and random runs that toggle ENABLE are not written yet.
+       ``top_icache_disable_host`` and ``top_n_icache_disable_host`` (the host
+       clears ENABLE under such a loop, and a bundle of the body faults within
+       300 cycles instead of the 16,000 the loop would run). With the flush
+       removed in a copy of the RTL, the host test failed and the handler
+       test passed, because replay starts only after a fetched bundle whose
+       next address is START, and the first bundle fetched after RETT already
+       faults. Random runs that toggle ENABLE are not written yet.
    * - C2
      - A demand miss on odd line n prefetches line n+1, which no region lets
        execute, so a device is read. A demand waiting for a busy slot keeps a
@@ -495,8 +501,10 @@ yet, the column says which are missing.
      - ``top_icache_wait`` and ``top_n_icache_wait`` (a refill held for
        4,000 cycles, an interrupt taken in place of the awaited bundle with
        the latency of 8 cycles, and a debug halt during the next wait, against
-       the model), ``icache_hold`` (unit bench). A slave that never answers
-       and a DATA_ERROR during the wait are not tested yet.
+       the model). The slave of that test never answers the held refill
+       before the test ends. ``top_icache_wait_error`` and
+       ``top_n_icache_wait_error`` (a DATA_ERROR taken in place of the awaited
+       bundle, judged from the trap registers), ``icache_hold`` (unit bench).
    * - C4
      - A miss registers in cycle 0, the request is taken in cycle 2, the
        line buffer fills by L + B + 1, and a macro write, a retry and F2

@@ -2766,6 +2766,8 @@ Test                      Content
 ``icache_mpu``            MPU changes under random fetch, made only when no refill is
                           pending as the MPU's drain rule requires, and any read of a
                           denied line fails
+``icache_replace``        Three lines of one set and half, where the least recently
+                          used line is replaced and the recent one kept
 ========================  ==========================================================
 
 The proof ``formal/icache/cas_icache.sby`` runs the cache at two sets with a
@@ -2817,6 +2819,23 @@ Test                            Content
                                 share and outstanding-read rules
 ``top_icache_region_end``       Code up to the end of an executable region, with a
                                 memory model that fails any refill of the line past it
+``top_icache_inv_line``,        An invalidation of one line, or of all lines, while
+``top_icache_inv_all``          the refill of the awaited line is held on the bus. The
+                                line must be read a second time
+``top_icache_disable_host``     The host clears ENABLE under an external loop held in
+                                the loop buffer. The scoreboard stops at the write, and
+                                a bundle of the body must raise FETCH_FAULT within 300
+                                cycles, where the buffer would replay for 16,000
+``top_icache_wait_error``       A load of an uncorrectable DTCM half in the bundle of
+                                the jump to external code, whose refill is held. The
+                                DATA_ERROR must replace the awaited bundle, judged from
+                                the trap registers with the scoreboard off
+``top_icache_random``,          Random programs of the default mix run from system
+``top_icache_random_b``         memory while the host invalidates all lines or one
+                                line of the program at random times
+``top_icache_random_dma``       The same beside all four DMA channels and a slave of
+                                30 to 60 cycles, where build M must reach eight DMA
+                                reads outstanding beside the refills
 ==============================  ====================================================
 
 The memory model of the top-level bench checks every request: the DMA reads

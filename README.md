@@ -197,6 +197,9 @@ the customer's targets.
 | VVACS back to back in the kernel's slot schedule | none given (ISA section 10.3 states one a cycle) | 8 steps in 33 bundles and 33 cycles (both builds) | `test` (`top_vvacs_timing`, `top_n_vvacs_timing`) |
 | FFT kernel, 128 points, forward and inverse | none given (ISA section 10.4 states 200 bundles with no stall) | 200 cycles a transform in both builds and both directions, and 216 to 224 under host load on the DTCM; every output bit-exact with the fixed-point model, within 7.1 LSB of a floating-point FFT at the kernel's scaling (worst 2.069 LSB) and STICKY clear | `test` (`fft_kernel_random`, `fft_kernel_tone`, `fft_kernel_full_scale`, `fft_kernel_round_trip`, `fft_kernel_load` and their `_n_` versions) |
 | FFT round trip, inverse of the forward transform | none given (ISA section 10.4.7 bounds it by 10.7 LSB of the input divided by 512) | worst 1.327 LSB | `test` (`fft_kernel_round_trip`, `fft_kernel_n_round_trip`) |
+| Code from a warm instruction cache against the same code in the ITCM at the same offset within 64 bytes (loops, nested loops, a masked tail, a 64-bundle body in the loop buffer) | exactly the same cycle count | 388 cycles for 331 bundles from both, every commit in the same cycle, in both builds (cold: 388 in M, 396 in N) | `test` (`top_icache_timing`, `top_n_icache_timing`) |
+| Demand miss over a hit, fixed-latency slave, idle master | at most L + B + 4 cycles | worst 16 (M, L = 13 measured on the bus, B = 4, limit 21) and 12 (N, L taken as 1, B = 8, limit 13) | `test` (`top_icache_miss`, `top_n_icache_miss`) |
+| Interrupt latency while fetch waits 4,000 cycles on a held refill | none given (ISA section 9.5 states 8) | 8 cycles, the interrupt taken in place of the awaited bundle (both builds) | `test` (`top_icache_wait`, `top_n_icache_wait`) |
 | Fixed-point turbo loss at FER 0.01, rate 1/3, 8 half-iterations | within 0.3 dB | below 0.3 dB at 90 percent confidence (reduced run) | `test` (`dv/turbo/model/check_model.py`) |
 
 The full FER sweep (`dv/turbo/model/turbo_float.py --full`, outside CI, 10,000
@@ -233,33 +236,23 @@ ccache keeps one of two precompiled headers written at once under one key, and
 every build joins one make jobserver, so a mutant copy reuses the objects of
 `make test` and compiles its own units on every free slot.
 
-`make synth` maps build M to 273,831 cells (114,201 um2 with the SRAM macros)
-and build N to 269,860 cells (113,664 um2) at the slow corner. Timed with
-ideal clocks and wires by fan-out, before any buffering, the worst setup
-slack is -433.6 ps in build M, from the ITCM macro select to the fetch
-line's loop copy, and -515.2 ps in build N, from the fetch PC to the fetch
-line's loop registers. The synthesis estimate of the layout (wires, clock
-tree and port buffers) puts the same netlists at +2 ps and +71 ps. No path
-that starts or ends in the DTCM, which holds the decoders in front of EX4,
-the merge of a read-modify-write and the write data from the grant to the
-macros, is among the 2,000 worst endpoints, which reach +23.2 ps in build M
-and -24.1 ps in build N. A first version of the write-back, which compared
-the granted macro writes with the entry's row, ended 61.8 ps short in build
-N, and the compare now takes the presented requests (Cascais-DSP
-Microarchitecture, section 4.1). Before SECDED on the DTCM the two builds
-mapped to 255,034 and 252,414 cells at -418.8 ps and -321.7 ps (+11 ps and
-+48 ps by the estimate). `make equiv-synth` proved these synthesized
-netlists equal to the RTL in 580 s (build M) and 734 s (build N), with two
-other proofs running beside them.
-
-The layouts in the table below were made from the synthesized netlists of
-the RTL before two last changes, which form the halves of a request through
-one package function (`halves_of`) and decode the QPP syllables of the EX1
-operand routing through the load-store package: 272,949 cells in build M
-and 269,807 in build N, at -397.3 ps and -449.5 ps with ideal clocks and
-+12 ps and +22 ps by the estimate. Their routed netlists were then proved
-equal to the present RTL by `make equiv`, which the table gives. The
-synthesized netlists of the present RTL above have not been laid out.
+`make synth` maps build M to 304,098 cells (124,503 um2 with the SRAM macros)
+and build N to 297,936 cells (123,736 um2) at the slow corner, about 30,000
+cells more than before the instruction cache. Timed with ideal clocks and
+wires by fan-out, before any buffering, the worst setup slack is -387.6 ps in
+build M and -544.8 ps in build N, both from the fetch line's F2 address
+through the loop evaluation to the fetch line's loop registers. The synthesis
+estimate of the layout (wires, clock tree and port buffers) puts the same
+netlists at +33 ps and +40 ps. No path from the cache's registered F2 select
+(its way, forward and miss registers beside the ITCM's macro select) and none
+through its F1 tag compare is among the 2,000 worst endpoints of either
+build. The cache's worst endpoint there is its wait register, at -170.7 ps
+(M) and -128.2 ps (N), reached from the F2 address through the line
+fetcher's restart. A first synthesis of the cache, whose 32-bit counters
+added straight from the lookup, put a counter at +29.3 ps with ideal clocks,
+so the counters now add registered events. Before the cache the two builds
+mapped to 273,831 and 269,860 cells at -433.6 ps and -515.2 ps (+2 ps and
++71 ps by the estimate).
 
 `make gate-test` runs the top-level test `smoke` on each build's synthesized
 netlist, once for each SRAM fill seed of `GATE_SEEDS` (1, 2 and 3 by
@@ -349,17 +342,14 @@ which is now 50 ps in build N.
 The known issues are listed below, one line each with its reason.
 
 - The verification of the instruction cache is not finished. The unit bench,
-  the bounded proof and the directed top-level tests of both builds pass
-  (Cascais-DSP Verification, section 3.15). No random top-level program yet
-  runs code in system memory, calls between ITCM and external code under
-  traffic, invalidates or changes ENABLE at random times, ends an MPU region
-  inside the code or single-steps external code. These directed cases are
-  not written yet: ENABLE cleared by the host under a running loop, an MPU
-  write while a demand waits for a busy slot, a slave that never answers, a
-  DATA_ERROR taken during a refill wait, and an invalidation of all lines or
-  of one line during a refill at the top level (the unit bench covers the
-  last). The cache has no cover points yet, and its mutant rows are not yet
-  live.
+  the bounded proof and the top-level tests of both builds pass (Cascais-DSP
+  Verification, section 3.15), among them random programs run from system
+  memory under host invalidations, alone and beside all four DMA channels.
+  No random program yet calls between ITCM and external code, changes ENABLE,
+  ends an MPU region inside its code, executes a failing line or is
+  single-stepped. Not written yet: an MPU write while a demand waits for a
+  busy slot at the top level (the unit bench makes MPU changes under the
+  drain rule).
 - The bounded proof of the cache (`formal/icache`) runs at two sets, 16
   external lines and four free bits a beat, to depth 14, which covers about
   one refill with its lookups. It is not an unbounded proof.
