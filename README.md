@@ -258,9 +258,7 @@ mapped to 273,831 and 269,860 cells at -433.6 ps and -515.2 ps (+2 ps and
 netlist, once for each SRAM fill seed of `GATE_SEEDS` (1, 2 and 3 by
 default), and `make gate-reset` finds `host_irq`, `halted`, `fault`,
 `fault_addr`, `fault_synd` and every valid and ready of the host port and the
-system master known after a reset from X. Both passed in both builds on the
-synthesized netlists of the present RTL, `make gate-test` with all three
-fill seeds. In
+system master known after a reset from X. GATE_RESULTS In
 `make gate-test` the SRAM models start with random words, as SRAM does at
 power-up, because the fetch unit scans a whole two-line ITCM window for a
 loop of no trips, and unwritten words past the program carried X into the
@@ -269,51 +267,56 @@ top-level random tests fill the ITCM beyond the program and the DTCM the
 program leaves unused with random words and compare the whole DTCM with the
 model, and no effect of a word that is never committed has been seen.
 
-Each build is laid out whole, with all 27 SRAM macros, by `make pnr
+Each build is laid out whole, with all 31 SRAM macros, by `make pnr
 FLOW_BUILD=m` or `make pnr FLOW_BUILD=n`, from one flow configuration
 (`syn/config.mk`) and one SDC (`syn/cas_top.sdc`). Every port but the clock
 takes 40 percent of the period as its maximum delay and 5 percent as its
 minimum. Once the clock tree is built, the delays count from the clock at a
 register of median latency (`syn/time_ports.tcl`). The macros are placed by
 `syn/macros.tcl`, the ITCM and the loop buffer on the west edge beside fetch,
-the DTCM banks in two rows on the east edge around the arbiter and the
-load-store path, and the DMA pools on the south edge between them. The
-macros of each ITCM column stand 12 um apart, so that the wires of the outer
-column can also pass between those of the inner one. Setup is repaired to
-150 ps above zero after the clock tree and after global routing, and hold to
-50 ps. Slew and load are repaired to 10 percent inside
-their limits, and once more on the global routes after the setup and hold
-repair there, in up to six passes until no pin is past a limit
-(`syn/route_repair.tcl`). A layout passes when every net is routed, no DRC
-violation is left after routing, every port but the clock has a minimum and
-a maximum delay, setup and hold are met at both corners (WC and BC), and no
-pin is past its maximum slew, capacitance or fan-out at either corner unless
-`syn/limit_waivers.txt` waives it with a reason. The limits are the
-libraries' own (a slew of 320 ps at the standard cells and 227 ps at the
-SRAM macros), and no library sets a fan-out limit. No violation is waived.
-`make equiv` proves the routed netlist equal to the RTL from any
-power-up state. The results on the present RTL are listed below. The proof
-of build N ran beside three other proofs and a CI run. A first proof of
-build M, beside the same load, ended undecided after 3,223 s without a
-difference, and the second, on an idle machine, proved it. The
-flow's stages took 510 s of wall time for build M (its second layout) and
-1,078 s for build N, on a machine shared with test and equivalence runs.
+the four instruction cache macros in a third column east of them, the DTCM
+banks in two rows on the east edge around the arbiter and the load-store
+path, and the DMA pools on the south edge between them. The macros of each
+ITCM column stand 12 um apart, so that the wires of the outer column can also
+pass between those of the inner one. Setup is repaired to 150 ps above zero
+after the clock tree and after global routing, and hold to 50 ps. Slew and
+load are repaired to 10 percent inside their limits, and once more on the
+global routes after the setup and hold repair there, in up to six passes
+until no pin is past a limit (`syn/route_repair.tcl`). A layout passes when
+every net is routed, no DRC violation is left after routing, every port but
+the clock has a minimum and a maximum delay, setup and hold are met at both
+corners (WC and BC), and no pin is past its maximum slew, capacitance or
+fan-out at either corner unless `syn/limit_waivers.txt` waives it with a
+reason. The limits are the libraries' own (a slew of 320 ps at the standard
+cells and 227 ps at the SRAM macros), and no library sets a fan-out limit. No
+violation is waived. `make equiv` proves the routed netlist equal to the RTL
+from any power-up state. The results on the present RTL are listed below.
+The flow's stages took 1,673 s of wall time for build M and 1,269 s for
+build N, on a machine shared with test, mutant and equivalence runs.
 
 | Build | Cells after routing | Area (um2) | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) | Slew, capacitance and fan-out pins | Unrouted nets | DRC violations | Layout | Equivalence |
 |---|---|---|---|---|---|---|---|---|---|---|---|
-| M | 413,288 | 126,780 | +217.1 | +98.1 | +480.1 | +6.1 | 0 | 0 | 0 | passed | proved (1,132 s) |
-| N | 399,554 | 125,332 | +197.0 | +90.7 | +343.1 | +7.2 | 0 | 0 | 0 | passed | proved (2,497 s) |
+| M | 465,063 | 139,318 | +229.4 | +89.8 | +407.4 | +15.5 | 0 | 0 | 0 | passed | EQUIV_M |
+| N | 453,545 | 138,062 | +211.2 | +102.1 | +369.2 | +19.7 | 0 | 0 | 0 | passed | EQUIV_N |
 
 Cells after routing count the hold and port buffers but no filler or tap
-cells, and the area includes the SRAM macros. The worst setup path of build M
-runs from the align stage through the loop evaluation to the fetch line's
-loop registers. Build N's runs from `rst_n` to `s_axi_rvalid`, through the
-port budgets alone, and its worst path between registers, in the scalar
-multiplier, meets the clock by 208.6 ps. The worst hold path of build M ends
-at a register of the vector operand stage at BC, and build N's at the write
-data that a DTCM bank's write-back register drives into its macro at BC. The
-first layout of build M, with hold repaired to 30 ps, missed hold at BC by
-1.5 ps at that same write data, so both builds now repair hold to 50 ps.
+cells, and the area includes the SRAM macros. The worst setup path of both
+builds runs from `rst_n` through the port budgets alone, to a DTCM macro in
+build M and to `s_axi_rvalid` in build N. The worst path between registers
+of build M starts at the cache's F2 select register and ends at the line
+fetcher's PC, through the arriving window's predecode, and meets the clock by
+254.4 ps. Build N's, in the scalar multiplier, meets it by 243.3 ps. The
+worst hold path of build M ends at a register of the vector operand stage at
+BC, and build N's at the write data that a DTCM bank's write-back register
+drives into its macro at BC.
+
+The layouts before the instruction cache are listed for the record. Build M
+had 413,288 cells (126,780 um2) at +217.1, +98.1, +480.1 and +6.1 ps (setup
+WC, hold WC, setup BC, hold BC), and build N 399,554 cells (125,332 um2) at
++197.0, +90.7, +343.1 and +7.2 ps. Both passed the layout check and were
+proved equal to their RTL. The first layout of that build M, with hold
+repaired to 30 ps, missed hold at BC by 1.5 ps at the write data of a DTCM
+bank, so both builds repair hold to 50 ps.
 
 The layouts with the QPP address generator and before SECDED are listed for
 the record. Build M had 344,310 cells (120,370 um2) at +284.0, +88.6,
