@@ -2778,8 +2778,11 @@ or core reset clears them. Every line that F2 takes from the cache, hit or
 forward, must be present in the tracker and match it. Lines come from 16
 external lines and four bits of each beat are free. The proof is bounded at
 depth 14. Three planted bugs in ``formal/planted.py`` (an install of a dropped
-refill, an install of a failed refill, and the F2 select of the wrong way)
-each make it fail. The same tracker, bound into the unit bench, runs under
+refill, an install of a failed refill, and a forward from the other half's
+line buffer) each make it fail. A fourth, the F2 select of way 0 for a hit in
+way 1, was not caught at that depth, because two refills of one set and a
+hit take about 20 cycles. It was replaced by the forward bug, and the unit
+bench and the top-level tests catch the wrong way. The same tracker, bound into the unit bench, runs under
 the simulator in ``make formal`` on ``icache_random`` and
 ``icache_core_reset``.
 

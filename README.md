@@ -355,7 +355,9 @@ The known issues are listed below, one line each with its reason.
   drain rule).
 - The bounded proof of the cache (`formal/icache`) runs at two sets, 16
   external lines and four free bits a beat, to depth 14, which covers about
-  one refill with its lookups. It is not an unbounded proof.
+  one refill with its lookups. It is not an unbounded proof, and it does not
+  reach a hit in the second way of a set, so a planted select of the wrong
+  way passed it.
 - The saturation of `ICACHE_HITS` and `ICACHE_MISSES` is not tested, because
   it takes 2^32 events.
 - A demand miss whose half's slot holds a refill of another line, such as a
