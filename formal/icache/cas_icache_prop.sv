@@ -5,26 +5,26 @@ module cas_icache_prop
   import cas_pkg::*;
   import cas_fetch_pkg::*;
 (
-    input logic                             clk,
-    input logic                             rst,
-    input logic                             core_rst,
-    input icache_ctl_t                      ctl,
-    input logic                             mpu_changed,
-    input logic                             mpu_drain,
-    input logic                             look,
-    input logic        [ LINE_ADDR_W-1:0]   look_line,
-    input logic                             look_window,
-    input logic                             look_allow,
-    input logic                             look_priv,
-    input logic                             f2_wait,
-    input logic        [             1:0]   f2_wait_lines,
-    input logic                             f1_flush,
-    input logic                             ar_ready,
-    input logic                             r_valid,
-    input logic        [            63:0]   r_data,
-    input logic                             r_last,
-    input logic                             r_err,
-    input logic        [ LINE_ADDR_W-1:0]   track
+    input logic                          clk,
+    input logic                          rst,
+    input logic                          core_rst,
+    input icache_ctl_t                   ctl,
+    input logic                          mpu_changed,
+    input logic                          mpu_drain,
+    input logic                          look,
+    input logic        [LINE_ADDR_W-1:0] look_line,
+    input logic                          look_window,
+    input logic                          look_allow,
+    input logic                          look_priv,
+    input logic                          f2_wait,
+    input logic        [            1:0] f2_wait_lines,
+    input logic                          f1_flush,
+    input logic                          ar_ready,
+    input logic                          r_valid,
+    input logic        [           63:0] r_data,
+    input logic                          r_last,
+    input logic                          r_err,
+    input logic        [LINE_ADDR_W-1:0] track
 );
 
   localparam int SETS = 2;
@@ -32,15 +32,15 @@ module cas_icache_prop
   // --------------------------------------------------------------------------
   // Cache
   // --------------------------------------------------------------------------
-  icache_sts_t                      sts;
-  logic                             changed;
-  logic                             hold;
-  logic                             pf_look;
-  logic        [      ADDR_W-1:0]   pf_addr;
-  logic        [             1:0]   f2_cached;
-  logic        [             1:0]   f2_miss;
-  logic        [             1:0]   f2_error;
-  logic        [1:0][ITCM_LINE_W-1:0] f2_data;
+  icache_sts_t                               sts;
+  logic                                      changed;
+  logic                                      hold;
+  logic                                      pf_look;
+  logic        [ADDR_W-1:0]                  pf_addr;
+  logic        [       1:0]                  f2_cached;
+  logic        [       1:0]                  f2_miss;
+  logic        [       1:0]                  f2_error;
+  logic        [       1:0][ITCM_LINE_W-1:0] f2_data;
 
   cas_refill_if bus ();
 
@@ -113,8 +113,8 @@ module cas_icache_prop
   // its own contents at a size the solver takes.
   logic                   first_q = 1'b1;
   logic [LINE_ADDR_W-1:0] track_q;
-  logic [2:0]             reads_q;
-  logic [1:0]             beat_q;
+  logic [            2:0] reads_q;
+  logic [            1:0] beat_q;
 
   always_ff @(posedge clk) begin
     first_q <= 1'b0;
@@ -133,17 +133,28 @@ module cas_icache_prop
     return line[LINE_ADDR_W-1] && line[LINE_ADDR_W-2:4] == '0;
   endfunction
 
-  m_reset : assume property (@(posedge clk) !first_q || rst);
-  m_track_fixed : assume property (@(posedge clk) first_q || track == track_q);
-  m_track_pool : assume property (@(posedge clk) in_pool(track));
-  m_look_pool : assume property (@(posedge clk) in_pool(look_line));
-  m_inv_pool : assume property (@(posedge clk) in_pool(ctl.inv_addr[ADDR_W-1:5]));
-  m_no_look_held : assume property (@(posedge clk) !(look && hold));
-  m_enabled : assume property (@(posedge clk) ctl.enable);
-  m_data_taken : assume property (@(posedge clk) !r_valid || reads_q != '0);
-  m_last_beat : assume property (@(posedge clk) !r_valid || beat_q != 2'd3 || r_last);
-  m_narrow_data : assume property (@(posedge clk) r_data[63:4] == '0);
-  m_early_last : assume property (@(posedge clk) !(r_valid && r_last) || beat_q == 2'd3 || r_err);
+  m_reset :
+  assume property (@(posedge clk) !first_q || rst);
+  m_track_fixed :
+  assume property (@(posedge clk) first_q || track == track_q);
+  m_track_pool :
+  assume property (@(posedge clk) in_pool(track));
+  m_look_pool :
+  assume property (@(posedge clk) in_pool(look_line));
+  m_inv_pool :
+  assume property (@(posedge clk) in_pool(ctl.inv_addr[ADDR_W-1:5]));
+  m_no_look_held :
+  assume property (@(posedge clk) !(look && hold));
+  m_enabled :
+  assume property (@(posedge clk) ctl.enable);
+  m_data_taken :
+  assume property (@(posedge clk) !r_valid || reads_q != '0);
+  m_last_beat :
+  assume property (@(posedge clk) !r_valid || beat_q != 2'd3 || r_last);
+  m_narrow_data :
+  assume property (@(posedge clk) r_data[63:4] == '0);
+  m_early_last :
+  assume property (@(posedge clk) !(r_valid && r_last) || beat_q == 2'd3 || r_err);
 
   logic unused;
   assign unused = ^{sts, changed, pf_addr};

@@ -11,27 +11,27 @@ module cas_icache_track
   import cas_pkg::*;
   import cas_fetch_pkg::*;
 (
-    input logic                                     clk,
-    input logic                                     rst,
-    input logic                                     core_rst,
-    input logic             [  LINE_ADDR_W-1:0]     track,
-    input logic                                     inv_all,
-    input logic                                     inv_line,
-    input logic             [       ADDR_W-1:0]     inv_addr,
-    input logic                                     look,
-    input logic             [  LINE_ADDR_W-1:0]     look_line,
-    input logic                                     look_window,
-    input logic                                     ar_valid,
-    input logic                                     ar_ready,
-    input logic             [       ADDR_W-1:0]     ar_addr,
-    input logic                                     r_valid,
-    input logic             [             63:0]     r_data,
-    input logic                                     r_last,
-    input logic                                     r_err,
-    input logic             [              1:0]     f2_cached,
-    input logic             [              1:0]     f2_miss,
-    input logic             [              1:0]     f2_error,
-    input logic             [1:0][ITCM_LINE_W-1:0]  f2_data
+    input logic                                    clk,
+    input logic                                    rst,
+    input logic                                    core_rst,
+    input logic [LINE_ADDR_W-1:0]                  track,
+    input logic                                    inv_all,
+    input logic                                    inv_line,
+    input logic [     ADDR_W-1:0]                  inv_addr,
+    input logic                                    look,
+    input logic [LINE_ADDR_W-1:0]                  look_line,
+    input logic                                    look_window,
+    input logic                                    ar_valid,
+    input logic                                    ar_ready,
+    input logic [     ADDR_W-1:0]                  ar_addr,
+    input logic                                    r_valid,
+    input logic [           63:0]                  r_data,
+    input logic                                    r_last,
+    input logic                                    r_err,
+    input logic [            1:0]                  f2_cached,
+    input logic [            1:0]                  f2_miss,
+    input logic [            1:0]                  f2_error,
+    input logic [            1:0][ITCM_LINE_W-1:0] f2_data
 );
 
   // --------------------------------------------------------------------------
@@ -58,15 +58,15 @@ module cas_icache_track
   // --------------------------------------------------------------------------
   // Reads on the bus, two at most and in order
   // --------------------------------------------------------------------------
-  logic [1:0]                  reads_q;
-  logic [1:0]                  mine_q;
-  logic [1:0]                  covered_q;
-  logic [1:0]                  failed_q;
-  logic [1:0]                  beat_q;
-  logic [ITCM_LINE_W-1:0]      capture_q;
-  logic                        take;
-  logic                        done;
-  logic [ITCM_LINE_W-1:0]      line_data;
+  logic [            1:0] reads_q;
+  logic [            1:0] mine_q;
+  logic [            1:0] covered_q;
+  logic [            1:0] failed_q;
+  logic [            1:0] beat_q;
+  logic [ITCM_LINE_W-1:0] capture_q;
+  logic                   take;
+  logic                   done;
+  logic [ITCM_LINE_W-1:0] line_data;
 
   assign take = ar_valid && ar_ready;
   assign done = r_valid && r_last;
@@ -137,10 +137,10 @@ module cas_icache_track
   // --------------------------------------------------------------------------
   // Lookups of the line and what F2 takes
   // --------------------------------------------------------------------------
-  logic [1:0]             f2_mine_q;
+  logic [            1:0] f2_mine_q;
   logic                   f2_exp_valid_q;
   logic [ITCM_LINE_W-1:0] f2_exp_data_q;
-  logic [1:0]             mine_line;
+  logic [            1:0] mine_line;
 
   assign mine_line[0] = look_line == track;
   assign mine_line[1] = look_window && look_line + LINE_ADDR_W'(1) == track;

@@ -8,40 +8,40 @@ module cas_icache_chk
     parameter int SETS  = IC_SETS,
     parameter int TAG_W = IC_TAG_W
 ) (
-    input logic                                                                   clk,
-    input logic                                                                   rst_in,
-    input logic                                                                   core_rst,
-    input logic [IC_HALVES-1:0][IC_WAYS-1:0][SETS-1:0][TAG_W-1:0]                   tag_q,
-    input logic [IC_HALVES-1:0][IC_WAYS-1:0][SETS-1:0]                              valid_q,
-    input logic [IC_HALVES-1:0]                                                   start,
-    input logic [IC_HALVES-1:0]                                                   cacheable,
-    input logic                                                                   look_allow,
-    input logic                                                                   mpu_drain,
-    input logic [IC_HALVES-1:0]                                                   install,
-    input logic [IC_HALVES-1:0]                                                   drop,
-    input logic [IC_HALVES-1:0]                                                   slot_dropped,
-    input logic [IC_HALVES-1:0]                                                   slot_error,
-    input logic                                                                   inv_all_q,
-    input logic                                                                   inv_line_q,
-    input logic [  LINE_ADDR_W-1:0]                                               inv_target_q,
-    input logic [IC_HALVES-1:0][LINE_ADDR_W-1:0]                                  slot_line,
-    input logic                                                                   ar_valid,
-    input logic                                                                   ar_ready,
-    input logic [       ADDR_W-1:0]                                               ar_addr,
-    input logic                                                                   r_valid,
-    input logic                                                                   r_last,
-    input logic [              1:0]                                               order_count,
-    input logic                                                                   beat_slot,
-    input logic [IC_HALVES-1:0]                                                   slot_busy,
-    input logic [IC_HALVES-1:0]                                                   slot_full,
-    input logic [IC_HALVES-1:0]                                                   need,
-    input logic [IC_HALVES-1:0]                                                   tag_hit,
-    input logic [IC_HALVES-1:0]                                                   in_slot,
-    input logic [IC_HALVES-1:0]                                                   forward,
-    input logic [IC_HALVES-1:0]                                                   demand,
-    input logic                                                                   pf_start,
-    input logic                                                                   hold,
-    input logic                                                                   f1_flush
+    input logic                                                         clk,
+    input logic                                                         rst_in,
+    input logic                                                         core_rst,
+    input logic [  IC_HALVES-1:0][    IC_WAYS-1:0][SETS-1:0][TAG_W-1:0] tag_q,
+    input logic [  IC_HALVES-1:0][    IC_WAYS-1:0][SETS-1:0]            valid_q,
+    input logic [  IC_HALVES-1:0]                                       start,
+    input logic [  IC_HALVES-1:0]                                       cacheable,
+    input logic                                                         look_allow,
+    input logic                                                         mpu_drain,
+    input logic [  IC_HALVES-1:0]                                       install,
+    input logic [  IC_HALVES-1:0]                                       drop,
+    input logic [  IC_HALVES-1:0]                                       slot_dropped,
+    input logic [  IC_HALVES-1:0]                                       slot_error,
+    input logic                                                         inv_all_q,
+    input logic                                                         inv_line_q,
+    input logic [LINE_ADDR_W-1:0]                                       inv_target_q,
+    input logic [  IC_HALVES-1:0][LINE_ADDR_W-1:0]                      slot_line,
+    input logic                                                         ar_valid,
+    input logic                                                         ar_ready,
+    input logic [     ADDR_W-1:0]                                       ar_addr,
+    input logic                                                         r_valid,
+    input logic                                                         r_last,
+    input logic [            1:0]                                       order_count,
+    input logic                                                         beat_slot,
+    input logic [  IC_HALVES-1:0]                                       slot_busy,
+    input logic [  IC_HALVES-1:0]                                       slot_full,
+    input logic [  IC_HALVES-1:0]                                       need,
+    input logic [  IC_HALVES-1:0]                                       tag_hit,
+    input logic [  IC_HALVES-1:0]                                       in_slot,
+    input logic [  IC_HALVES-1:0]                                       forward,
+    input logic [  IC_HALVES-1:0]                                       demand,
+    input logic                                                         pf_start,
+    input logic                                                         hold,
+    input logic                                                         f1_flush
 );
 
   logic rst;
@@ -81,8 +81,9 @@ module cas_icache_chk
   else $error("refill beat with no slot taking data");
 
   a_request_stable :
-  assert property (@(posedge clk) disable iff (rst)
-    ar_valid && !ar_ready |=> ar_valid && $stable(ar_addr))
+  assert property (@(posedge clk) disable iff (rst) ar_valid && !ar_ready |=> ar_valid && $stable(
+      ar_addr
+  ))
   else $error("refill request changed before it was taken");
 
   a_request_aligned :

@@ -36,15 +36,19 @@ module cas_sysbus_merge_chk
   // --------------------------------------------------------------------------
   a_request_stable :
   assert property (@(posedge clk) disable iff (rst)
-    sys_ar_valid && !sys_ar_ready |=> sys_ar_valid && $stable(sys_ar_addr) && $stable(sys_ar_id))
+    sys_ar_valid && !sys_ar_ready |=> sys_ar_valid && $stable(
+      sys_ar_addr
+  ) && $stable(
+      sys_ar_id
+  ))
   else $error("read request changed before it was taken");
 
   // A refill waits only for a DMA request that is already shown
   a_refill_first :
   assert property (@(posedge clk) disable iff (rst)
     refill_ar_valid && !(sys_ar_valid && sys_ar_id == SYS_ID_REFILL) |-> $past(
-        sys_ar_valid && !sys_ar_ready && sys_ar_id != SYS_ID_REFILL
-    ))
+      sys_ar_valid && !sys_ar_ready && sys_ar_id != SYS_ID_REFILL
+  ))
   else $error("refill held behind a DMA request not yet shown");
 
   a_refill_prot :

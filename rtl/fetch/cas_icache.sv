@@ -7,35 +7,35 @@ module cas_icache
 #(
     parameter int SETS = IC_SETS
 ) (
-    input  logic                                                  clk,
-    input  logic                                                  rst,
-    input  logic                                                  core_rst,
-    input  icache_ctl_t                                           ctl,
-    output icache_sts_t                                           sts,
-    output logic                                                  changed,
-    input  logic                                                  mpu_changed,
-    input  logic                                                  mpu_drain,
+    input  logic        clk,
+    input  logic        rst,
+    input  logic        core_rst,
+    input  icache_ctl_t ctl,
+    output icache_sts_t sts,
+    output logic        changed,
+    input  logic        mpu_changed,
+    input  logic        mpu_drain,
 
     // F1 lookup, from the line fetcher's registered line address
-    input  logic                                                  look,
-    input  logic               [LINE_ADDR_W-1:0]                  look_line,
-    input  logic                                                  look_window,
-    input  logic                                                  look_allow,
-    input  logic                                                  look_priv,
-    output logic                                                  hold,
-    output logic                                                  pf_look,
-    output logic               [     ADDR_W-1:0]                  pf_addr,
+    input  logic                   look,
+    input  logic [LINE_ADDR_W-1:0] look_line,
+    input  logic                   look_window,
+    input  logic                   look_allow,
+    input  logic                   look_priv,
+    output logic                   hold,
+    output logic                   pf_look,
+    output logic [     ADDR_W-1:0] pf_addr,
 
     // F2 lines in window order, and the retry of a window with a line missing
-    output logic               [            1:0]                  f2_cached,
-    output logic               [            1:0]                  f2_miss,
-    output logic               [            1:0]                  f2_error,
-    output logic               [            1:0][ITCM_LINE_W-1:0] f2_data,
-    input  logic                                                  f2_wait,
-    input  logic               [            1:0]                  f2_wait_lines,
-    input  logic                                                  f1_flush,
+    output logic [1:0]                  f2_cached,
+    output logic [1:0]                  f2_miss,
+    output logic [1:0]                  f2_error,
+    output logic [1:0][ITCM_LINE_W-1:0] f2_data,
+    input  logic                        f2_wait,
+    input  logic [1:0]                  f2_wait_lines,
+    input  logic                        f1_flush,
 
-           cas_refill_if.cache                                    bus
+    cas_refill_if.cache bus
 );
 
   // The proofs run at fewer sets, where the tag takes the bits above the set
@@ -64,19 +64,19 @@ module cas_icache
   // --------------------------------------------------------------------------
   // Tags, valid bits and replacement
   // --------------------------------------------------------------------------
-  logic [IC_HALVES-1:0][IC_WAYS-1:0][SETS-1:0][TAG_W-1:0] tag_q;
-  logic [IC_HALVES-1:0][IC_WAYS-1:0][SETS-1:0]            valid_q;
-  logic [IC_HALVES-1:0][SETS-1:0]                         lru_q;
+  logic [  IC_HALVES-1:0][IC_WAYS-1:0][SETS-1:0][TAG_W-1:0] tag_q;
+  logic [  IC_HALVES-1:0][IC_WAYS-1:0][SETS-1:0]            valid_q;
+  logic [  IC_HALVES-1:0][   SETS-1:0]                      lru_q;
 
   // --------------------------------------------------------------------------
   // Settings and invalidation, one cycle after the register write
   // --------------------------------------------------------------------------
-  logic                   inv_all_q;
-  logic                   inv_line_q;
-  logic [LINE_ADDR_W-1:0] inv_target_q;
-  logic                   write_ctrl_q;
-  logic                   clear_hits_q;
-  logic                   clear_misses_q;
+  logic                                                     inv_all_q;
+  logic                                                     inv_line_q;
+  logic [LINE_ADDR_W-1:0]                                   inv_target_q;
+  logic                                                     write_ctrl_q;
+  logic                                                     clear_hits_q;
+  logic                                                     clear_misses_q;
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -145,8 +145,8 @@ module cas_icache
 
   // A full slot writes its line into the LRU way of its set, data, tag and
   // valid together, unless it was dropped or failed
-  logic [IC_HALVES-1:0]               install;
-  logic [IC_HALVES-1:0]               install_way;
+  logic [IC_HALVES-1:0]            install;
+  logic [IC_HALVES-1:0]            install_way;
   logic [IC_HALVES-1:0][SET_W-1:0] install_set;
 
   always_comb begin
@@ -179,19 +179,19 @@ module cas_icache
   // --------------------------------------------------------------------------
   // Lookup of both halves
   // --------------------------------------------------------------------------
-  logic [LINE_ADDR_W-1:0]                 line_next;
+  logic [LINE_ADDR_W-1:0]                  line_next;
   logic [  IC_HALVES-1:0][LINE_ADDR_W-1:0] half_line;
-  logic [  IC_HALVES-1:0]                 need;
-  logic [  IC_HALVES-1:0]                 cacheable;
+  logic [  IC_HALVES-1:0]                  need;
+  logic [  IC_HALVES-1:0]                  cacheable;
   logic [  IC_HALVES-1:0][    IC_WAYS-1:0] way_hit;
-  logic [  IC_HALVES-1:0]                 tag_hit;
-  logic [  IC_HALVES-1:0]                 in_slot;
-  logic [  IC_HALVES-1:0]                 forward;
-  logic [  IC_HALVES-1:0]                 conflict;
-  logic [  IC_HALVES-1:0]                 ready;
-  logic [  IC_HALVES-1:0]                 slot_free;
-  logic [  IC_HALVES-1:0]                 demand;
-  logic                                   pf_start;
+  logic [  IC_HALVES-1:0]                  tag_hit;
+  logic [  IC_HALVES-1:0]                  in_slot;
+  logic [  IC_HALVES-1:0]                  forward;
+  logic [  IC_HALVES-1:0]                  conflict;
+  logic [  IC_HALVES-1:0]                  ready;
+  logic [  IC_HALVES-1:0]                  slot_free;
+  logic [  IC_HALVES-1:0]                  demand;
+  logic                                    pf_start;
 
   assign line_next = look_line + LINE_ADDR_W'(1);
 
@@ -208,13 +208,13 @@ module cas_icache
         way_hit[h][w] = valid_q[h][w][set_of(half_line[h])] &&
             tag_q[h][w][set_of(half_line[h])] == tag_of(half_line[h]);
       end
-      tag_hit[h]   = way_hit[h] != '0;
+      tag_hit[h] = way_hit[h] != '0;
       in_slot[h]   = slot_busy[h] && slot_line[h] == half_line[h] &&
           !(slot_full[h] && slot_dropped[h]);
-      forward[h]   = slot_full[h] && !slot_dropped[h] && slot_line[h] == half_line[h];
+      forward[h] = slot_full[h] && !slot_dropped[h] && slot_line[h] == half_line[h];
       // The macros of a half that installs are busy, so a hit there retries
-      conflict[h]  = install[h] && tag_hit[h];
-      ready[h]     = forward[h] || (tag_hit[h] && !conflict[h]);
+      conflict[h] = install[h] && tag_hit[h];
+      ready[h] = forward[h] || (tag_hit[h] && !conflict[h]);
       slot_free[h] = !slot_busy[h] || slot_full[h];
       demand[h]    = need[h] && cacheable[h] && look_allow && !tag_hit[h] && !in_slot[h] &&
           slot_free[h] && !mpu_drain;
@@ -254,8 +254,8 @@ module cas_icache
   // --------------------------------------------------------------------------
   // Array state
   // --------------------------------------------------------------------------
-  logic [SET_W-1:0] inv_set;
-  logic [ IC_WAYS-1:0] inv_way;
+  logic [  SET_W-1:0] inv_set;
+  logic [IC_WAYS-1:0] inv_way;
 
   assign inv_set = set_of(inv_target_q);
 
@@ -310,7 +310,7 @@ module cas_icache
   // --------------------------------------------------------------------------
   logic [IC_HALVES-1:0][IC_WAYS-1:0]                  ram_ce;
   logic [IC_HALVES-1:0][IC_WAYS-1:0]                  ram_we;
-  logic [IC_HALVES-1:0][IC_WAYS-1:0][ SET_W-1:0]   ram_addr;
+  logic [IC_HALVES-1:0][IC_WAYS-1:0][      SET_W-1:0] ram_addr;
   logic [IC_HALVES-1:0][IC_WAYS-1:0][ITCM_LINE_W-1:0] ram_rdata;
 
   always_comb begin
@@ -381,7 +381,7 @@ module cas_icache
     end
     for (int k = 0; k < 2; k++) begin
       logic half;
-      half        = f2_odd_q ^ 1'(k);
+      half         = f2_odd_q ^ 1'(k);
       f2_cached[k] = f2_cached_q[half];
       f2_miss[k]   = f2_cached_q[half] && !f2_ready_q[half];
       f2_error[k]  = f2_cached_q[half] && f2_error_q[half];

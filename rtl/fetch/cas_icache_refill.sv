@@ -5,21 +5,21 @@ module cas_icache_refill
   import cas_pkg::*;
   import cas_fetch_pkg::*;
 (
-    input  logic                                                    clk,
-    input  logic                                                    rst,
-    input  logic                                                    core_rst,
-    input  logic                 [IC_HALVES-1:0]                    start,
-    input  logic                 [IC_HALVES-1:0][  LINE_ADDR_W-1:0] start_line,
-    input  logic                                                    start_priv,
-    input  logic                 [IC_HALVES-1:0]                    drop,
-    input  logic                                                    mpu_changed,
-    output logic                 [IC_HALVES-1:0]                    busy,
-    output logic                 [IC_HALVES-1:0]                    full,
-    output logic                 [IC_HALVES-1:0]                    dropped,
-    output logic                 [IC_HALVES-1:0]                    error,
-    output logic                 [IC_HALVES-1:0][  LINE_ADDR_W-1:0] line,
-    output logic                 [IC_HALVES-1:0][ITCM_LINE_W-1:0] buffer,
-           cas_refill_if.cache                                      bus
+    input  logic                                                clk,
+    input  logic                                                rst,
+    input  logic                                                core_rst,
+    input  logic               [IC_HALVES-1:0]                  start,
+    input  logic               [IC_HALVES-1:0][LINE_ADDR_W-1:0] start_line,
+    input  logic                                                start_priv,
+    input  logic               [IC_HALVES-1:0]                  drop,
+    input  logic                                                mpu_changed,
+    output logic               [IC_HALVES-1:0]                  busy,
+    output logic               [IC_HALVES-1:0]                  full,
+    output logic               [IC_HALVES-1:0]                  dropped,
+    output logic               [IC_HALVES-1:0]                  error,
+    output logic               [IC_HALVES-1:0][LINE_ADDR_W-1:0] line,
+    output logic               [IC_HALVES-1:0][ITCM_LINE_W-1:0] buffer,
+           cas_refill_if.cache                                  bus
 );
 
   localparam int BEAT_BITS = 64;
@@ -45,11 +45,11 @@ module cas_icache_refill
   // --------------------------------------------------------------------------
   // A request on the bus stays there until it is taken, so the slot shown in
   // the last cycle keeps the port while it waits.
-  logic [IC_HALVES-1:0] want;
-  logic                 shown_q;
-  logic                 shown_slot_q;
-  logic                 ar_slot;
-  logic                 accept;
+  logic        [IC_HALVES-1:0]             want;
+  logic                                    shown_q;
+  logic                                    shown_slot_q;
+  logic                                    ar_slot;
+  logic                                    accept;
 
   always_comb begin
     for (int h = 0; h < IC_HALVES; h++) begin
@@ -203,10 +203,10 @@ module cas_icache_refill
     end
   end
 
-  assign dropped     = dropped_q;
-  assign error       = error_q;
-  assign line        = line_q;
-  assign buffer      = buffer_q;
+  assign dropped = dropped_q;
+  assign error   = error_q;
+  assign line    = line_q;
+  assign buffer  = buffer_q;
 
   // Checked under the MPU settings of its lookup and not yet taken by the bridge
   always_comb begin

@@ -4,11 +4,11 @@
 module cas_sysbus_merge
   import cas_pkg::*;
 (
-    input logic                      clk,
-    input logic                      rst,
-          cas_sysbus_if.slave        dma,
-          cas_refill_if.merge        refill,
-          cas_sysbus_if.master       sys
+    input logic                clk,
+    input logic                rst,
+          cas_sysbus_if.slave  dma,
+          cas_refill_if.merge  refill,
+          cas_sysbus_if.master sys
 );
 
   localparam logic [2:0] REFILL_LEN = 3'd3;
