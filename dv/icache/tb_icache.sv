@@ -21,26 +21,26 @@ module tb_icache
   logic clk = 1'b0;
   always #(HALF_PERIOD) clk = !clk;
 
-  logic                                   rst;
-  logic                                   core_rst;
-  icache_ctl_t                            ctl;
-  icache_sts_t                            sts;
-  logic                                   changed;
-  logic                                   mpu_changed;
-  logic                                   look;
-  logic        [LINE_ADDR_W-1:0]          look_line;
-  logic                                   look_window;
-  logic                                   look_allow;
-  logic                                   hold;
-  logic                                   pf_look;
-  logic        [     ADDR_W-1:0]          pf_addr;
-  logic        [            1:0]          f2_cached;
-  logic        [            1:0]          f2_miss;
-  logic        [            1:0]          f2_error;
-  logic        [            1:0][255:0]   f2_data;
-  logic                                   f2_wait;
-  logic        [            1:0]          f2_wait_lines;
-  logic                                   f1_flush;
+  logic                                 rst;
+  logic                                 core_rst;
+  icache_ctl_t                          ctl;
+  icache_sts_t                          sts;
+  logic                                 changed;
+  logic                                 mpu_changed;
+  logic                                 look;
+  logic        [LINE_ADDR_W-1:0]        look_line;
+  logic                                 look_window;
+  logic                                 look_allow;
+  logic                                 hold;
+  logic                                 pf_look;
+  logic        [     ADDR_W-1:0]        pf_addr;
+  logic        [            1:0]        f2_cached;
+  logic        [            1:0]        f2_miss;
+  logic        [            1:0]        f2_error;
+  logic        [            1:0][255:0] f2_data;
+  logic                                 f2_wait;
+  logic        [            1:0]        f2_wait_lines;
+  logic                                 f1_flush;
 
   cas_refill_if bus ();
 
@@ -108,9 +108,9 @@ module tb_icache
   // --------------------------------------------------------------------------
   // A line's data is made from its address and version. A changed line may be
   // read stale until its invalidation takes effect.
-  int          version      [logic [LINE_ADDR_W-1:0]];
-  int          stale_version[logic [LINE_ADDR_W-1:0]];
-  bit          denied       [logic [LINE_ADDR_W-1:0]];
+  int version      [logic [LINE_ADDR_W-1:0]];
+  int stale_version[logic [LINE_ADDR_W-1:0]];
+  bit denied       [logic [LINE_ADDR_W-1:0]];
 
   function automatic logic [255:0] line_data(logic [LINE_ADDR_W-1:0] line, int ver);
     logic [255:0] data;
@@ -139,16 +139,16 @@ module tb_icache
     int                     error_beat;
   } read_t;
 
-  read_t  reads      [$];
-  int     accept_pct;
-  int     latency_max;
-  int     error_pct;
-  bit     slave_hold;
-  int     max_outstanding;
-  int     refills;
-  int     refills_of[logic [LINE_ADDR_W-1:0]];
+  read_t reads           [$];
+  int    accept_pct;
+  int    latency_max;
+  int    error_pct;
+  bit    slave_hold;
+  int    max_outstanding;
+  int    refills;
+  int    refills_of      [logic [LINE_ADDR_W-1:0]];
 
-  logic   accept_now;
+  logic  accept_now;
 
   assign bus.ar_ready = !rst && accept_now;
 
@@ -162,8 +162,8 @@ module tb_icache
     end else if (bus.ar_valid && bus.ar_ready) begin
       read_t read;
       read.line = bus.ar_addr[ADDR_W-1:5];
-      read.ver  = version_of(read.line);
-      read.due  = cycle + 1 + longint'(rand32() % (latency_max + 1));
+      read.ver = version_of(read.line);
+      read.due = cycle + 1 + longint'(rand32() % (latency_max + 1));
       read.beat = 0;
       read.error_beat = chance(error_pct) ? int'(rand32() % 4) : -1;
       if (bus.ar_addr[4:0] != 0) fail($sformatf("refill address %08h not aligned", bus.ar_addr));
@@ -188,10 +188,10 @@ module tb_icache
       logic [255:0] data;
       data = line_data(reads[0].line, reads[0].ver);
       bus.r_valid = 1'b1;
-      bus.r_data  = data[reads[0].beat*64+:64];
-      bus.r_err   = reads[0].beat == reads[0].error_beat;
+      bus.r_data = data[reads[0].beat*64+:64];
+      bus.r_err = reads[0].beat == reads[0].error_beat;
       if (bus.r_err) bus.r_data = {rand32(), rand32()};
-      bus.r_last  = reads[0].beat == 3 || (bus.r_err && reads[0].error_beat[0]);
+      bus.r_last = reads[0].beat == 3 || (bus.r_err && reads[0].error_beat[0]);
     end
   end
 
@@ -205,21 +205,21 @@ module tb_icache
   // --------------------------------------------------------------------------
   // Fetcher model, F1 and F2 as the line fetcher drives them
   // --------------------------------------------------------------------------
-  bit                     f1_busy;
-  logic [LINE_ADDR_W-1:0] f1_line;
-  bit                     f1_window;
-  bit                     f2_valid;
-  logic [LINE_ADDR_W-1:0] f2_line;
-  bit                     f2_window;
-  bit                     f2_allow;
-  bit                     fetch_on;
-  int                     wait_cycles;
-  int                     done_lookups;
-  int                     error_lines;
-  int                     misses_seen;
-  int                     inv_pending_line[$];
-  longint                 inv_effect_cycle;
-  int                     forward_count;
+  bit                       f1_busy;
+  logic   [LINE_ADDR_W-1:0] f1_line;
+  bit                       f1_window;
+  bit                       f2_valid;
+  logic   [LINE_ADDR_W-1:0] f2_line;
+  bit                       f2_window;
+  bit                       f2_allow;
+  bit                       fetch_on;
+  int                       wait_cycles;
+  int                       done_lookups;
+  int                       error_lines;
+  int                       misses_seen;
+  int                       inv_pending_line [$];
+  longint                   inv_effect_cycle;
+  int                       forward_count;
 
   always_comb begin
     f2_wait       = 1'b0;
@@ -253,15 +253,38 @@ module tb_icache
     end
     if (f2_data[k] == line_data(line, ver)) return;
     if (stale_version.exists(line) && f2_data[k] == line_data(line, stale_version[line])) return;
-    fail($sformatf("line %07h returned data of no version (now %0d): %h, expected %h", line, ver,
-                   f2_data[k][63:0], line_data(line, ver) & 256'hFFFF_FFFF_FFFF_FFFF));
+    fail($sformatf(
+         "line %07h returned data of no version (now %0d): %h, expected %h",
+         line,
+         ver,
+         f2_data[k][63:0],
+         line_data(
+             line, ver
+         ) & 256'hFFFF_FFFF_FFFF_FFFF
+         ));
   endfunction
 
   always @(posedge clk) begin
     if ($test$plusargs("trace"))
-      $display("c%0d look %b line %07h win %b hold %b | f2v %b cached %b miss %b fwd %b rdy %b way %b | slots busy %b full %b line %07h %07h | inst %b",
-        cycle, look, f1_line, f1_window, hold, f2_valid, f2_cached, f2_miss, u_dut.f2_forward_q, u_dut.f2_ready_q, u_dut.f2_way_q,
-        u_dut.slot_busy, u_dut.slot_full, u_dut.slot_line[0], u_dut.slot_line[1], u_dut.install);
+      $display(
+          "c%0d look %b line %07h win %b hold %b | f2v %b cached %b miss %b fwd %b rdy %b way %b | slots busy %b full %b line %07h %07h | inst %b",
+          cycle,
+          look,
+          f1_line,
+          f1_window,
+          hold,
+          f2_valid,
+          f2_cached,
+          f2_miss,
+          u_dut.f2_forward_q,
+          u_dut.f2_ready_q,
+          u_dut.f2_way_q,
+          u_dut.slot_busy,
+          u_dut.slot_full,
+          u_dut.slot_line[0],
+          u_dut.slot_line[1],
+          u_dut.install
+      );
     cycle++;
     if (rst || core_rst) begin
       f1_busy  <= 1'b0;
@@ -361,10 +384,10 @@ module tb_icache
     logic [LINE_ADDR_W-1:0] line = pool_line(5);
     error_pct = 0;
     @(negedge clk);
-    ctl.clear_hits = 1'b1;
+    ctl.clear_hits   = 1'b1;
     ctl.clear_misses = 1'b1;
     @(negedge clk);
-    ctl.clear_hits = 1'b0;
+    ctl.clear_hits   = 1'b0;
     ctl.clear_misses = 1'b0;
     run_cycles(2);
     if (sts.hits != 0 || sts.misses != 0) fail("counters not cleared");
@@ -376,7 +399,8 @@ module tb_icache
     fetch_on = 1'b0;
     wait (reads.size() == 0 && u_dut.u_refill.busy == '0);
     run_cycles(2);
-    if (sts.misses != 2) fail($sformatf("misses %0d after one demand and its prefetch", sts.misses));
+    if (sts.misses != 2)
+      fail($sformatf("misses %0d after one demand and its prefetch", sts.misses));
     if (sts.hits != 0) fail($sformatf("hits %0d after a miss", sts.hits));
     for (int n = 0; n < 3; n++) begin
       @(negedge clk);
@@ -402,8 +426,8 @@ module tb_icache
     fetch_on = 1'b0;
     run_cycles(2);
     if (sts.hits != 8) fail($sformatf("hits %0d after an invalidation of a neighbour", sts.hits));
-    if (sts.misses != 2) fail($sformatf("misses %0d after an invalidation of a neighbour",
-                                        sts.misses));
+    if (sts.misses != 2)
+      fail($sformatf("misses %0d after an invalidation of a neighbour", sts.misses));
     @(negedge clk);
     ctl.clear_misses = 1'b1;
     @(negedge clk);
@@ -452,12 +476,14 @@ module tb_icache
       fail($sformatf("the recently used line was refilled %0d times", refills_of_line(second)));
     fetch_one(first);
     if (refills_of_line(first) != 2)
-      fail($sformatf("the least recently used line was refilled %0d times",
-                     refills_of_line(first)));
+      fail($sformatf("the least recently used line was refilled %0d times", refills_of_line(first)
+           ));
     fetch_one(third);
     if (refills_of_line(third) != 2)
-      fail($sformatf("the line after the refill of the LRU line was refilled %0d times",
-                     refills_of_line(third)));
+      fail(
+          $sformatf(
+          "the line after the refill of the LRU line was refilled %0d times", refills_of_line(third)
+          ));
   endtask
 
   // Core reset with both slots reading, and new data behind them
@@ -483,7 +509,7 @@ module tb_icache
 
   // Slots held by a slave that stops, then lets go
   task automatic test_hold();
-    fetch_on = 1'b1;
+    fetch_on   = 1'b1;
     slave_hold = 1'b1;
     run_cycles(3000);
     if (max_outstanding > 2) fail("more than two refills outstanding");
@@ -503,7 +529,7 @@ module tb_icache
       while (bus.pending) @(negedge clk);
       @(negedge clk);
       denied[line] = !is_denied(line);
-      mpu_changed = 1'b1;
+      mpu_changed  = 1'b1;
       @(negedge clk);
       mpu_changed = 1'b0;
     end

@@ -26,13 +26,24 @@ class cas_icache_tests extends cas_ecc_tests;
     while (miss_watch) begin
       @(negedge env.ctl.clk);
       if (miss_trace && (env.ctl.fetch_wait || env.ctl.fetch_push))
-        $display("icache_miss: cycle %0d (memory %0d) wait %b on %08h lines %b, push %b of %08h",
-                 env.ctl.cycle, env.sysmem.cycle, env.ctl.fetch_wait,
-                 {env.ctl.fetch_wait_line, 5'd0}, env.ctl.fetch_wait_lines, env.ctl.fetch_push,
-                 {env.ctl.fetch_push_line, 5'd0});
+        $display(
+            "icache_miss: cycle %0d (memory %0d) wait %b on %08h lines %b, push %b of %08h",
+            env.ctl.cycle,
+            env.sysmem.cycle,
+            env.ctl.fetch_wait,
+            {
+              env.ctl.fetch_wait_line, 5'd0
+            },
+            env.ctl.fetch_wait_lines,
+            env.ctl.fetch_push,
+            {
+              env.ctl.fetch_push_line, 5'd0
+            }
+        );
       if (env.ctl.fetch_flush) miss_start.delete();
-      if (env.ctl.fetch_wait && env.ctl.fetch_wait_lines != 2'b11 &&
-          !miss_start.exists(env.ctl.fetch_wait_line))
+      if (env.ctl.fetch_wait && env.ctl.fetch_wait_lines != 2'b11 && !miss_start.exists(
+              env.ctl.fetch_wait_line
+          ))
         miss_start[env.ctl.fetch_wait_line] = env.ctl.cycle;
       if (env.ctl.fetch_push && miss_start.exists(env.ctl.fetch_push_line)) begin
         longint delay = env.ctl.cycle - miss_start[env.ctl.fetch_push_line];
@@ -113,14 +124,20 @@ class cas_icache_tests extends cas_ecc_tests;
 
     env.checks++;
     if (warm_cycles.size() != itcm_cycles.size()) begin
-      env.error($sformatf("warm run committed %0d bundles, the ITCM run %0d", warm_cycles.size(),
-                          itcm_cycles.size()));
+      env.error(
+          $sformatf(
+          "warm run committed %0d bundles, the ITCM run %0d", warm_cycles.size(), itcm_cycles.size()
+          ));
       return;
     end
     foreach (itcm_cycles[index]) begin
       if (warm_cycles[index] != itcm_cycles[index]) begin
-        env.error($sformatf("bundle %0d of the warm run at cycle %0d, in the ITCM at %0d", index,
-                            warm_cycles[index], itcm_cycles[index]));
+        env.error($sformatf(
+                  "bundle %0d of the warm run at cycle %0d, in the ITCM at %0d",
+                  index,
+                  warm_cycles[index],
+                  itcm_cycles[index]
+                  ));
         break;
       end
     end
@@ -155,14 +172,20 @@ class cas_icache_tests extends cas_ecc_tests;
     miss_watch = 0;
     if ($test$plusargs("refills"))
       foreach (env.sysmem.refills[index])
-        $display("icache_miss: refill of %08h taken in cycle %0d", env.sysmem.refills[index].addr,
-                 env.sysmem.refills[index].cycle);
+        $display(
+            "icache_miss: refill of %08h taken in cycle %0d",
+            env.sysmem.refills[index].addr,
+            env.sysmem.refills[index].cycle
+        );
     latency = env.build_m ? env.sysmem.refill_latency_max : 1;
     env.checks++;
     if (miss_count == 0) env.error("no demand miss measured");
     if (miss_worst > latency + beats + 4)
-      env.error($sformatf("a demand miss took %0d cycles over a hit, over L + B + 4 = %0d",
-                          miss_worst, latency + beats + 4));
+      env.error($sformatf(
+                "a demand miss took %0d cycles over a hit, over L + B + 4 = %0d",
+                miss_worst,
+                latency + beats + 4
+                ));
     $display("icache_miss: %0d demand misses, worst %0d cycles over a hit, L %0d, B %0d",
              miss_count, miss_worst, latency, beats);
   endtask
@@ -220,7 +243,7 @@ class cas_icache_tests extends cas_ecc_tests;
     env.load_program(prog);
     env.icache_enable(1);
     env.sysmem.error_lines[prog.base[31:5]] = 1;
-    env.model.error_lines[prog.base[31:5]] = 1;
+    env.model.error_lines[prog.base[31:5]]  = 1;
     env.run(prog, 20000, reached);
     env.sysmem.error_lines.delete();
     env.model.error_lines.delete();
@@ -230,8 +253,8 @@ class cas_icache_tests extends cas_ecc_tests;
     env.load_random_data(gen);
     env.load_program(prog);
     env.icache_enable(1);
-    env.sysmem.error_lines[prog.base[31:5] + 27'd1] = 1;
-    env.model.error_lines[prog.base[31:5] + 27'd1] = 1;
+    env.sysmem.error_lines[prog.base[31:5]+27'd1] = 1;
+    env.model.error_lines[prog.base[31:5]+27'd1]  = 1;
     env.run(prog, 20000, reached);
     env.checks++;
     if (!reached) env.error("a line only read ahead stopped the program");
@@ -307,7 +330,7 @@ class cas_icache_tests extends cas_ecc_tests;
     enable[0]  = 1;
     prio[0]    = 1;
     actions[0] = ACT_MASK;
-    prog = irq_frame();
+    prog       = irq_frame();
     jump_out(prog, ext, 20);
     edge_data();
     env.load_program(ext);
@@ -427,9 +450,12 @@ class cas_icache_tests extends cas_ecc_tests;
     // The AHB bridge runs one burst at a time, so build N waits for one.
     begin
       int wanted = env.build_m ? 2 : 1;
-      for (int wait_cycles = 0; wait_cycles < 5000 && env.sysmem.refill_outstanding < wanted;
-           wait_cycles++)
-        @(negedge env.ctl.clk);
+      for (
+          int wait_cycles = 0;
+          wait_cycles < 5000 && env.sysmem.refill_outstanding < wanted;
+          wait_cycles++
+      )
+      @(negedge env.ctl.clk);
       env.checks++;
       if (env.sysmem.refill_outstanding < wanted)
         env.error($sformatf("never %0d refills outstanding", wanted));
@@ -461,7 +487,9 @@ class cas_icache_tests extends cas_ecc_tests;
     env.sysmem.latency_min = 100;
     env.sysmem.latency_max = 200;
     env.begin_run(prog);
-    for (int wait_cycles = 0; wait_cycles < 5000 && env.sysmem.refill_outstanding == 0; wait_cycles++)
+    for (
+        int wait_cycles = 0; wait_cycles < 5000 && env.sysmem.refill_outstanding == 0; wait_cycles++
+    )
       @(negedge env.ctl.clk);
     env.sb.armed = 0;
     env.block_reset(4);
@@ -541,8 +569,8 @@ class cas_icache_tests extends cas_ecc_tests;
         if (gen.chance(30)) begin
           env.host.poke(env.SYS + 32'(cas_pkg::SYS_ICACHE_INV), 32'd1);
         end else begin
-          env.host.poke(env.SYS + 32'(cas_pkg::SYS_ICACHE_INV_ADDR),
-                        prog.base + 32'(4 * gen.range(0, prog.words.size() - 1)));
+          env.host.poke(env.SYS + 32'(cas_pkg::SYS_ICACHE_INV_ADDR), prog.base + 32'(4 * gen.range(
+                        0, prog.words.size() - 1)));
         end
         invalidations++;
       end
@@ -553,8 +581,9 @@ class cas_icache_tests extends cas_ecc_tests;
                env.sysmem.max_dma_reads, env.sysmem.max_refills);
       env.checks++;
       if (env.build_m && env.sysmem.max_dma_reads != 8)
-        env.error($sformatf("the DMA held %0d reads out beside the refills, not 8",
-                            env.sysmem.max_dma_reads));
+        env.error($sformatf(
+                  "the DMA held %0d reads out beside the refills, not 8", env.sysmem.max_dma_reads
+                  ));
       if (reached) env.compare_state(32'h0, 32'(4 * cas_gen::DATA_WORDS));
     end else if (reached) begin
       env.compare_state(32'h0, env.model.dtcm_size);
@@ -600,7 +629,8 @@ class cas_icache_tests extends cas_ecc_tests;
     env.wait_stop(50000, left_halt);
     env.end_run(prog, 50000, left_halt, reached);
     if (reached) env.compare_state();
-    foreach (env.sysmem.refills[index]) if (env.sysmem.refills[index].addr == ext.base) reads_of_line++;
+    foreach (env.sysmem.refills[index])
+      if (env.sysmem.refills[index].addr == ext.base) reads_of_line++;
     env.expect_equal("reads of the invalidated line", reads_of_line, 2);
   endtask
 
@@ -659,15 +689,15 @@ class cas_icache_tests extends cas_ecc_tests;
   // external code, so the error arrives while EX2 is empty and the refill of
   // the jump target is held. The entry must replace the awaited bundle.
   task automatic icache_wait_error();
-    logic [38:0] flips;
-    logic [31:0] word;
-    logic [31:0] epc;
-    logic [31:0] cause;
-    logic [31:0] tval;
-    logic [31:0] status;
-    cas_prog     prog = new();
-    cas_prog     ext = new(CODE_EXT + 32'hC000);
-    bit          reached;
+    logic    [38:0] flips;
+    logic    [31:0] word;
+    logic    [31:0] epc;
+    logic    [31:0] cause;
+    logic    [31:0] tval;
+    logic    [31:0] status;
+    cas_prog        prog = new();
+    cas_prog        ext = new(CODE_EXT + 32'hC000);
+    bit             reached;
     ecc_setup();
     flips = two_flips();
     plant(9, flips, word);
@@ -710,8 +740,8 @@ class cas_icache_tests extends cas_ecc_tests;
     known = 1;
     case (name)
       "icache_timing": icache_timing();
-      "icache_miss":   icache_miss();
-      "icache_stale":  icache_stale();
+      "icache_miss": icache_miss();
+      "icache_stale": icache_stale();
       "icache_errors": icache_errors();
       "icache_wait": icache_wait();
       "icache_disable_handler": icache_disable_handler();
