@@ -10,6 +10,9 @@ class cas_host;
   localparam logic [1:0] RESP_OKAY = 2'b00;
   localparam logic [1:0] RESP_SLVERR = 2'b10;
   localparam logic [1:0] RESP_DECERR = 2'b11;
+  // No handshake of the port waits this long in a working design, so a longer
+  // wait ends the test at once instead of at the bench's cycle watchdog
+  localparam int WAIT_LIMIT = 100_000;
 
   virtual cas_tb_axi_if       vif;
   int unsigned                state;
@@ -47,14 +50,26 @@ class cas_host;
   // --------------------------------------------------------------------------
   // Bursts
   // --------------------------------------------------------------------------
+  // Counts the cycles of one handshake and ends the test past the limit
+  function automatic void waited(ref int cycles, input string what);
+    cycles++;
+    if (cycles > WAIT_LIMIT) begin
+      $display("[ERROR] host: no %s handshake within %0d cycles", what, WAIT_LIMIT);
+      $display("TEST FAILED: host port wait watchdog");
+      $finish;
+    end
+  endfunction
+
   task automatic write_burst(logic [31:0] addr, logic [31:0] data[$], logic [3:0] strobes[$],
                              output logic [1:0] resp, input logic [2:0] size = 3'd2,
                              input logic [1:0] burst = 2'd1, input bit immediate = 0);
     logic [3:0] id = next_id;
+    int b_cycles = 0;
     next_id++;
     if (!immediate) @(negedge vif.clk);
     fork
       begin : address
+        int aw_cycles = 0;
         if (!immediate) repeat (gap()) @(negedge vif.clk);
         vif.awid    = id;
         vif.awaddr  = addr;
@@ -65,6 +80,7 @@ class cas_host;
         forever begin
           #(SETTLE);
           if (vif.awready) break;
+          waited(aw_cycles, "write address");
           @(negedge vif.clk);
         end
         @(negedge vif.clk);
@@ -72,6 +88,7 @@ class cas_host;
       end
       begin : write_data
         foreach (data[index]) begin
+          int w_cycles = 0;
           if (!immediate || index > 0) repeat (gap()) @(negedge vif.clk);
           vif.wdata  = data[index];
           vif.wstrb  = strobes[index];
@@ -80,6 +97,7 @@ class cas_host;
           forever begin
             #(SETTLE);
             if (vif.wready) break;
+            waited(w_cycles, "write data");
             @(negedge vif.clk);
           end
           @(negedge vif.clk);
@@ -92,6 +110,7 @@ class cas_host;
       vif.bready = ready_now();
       #(SETTLE);
       if (vif.bvalid && vif.bready) break;
+      waited(b_cycles, "write response");
       @(negedge vif.clk);
     end
     resp = vif.bresp;
@@ -113,6 +132,7 @@ class cas_host;
     if (!immediate) @(negedge vif.clk);
     fork
       begin : address
+        int ar_cycles = 0;
         if (!immediate) repeat (gap()) @(negedge vif.clk);
         vif.arid    = id;
         vif.araddr  = addr;
@@ -123,12 +143,14 @@ class cas_host;
         forever begin
           #(SETTLE);
           if (vif.arready) break;
+          waited(ar_cycles, "read address");
           @(negedge vif.clk);
         end
         @(negedge vif.clk);
         vif.arvalid = 1'b0;
       end
       begin : read_data
+        int r_cycles = 0;
         while (data.size() < count) begin
           vif.rready = ready_now();
           #(SETTLE);
@@ -143,6 +165,9 @@ class cas_host;
               errors++;
               $display("[ERROR] host: RLAST %b on beat %0d of %0d", vif.rlast, data.size(), count);
             end
+            r_cycles = 0;
+          end else begin
+            waited(r_cycles, "read data");
           end
           @(negedge vif.clk);
         end
