@@ -40,6 +40,10 @@ Task                                  Mode and depth        Property
 ``ecc/cas_ecc:prove``                 k-induction, 1        Every data word decodes as clean, every
                                                             flip of one of the 39 bits is corrected
                                                             and every flip of two is uncorrectable
+``icache/cas_icache:bmc``             bounded, 14           Every line taken from the cache at two
+                                                            sets is its last clean refill that no
+                                                            invalidation or core reset covered
+                                                            (section 1.6)
 ====================================  ====================  ===========================================
 
 The lookup harness holds no state, so its bounded check of depth 2 covers every
@@ -186,6 +190,34 @@ Property                   Claim
                            corrected and not uncorrectable
 ``a_double``               Two flipped bits decode as uncorrectable and not corrected
 =========================  ====================================================================
+
+1.6 Instruction cache
+---------------------
+
+The cache harness runs ``cas_icache`` at two sets with every input free and
+binds the tracker ``cas_icache_track`` to one free line, fixed after reset.
+The tracker follows the reads of the refill port in order, notes which read
+the line, whether an invalidation or a core reset covered it after its
+request was taken, and whether a beat failed. A clean, uncovered read of the
+line sets the expected contents from its beats, and an invalidation of the
+line or of all lines, or a core reset, clears them. The properties are listed
+below.
+
+==============================  ===============================================================
+Property                        Claim
+==============================  ===============================================================
+``a_taken_valid``               A line that F2 takes from the cache, by a hit or from a line
+                                buffer, has expected contents at its lookup
+``a_taken_data_0``,             Its data is those contents, for the first and the second line
+``a_taken_data_1``              of a window
+==============================  ===============================================================
+
+The environment draws lines from 16 external lines, so that four tags meet in
+each set and half, leaves four bits of each beat free, keeps ENABLE at 1,
+answers only reads it has taken with four beats or fewer ending in an error,
+and never looks up while the cache holds F1. At depth 14 the check reaches
+about one refill and its lookups. It does not reach a second refill of one
+set and a hit on it.
 
 2 Assumptions
 =============

@@ -200,6 +200,9 @@ the customer's targets.
 | Code from a warm instruction cache against the same code in the ITCM at the same offset within 64 bytes (loops, nested loops, a masked tail, a 64-bundle body in the loop buffer) | exactly the same cycle count | 388 cycles for 331 bundles from both, every commit in the same cycle, in both builds (cold: 388 in M, 396 in N) | `test` (`top_icache_timing`, `top_n_icache_timing`) |
 | Demand miss over a hit, fixed-latency slave, idle master | at most L + B + 4 cycles | worst 16 (M, L = 13 measured on the bus, B = 4, limit 21) and 12 (N, L taken as 1, B = 8, limit 13) | `test` (`top_icache_miss`, `top_n_icache_miss`) |
 | Interrupt latency while fetch waits 4,000 cycles on a held refill | none given (ISA section 9.5 states 8) | 8 cycles, the interrupt taken in place of the awaited bundle (both builds) | `test` (`top_icache_wait`, `top_n_icache_wait`) |
+| Longest DTCM wait under the full load of `top_dma_load` with the core's program in system memory and its refills on the system master | at most 8 cycles | LS0 4, LS1 5, DMA 6, host 6 (M), LS0 4, LS1 4, DMA 4, host 5 (N) | `test` (`top_icache_dma`, `top_n_icache_dma`) |
+| DMA channel share under that load over 10,000 cycles | within 10 percent | worst 7.6 percent (M), 0.4 percent (N) | `test` (`top_icache_dma`, `top_n_icache_dma`) |
+| DMA reads outstanding beside cache refills, build M | 8 reads | 8 DMA reads and 2 refills outstanding | `test` (`top_icache_random_dma`) |
 | Fixed-point turbo loss at FER 0.01, rate 1/3, 8 half-iterations | within 0.3 dB | below 0.3 dB at 90 percent confidence (reduced run) | `test` (`dv/turbo/model/check_model.py`) |
 
 The full FER sweep (`dv/turbo/model/turbo_float.py --full`, outside CI, 10,000
@@ -258,7 +261,9 @@ mapped to 273,831 and 269,860 cells at -433.6 ps and -515.2 ps (+2 ps and
 netlist, once for each SRAM fill seed of `GATE_SEEDS` (1, 2 and 3 by
 default), and `make gate-reset` finds `host_irq`, `halted`, `fault`,
 `fault_addr`, `fault_synd` and every valid and ready of the host port and the
-system master known after a reset from X. GATE_RESULTS In
+system master known after a reset from X. Both passed in both builds on
+the synthesized netlists from which the layouts below were made, `make
+gate-test` with all three fill seeds. In
 `make gate-test` the SRAM models start with random words, as SRAM does at
 power-up, because the fetch unit scans a whole two-line ITCM window for a
 loop of no trips, and unwritten words past the program carried X into the
@@ -291,13 +296,13 @@ reason. The limits are the libraries' own (a slew of 320 ps at the standard
 cells and 227 ps at the SRAM macros), and no library sets a fan-out limit. No
 violation is waived. `make equiv` proves the routed netlist equal to the RTL
 from any power-up state. The results on the present RTL are listed below.
-The flow's stages took 1,673 s of wall time for build M and 1,269 s for
+The two proofs ran at the same time, beside a CI run. The flow's stages took 1,673 s of wall time for build M and 1,269 s for
 build N, on a machine shared with test, mutant and equivalence runs.
 
 | Build | Cells after routing | Area (um2) | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) | Slew, capacitance and fan-out pins | Unrouted nets | DRC violations | Layout | Equivalence |
 |---|---|---|---|---|---|---|---|---|---|---|---|
-| M | 465,063 | 139,318 | +229.4 | +89.8 | +407.4 | +15.5 | 0 | 0 | 0 | passed | EQUIV_M |
-| N | 453,545 | 138,062 | +211.2 | +102.1 | +369.2 | +19.7 | 0 | 0 | 0 | passed | EQUIV_N |
+| M | 465,063 | 139,318 | +229.4 | +89.8 | +407.4 | +15.5 | 0 | 0 | 0 | passed | proved (3,135 s) |
+| N | 453,545 | 138,062 | +211.2 | +102.1 | +369.2 | +19.7 | 0 | 0 | 0 | passed | proved (3,116 s) |
 
 Cells after routing count the hold and port buffers but no filler or tap
 cells, and the area includes the SRAM macros. The worst setup path of both
@@ -371,6 +376,13 @@ The known issues are listed below, one line each with its reason.
   FETCH_FAULT, not FETCH_ERROR. The ISA model does the same, and the
   Instruction Set does not state this case.
 - The ECC core interrupt source is still not taken in `top_irq_sources`.
+- `make equiv-synth` was not run on the RTL with the instruction cache. The
+  routed netlists of both builds, made from the same synthesis, were proved
+  equal to it by `make equiv`.
+- `top_icache_disable_handler` also passes with the flush on a cache setting
+  removed, because the first bundle fetched after RETT already faults before
+  the loop buffer could replay. Only `top_icache_disable_host` shows that
+  flush.
 
 - The verification of SECDED on the DTCM is not finished. The random
   programs of `top_ecc_model` run with flips of weight 1 and 2 and are
