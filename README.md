@@ -213,31 +213,35 @@ one at FER 0.01.
 requests and read-modify-write holds among its assumptions), MPU containment,
 the window form of the MPU lookup, the MPU's registered answer to the DMA,
 the loop-counter sequencing, and the single-bit correction and double-bit
-detection of the DTCM code for every data word, 22 of 22 checks. In the last full run of
-`.ci/run` (on a clean clone with an empty `HOME`), `make test` passed 404
-tests, with the 9 known failures listed in `dv/known_failures.txt`, and the
-turbo, turbo decode, Viterbi and FFT model checks. `make mutants-ci` killed
-all 71 of its live rows, and `make coverage` reported 99.4 percent of the
-RTL's lines and 98.4 percent of its branches against a 90 percent target,
-with all 461 cover bins hit. The bound checkers of `rtl/chk` run in every
-top-level test.
+detection of the DTCM code for every data word, and checks the instruction
+cache's line contents against its refills to depth 14, 26 of 26 checks. In
+the last full run of `.ci/run` (on a clean clone with an empty `HOME`), `make
+test` passed 444 tests, with the 9 known failures listed in
+`dv/known_failures.txt`, and the turbo, turbo decode, Viterbi and FFT model
+checks. `make mutants-ci` killed all 85 of its live rows, and `make coverage`
+reported 99.2 percent of the RTL's lines and 98.3 percent of its branches
+against a 90 percent target, with all 472 cover bins hit. The bound checkers
+of `rtl/chk` run in every top-level test.
 
-That run took 18 min 18 s on 8 cores, beside an equivalence proof of the
-routed netlist of build M: `make test` 610 s (3,999 CPU seconds), with `make
-lint` (145 s, 17 CPU seconds), `make elab` (12 s) and `make formal` (21 s)
-beside it, and `make mutants-ci` 487 s (2,874 CPU seconds), with `make
-coverage` (82 s) beside it. The run before, on the tree before the model-judged
-ECC tests, took 15 min 24 s beside no other work. The run before the SECDED
-work took 25 min 57 s with a background load of about two cores. An earlier clean-clone run, with the targets one after another, the models
-compiled at `-Os` and 10 fewer tests, had taken 32 min 38 s. Compiling the
-models at `-O1` cut the build of a top-level bench from about 790 to 470 CPU
-seconds and made its tests 7 to 17 percent slower, and the DMA benches build
-in about 100 CPU seconds unoptimized against 300 before. The loop-counter and
-MPU register proofs run on bitwuzla, which took a sixth of the CPU time of
-yices at the same depths. Each bench has its own Verilator prefix, because
-ccache keeps one of two precompiled headers written at once under one key, and
-every build joins one make jobserver, so a mutant copy reuses the objects of
-`make test` and compiles its own units on every free slot.
+That run took 32 min 5 s on 8 cores beside no other work: `make test` 1,078 s
+(8,161 CPU seconds), with `make lint` (34 s), `make elab` (15 s) and `make
+formal` (64 s) beside it, and `make mutants-ci` 846 s (6,663 CPU seconds),
+with `make coverage` (51 s) beside it. The top-level bench of the tree before
+the instruction cache ran `smoke` in 6.2 s on this machine against the 3.0 s
+that `dv/test_times.tsv` held from the run before, so the machine, not the
+cache, makes most of the difference to the 18 min 18 s of that run. A first
+run of this work, beside two equivalence proofs, took 39 min and left M076
+at the 300 s wall limit of a mutant test, where the bench's cycle watchdog
+had killed it before. The host port model now ends a test after 100,000
+cycles without a handshake, which kills M076 in 13 s. Compiling the models at
+`-O1` cut the build of a top-level bench from about 790 to 470 CPU seconds
+and made its tests 7 to 17 percent slower, and the DMA benches build in about
+100 CPU seconds unoptimized against 300 before. The loop-counter and MPU
+register proofs run on bitwuzla, which took a sixth of the CPU time of yices
+at the same depths. Each bench has its own Verilator prefix, because ccache
+keeps one of two precompiled headers written at once under one key, and every
+build joins one make jobserver, so a mutant copy reuses the objects of `make
+test` and compiles its own units on every free slot.
 
 `make synth` maps build M to 304,098 cells (124,503 um2 with the SRAM macros)
 and build N to 297,936 cells (123,736 um2) at the slow corner, about 30,000
