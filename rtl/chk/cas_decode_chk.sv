@@ -69,6 +69,7 @@ module cas_decode_chk
   logic [NUM_VREGS-1:0] ex1_v_read;
   logic [NUM_SREGS-1:0] ex2_s_slow;
   logic [NUM_VREGS-1:0] ex2_v_write;
+  logic [NUM_SREGS-1:0] ex2_s_write;
   logic [NUM_SREGS-1:0] tag_s;
   logic [NUM_VREGS-1:0] tag_v;
   logic                 ex2_fault;
@@ -78,6 +79,7 @@ module cas_decode_chk
     ex1_v_read  = '0;
     ex2_s_slow  = '0;
     ex2_v_write = '0;
+    ex2_s_write = '0;
     for (int s = 0; s < SLOTS; s++) begin
       for (int p = 0; p < SR_PORTS; p++) begin
         if (ex1.slot[s].sr_en[p]) ex1_s_read[ex1.slot[s].sr_addr[p]] = 1'b1;
@@ -86,6 +88,7 @@ module cas_decode_chk
         if (ex1.slot[s].vr_en[p]) ex1_v_read[ex1.slot[s].vr_addr[p]] = 1'b1;
       end
       if (ex2.slot[s].sw_en && ex2.slot[s].sw_slow) ex2_s_slow[ex2.slot[s].sw_addr] = 1'b1;
+      if (ex2.slot[s].sw_en) ex2_s_write[ex2.slot[s].sw_addr] = 1'b1;
       if (ex2.slot[s].vw_en) begin
         ex2_v_write[ex2.slot[s].vw_addr] = 1'b1;
         if (ex2.slot[s].vw_pair) ex2_v_write[ex2.slot[s].vw_addr|5'd1] = 1'b1;
@@ -125,6 +128,13 @@ module cas_decode_chk
   assert property (@(posedge clk) disable iff (rst)
       ex1_adv && ex2.valid |-> !(|(ex1_s_read & ex2_s_slow)) && !(|(ex1_v_read & ex2_v_write)))
   else $error("EX1 advanced past a result that EX2 has not retired");
+
+  // A result written at commit never goes ahead of an older load of the same register. Only a
+  // younger load issues behind one, because loads write back in bundle order.
+  a_commit_after_older_loads :
+  assert property (@(posedge clk) disable iff (rst)
+      ex2_commit |-> !(|(ex2_s_write & tag_s)) && !(|(ex2_v_write & tag_v)))
+  else $error("bundle at %h commits a register that an older load has still to write", ex2.pc);
 
   a_advance_has_bundle :
   assert property (@(posedge clk) disable iff (rst) ex1_adv |-> ex1.valid)

@@ -629,6 +629,11 @@ package cas_pkg;
   } ls_wb_t;
 
   localparam int LD_TAGS = 3;
+  // Load tag entries of each load-store slot: the request in EX3, the bundle
+  // in the skid register behind it, and the write-back of EX4
+  localparam int LD_TAG_EX3 = 0;
+  localparam int LD_TAG_SKID = 1;
+  localparam int LD_TAG_EX4 = 2;
 
   // --------------------------------------------------------------------------
   // Commit trace for the testbench's monitor

@@ -84,7 +84,6 @@ module cas_pipe
       .ex1         (ex1_q),
       .ex2         (ex2_q),
       .ld_tags     (ld_tags),
-      .ls_wb       (ls_wb),
       .hazard      (hazard),
       .ex2_slow_hit(ex2_slow_hit)
   );

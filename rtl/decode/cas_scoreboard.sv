@@ -12,7 +12,6 @@ module cas_scoreboard
     input  bundle_t                    ex2,
     /* verilator lint_on UNUSEDSIGNAL */
     input  ld_tag_t [1:0][LD_TAGS-1:0] ld_tags,
-    input  ls_wb_t  [1:0]              ls_wb,
     output logic                       hazard,
     output logic                       ex2_slow_hit
 );
@@ -40,16 +39,10 @@ module cas_scoreboard
       de_s_read |= s_reads(de.slot[s]);
       de_v_read |= v_reads(de.slot[s]);
       de_p_read |= p_reads(de.slot[s]);
-      de_s_write |= reg_bit(
-          de.slot[s].sw_en, de.slot[s].sw_addr
-      ) | reg_pair(
-          de.slot[s].ld_en && !de.slot[s].ld_vec, de.slot[s].ld_pair, de.slot[s].ld_addr
-      );
-      de_v_write |= reg_pair(
-          de.slot[s].vw_en, de.slot[s].vw_pair, de.slot[s].vw_addr
-      ) | reg_bit(
-          de.slot[s].ld_en && de.slot[s].ld_vec, de.slot[s].ld_addr
-      );
+      // Results written at commit, base post-increments included. Load
+      // destinations are left out (see the interlock below).
+      de_s_write |= reg_bit(de.slot[s].sw_en, de.slot[s].sw_addr);
+      de_v_write |= reg_pair(de.slot[s].vw_en, de.slot[s].vw_pair, de.slot[s].vw_addr);
       de_sticky_read |= de.slot[s].sticky_r;
       // Lanes kept from vd come from the register file or a load, never from EX1 or EX2
       de_v_kept |= reg_bit(de.slot[s].present && de.slot[s].vd_merge, de.slot[s].vr_addr[2]);
@@ -101,38 +94,44 @@ module cas_scoreboard
   end
 
   // --------------------------------------------------------------------------
-  // Loads past EX2, less the ones written back this cycle
+  // Loads past EX2 still to write back
   // --------------------------------------------------------------------------
+  // A load in EX4 writes back at this edge, so it is not pending. Its tag is
+  // left out by entry, not by register, because a younger load of the same
+  // register may wait in EX3 or the skid register behind it.
   logic [NUM_SREGS-1:0] s_tags;
   logic [NUM_VREGS-1:0] v_tags;
-  logic [NUM_SREGS-1:0] s_wb;
-  logic [NUM_VREGS-1:0] v_wb;
 
   always_comb begin
     s_tags = '0;
     v_tags = '0;
-    s_wb   = '0;
-    v_wb   = '0;
     for (int l = 0; l < 2; l++) begin
       for (int t = 0; t < LD_TAGS; t++) begin
-        s_tags |= reg_pair(
-            ld_tags[l][t].valid && !ld_tags[l][t].vec, ld_tags[l][t].pair, ld_tags[l][t].rd
-        );
-        v_tags |= reg_bit(ld_tags[l][t].valid && ld_tags[l][t].vec, ld_tags[l][t].rd);
+        if (t != LD_TAG_EX4) begin
+          s_tags |= reg_pair(
+              ld_tags[l][t].valid && !ld_tags[l][t].vec, ld_tags[l][t].pair, ld_tags[l][t].rd
+          );
+          v_tags |= reg_bit(ld_tags[l][t].valid && ld_tags[l][t].vec, ld_tags[l][t].rd);
+        end
       end
-      s_wb |= reg_pair(ls_wb[l].valid && !ls_wb[l].vec, ls_wb[l].pair, ls_wb[l].rd);
-      v_wb |= reg_bit(ls_wb[l].valid && ls_wb[l].vec, ls_wb[l].rd);
     end
   end
 
   // --------------------------------------------------------------------------
   // Interlock
   // --------------------------------------------------------------------------
+  // A result written at commit must wait for every older load to the same
+  // register, or the load would overwrite it. A younger load to that register
+  // needs no wait: every load, control-register read and QPP readback passes
+  // EX3 and writes back at EX4, a bundle leaves EX3 only when both of its
+  // slots are done and the skid register hands bundles on in order, so loads
+  // write back strictly in bundle order. A vector load that can keep lanes of
+  // its destination reads it as a source, which the read check covers.
   logic [NUM_SREGS-1:0] s_pending;
   logic [NUM_VREGS-1:0] v_pending;
 
-  assign s_pending = s_load | (s_tags & ~s_wb);
-  assign v_pending = v_load | (v_tags & ~v_wb);
+  assign s_pending = s_load | s_tags;
+  assign v_pending = v_load | v_tags;
 
   assign hazard = de.valid && (
       |(de_s_read & (s_slow1 | s_pending)) ||

@@ -37,9 +37,9 @@ module cas_lsu
 );
 
   localparam int SLOTS = 2;
-  localparam int TAG_EX3 = 0;
-  localparam int TAG_SKID = 1;
-  localparam int TAG_EX4 = 2;
+  localparam int TAG_EX3 = LD_TAG_EX3;
+  localparam int TAG_SKID = LD_TAG_SKID;
+  localparam int TAG_EX4 = LD_TAG_EX4;
 
   // ==========================================================================
   // EX1
