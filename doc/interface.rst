@@ -1299,7 +1299,9 @@ changes                              Software must invalidate after the write co
 A read error on any beat of a refill (``RRESP`` SLVERR or DECERR, AHB ERROR)
 drops the line. It is neither written nor made valid, and an AHB refill ends
 at the failing word. The fetcher gets the line marked with a bus error, and a
-bundle that takes a syllable from it raises FETCH_ERROR at commit
+bundle that takes a syllable from it raises FETCH_ERROR at commit, unless an
+earlier syllable of the bundle lies in a line that the MPU denies. A bundle
+that starts in a failed line raises FETCH_ERROR whatever line follows
 (Cascais-DSP Instruction Set, section 9.2). A bundle that is never executed
 raises nothing, and a later fetch of the same line reads it again.
 

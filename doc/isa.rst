@@ -1111,6 +1111,14 @@ Code   Name          Condition
 12     DATA_ERROR    An uncorrectable DTCM half in an access of an older bundle (section 9.7)
 =====  ============  ===========================================================================
 
+FETCH_FAULT and FETCH_ERROR are ranked by address, not by the table: the
+syllables of a bundle are taken in address order, and the first one that lies
+in a denied line or in a failed line gives the cause. A failed line is never
+read, so its words carry no stop bit and the length of a bundle that starts in
+it is unknown. Such a bundle raises FETCH_ERROR at its own address, whatever
+line follows. A bundle that starts in a good line and runs on into a denied or
+failed line raises FETCH_FAULT or FETCH_ERROR for that line.
+
 An interrupt sets ``TRAP_CAUSE`` to bit 31 (INTERRUPT) plus its source number
 in bits 4:0 (section 9.4). Interrupts are not faults. DATA_ERROR is not a
 fault of the bundle it replaces, and it is not ranked with the faults above

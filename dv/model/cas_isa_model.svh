@@ -1179,8 +1179,9 @@ class cas_isa_model;
     fetch_error = 0;
     for (int index = 0; index < 5; index++) begin
       logic [31:0] addr = pc + 32'(4 * index);
+      // The first denied or failed syllable in address order gives the cause
       if (!code_readable(addr) || !mpu_byte_ok(addr, 2, priv, domain)) begin
-        fetch_fault = 1;
+        fetch_fault = !fetch_error;
         break;
       end
       // A line whose refill failed reaches the bundle as words with no stop bit

@@ -167,7 +167,9 @@ module cas_align
     end
   end
 
-  assign fetch_fault = head.fault || (used_follow != '0 && follow.fault);
+  // The cause is that of the first denied or failed line in address order. A bundle that starts
+  // in a failed line was never read, so whatever it runs on into, it raises FETCH_ERROR.
+  assign fetch_fault = head.fault || (!head.error && used_follow != '0 && follow.fault);
   assign fetch_error = head.error || (used_follow != '0 && follow.error);
 
   // --------------------------------------------------------------------------
