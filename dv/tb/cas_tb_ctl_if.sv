@@ -20,6 +20,10 @@ interface cas_tb_ctl_if;
   logic   [REQUESTERS-1:0][7:0] arb_wait;
   logic   [REQUESTERS-1:0]      arb_urgent;
 
+  // Load-store DTCM ports, LS1 in bit 1: a request presented, and one granted
+  logic   [           1:0]      ls_req;
+  logic   [           1:0]      ls_gnt;
+
   // Line fetcher probes: a window read again for a line missing in the cache,
   // the first line of a window taken into the fetch queue, and a redirect or
   // restart of the line fetcher

@@ -154,6 +154,8 @@ module cas_tb_dut #(
   assign trace          = '0;
   assign ctl.arb_wait   = '0;
   assign ctl.arb_urgent = '0;
+  assign ctl.ls_req     = '0;
+  assign ctl.ls_gnt     = '0;
   assign ctl.fetch_wait = 1'b0;
   assign ctl.fetch_wait_line = '0;
   assign ctl.fetch_wait_lines = '0;
@@ -164,6 +166,10 @@ module cas_tb_dut #(
   assign trace          = dut.u_dsp.u_core.trace;
   assign ctl.arb_wait   = dut.u_dsp.u_dtcm.wait_cycles;
   assign ctl.arb_urgent = dut.u_dsp.u_dtcm.urgent;
+  assign ctl.ls_req = {dut.u_dsp.dtcm_ls1.req, dut.u_dsp.dtcm_ls0.req};
+  assign ctl.ls_gnt = {
+    dut.u_dsp.dtcm_ls1.req && dut.u_dsp.dtcm_ls1.gnt, dut.u_dsp.dtcm_ls0.req && dut.u_dsp.dtcm_ls0.gnt
+  };
   assign ctl.fetch_wait = dut.u_dsp.u_core.u_fetch.u_line.f2_wait;
   assign ctl.fetch_wait_line = dut.u_dsp.u_core.u_fetch.u_line.f2_pc[31:5];
   assign ctl.fetch_wait_lines = dut.u_dsp.u_core.u_fetch.u_line.f2_wait_lines;

@@ -64,6 +64,7 @@ class cas_sysmem;
   int                          phase_wait;
   bit                          phase_instr;
   int                          phase_error;
+  longint                      refill_taken;
 
   // Statistics and byte counts per address range
   int                          max_reads;
@@ -390,6 +391,11 @@ class cas_sysmem;
           write64(phase_addr, {vif.hwdata, vif.hwdata}, phase_addr[2] ? 8'hF0 : 8'h0F);
         count_bytes(phase_addr, 4);
       end
+      // Cycles from the refill's address phase to its first data beat, wait
+      // states included, for the miss target
+      if (phase_valid && phase_instr && phase_addr[4:2] == 3'd0 &&
+          cycle - refill_taken > refill_latency_max)
+        refill_latency_max = cycle - refill_taken;
       if (phase_valid && phase_instr && (phase_addr[4:2] == 3'd7 || vif.hresp === 1'b1))
         refill_outstanding = 0;
       phase_valid = 0;
@@ -408,6 +414,7 @@ class cas_sysmem;
           if (vif.htrans === 2'b10) begin
             if (vif.haddr[4:0] != 0) error($sformatf("refill at %08h is not aligned", vif.haddr));
             note_refill(vif.haddr, vif.hprot[1]);
+            refill_taken = cycle;
           end
         end else if (vif.hburst !== 3'b001) begin
           error($sformatf("DMA transfer at %08h has HBURST %03b", vif.haddr, vif.hburst));

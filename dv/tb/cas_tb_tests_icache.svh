@@ -10,6 +10,7 @@ class cas_icache_tests extends cas_ecc_tests;
 
   // Demand miss watch, shared with the thread that watches the probes
   longint miss_start[logic [26:0]];
+  longint miss_delay[logic [26:0]];
   longint miss_worst;
   int     miss_count;
   bit     miss_watch;
@@ -50,6 +51,7 @@ class cas_icache_tests extends cas_ecc_tests;
         $display("icache_miss: line %08h waited from cycle %0d, %0d cycles", {
                  env.ctl.fetch_push_line, 5'd0}, miss_start[env.ctl.fetch_push_line], delay);
         if (delay > miss_worst) miss_worst = delay;
+        miss_delay[env.ctl.fetch_push_line] = delay;
         miss_count++;
         miss_start.delete(env.ctl.fetch_push_line);
       end
@@ -177,9 +179,10 @@ class cas_icache_tests extends cas_ecc_tests;
             env.sysmem.refills[index].addr,
             env.sysmem.refills[index].cycle
         );
-    latency = env.build_m ? env.sysmem.refill_latency_max : 1;
+    latency = env.sysmem.refill_latency_max;
     env.checks++;
     if (miss_count == 0) env.error("no demand miss measured");
+    if (latency == 0) env.error("no refill latency measured on the bus");
     if (miss_worst > latency + beats + 4)
       env.error($sformatf(
                 "a demand miss took %0d cycles over a hit, over L + B + 4 = %0d",
@@ -188,6 +191,96 @@ class cas_icache_tests extends cas_ecc_tests;
                 ));
     $display("icache_miss: %0d demand misses, worst %0d cycles over a hit, L %0d, B %0d",
              miss_count, miss_worst, latency, beats);
+  endtask
+
+  // --------------------------------------------------------------------------
+  // A demand miss behind the prefetch of another line in its half
+  // --------------------------------------------------------------------------
+  // Lines n and n + 1 of the external code run straight on into line n + 2,
+  // whose single-line demand refill prefetches line n + 3 into the odd half.
+  // The first bundle of line n + 2 jumps to line n + 7, also odd, whose
+  // window partner n + 8 was cached by a first call. The demand for n + 7
+  // finds the odd slot busy with the prefetch, waits for it and then makes
+  // its own refill. Its cost over a hit is judged against 2 (L + B) + 4,
+  // with a fixed-latency slave and no other traffic on the master.
+  task automatic icache_miss_prefetch();
+    cas_prog prog = frame();
+    logic [31:0] base = CODE_EXT + 32'h4000;
+    cas_prog ext = new(base);
+    logic [26:0] line_n = base[31:5];
+    int beats = env.build_m ? 4 : 8;
+    longint latency;
+    longint bound;
+    int prefetch_index = -1;
+    int target_index = -1;
+    bit reached;
+
+    prog.li(R_JUMP, base + 32'h100);
+    prog.one(cas_enc::r("JR", 0, R_JUMP, 0));
+    prog.label("primed");
+    prog.li(R_JUMP, base);
+    prog.one(cas_enc::r("JR", 0, R_JUMP, 0));
+    prog.label("back");
+    finish(prog);
+
+    for (int bundle = 0; ext.here() < base + 32'h40; bundle++) ext.one(body_add(bundle));
+    ext.add_ref(cas_enc::j("J", 0), "target", FIX_J);
+    ext.stop();
+    while (ext.here() < base + 32'hE0) ext.one(cas_enc::nop());
+    ext.label("target");
+    for (int bundle = 0; bundle < 3; bundle++) ext.one(body_add(bundle));
+    ext.li(R_JUMP, prog.addr_of("back"));
+    ext.one(cas_enc::r("JR", 0, R_JUMP, 0));
+    while (ext.here() < base + 32'h100) ext.one(cas_enc::nop());
+    ext.li(R_JUMP, prog.addr_of("primed"));
+    ext.one(cas_enc::r("JR", 0, R_JUMP, 0));
+    ext.finish();
+
+    env.sysmem.stall_percent = 0;
+    env.sysmem.latency_min   = REFILL_LATENCY;
+    env.sysmem.latency_max   = REFILL_LATENCY;
+    env.sysmem.ahb_wait_max  = 1;
+    env.load_random_data(gen);
+    env.load_program(ext);
+    env.icache_enable(1);
+    miss_start.delete();
+    miss_delay.delete();
+    miss_worst = 0;
+    miss_count = 0;
+    miss_watch = 1;
+    miss_trace = $test$plusargs("refills");
+    fork
+      watch_misses();
+    join_none
+    env.run_and_compare(prog);
+    miss_watch = 0;
+
+    foreach (env.sysmem.refills[index]) begin
+      if ($test$plusargs("refills"))
+        $display("icache_miss_prefetch: refill of %08h taken in cycle %0d",
+                 env.sysmem.refills[index].addr, env.sysmem.refills[index].cycle);
+      if (env.sysmem.refills[index].addr[31:5] == line_n + 27'd3) prefetch_index = index;
+      if (env.sysmem.refills[index].addr[31:5] == line_n + 27'd7) target_index = index;
+    end
+    latency = env.sysmem.refill_latency_max;
+    bound   = 2 * (latency + beats) + 4;
+    env.checks++;
+    if (latency == 0) env.error("no refill latency measured on the bus");
+    if (prefetch_index < 0 || target_index < 0 || target_index < prefetch_index) begin
+      env.error($sformatf("line n + 3 was not prefetched ahead of the demand for n + 7 (%0d, %0d)",
+                          prefetch_index, target_index));
+      return;
+    end
+    if (!miss_delay.exists(line_n + 27'd7)) begin
+      env.error("the demand for line n + 7 was not measured as a miss of one line");
+      return;
+    end
+    if (miss_delay[line_n+27'd7] > bound)
+      env.error($sformatf("the demand behind the prefetch took %0d cycles over a hit, over %0d",
+                          miss_delay[line_n+27'd7], bound));
+    $display("icache_miss_prefetch: demand behind a prefetch %0d cycles over a hit, L %0d, B %0d, %s",
+             miss_delay[line_n+27'd7], latency, beats,
+             $sformatf("bound 2 (L + B) + 4 = %0d", bound));
   endtask
 
   // --------------------------------------------------------------------------
@@ -260,6 +353,76 @@ class cas_icache_tests extends cas_ecc_tests;
     if (!reached) env.error("a line only read ahead stopped the program");
     env.sysmem.error_lines.delete();
     env.model.error_lines.delete();
+  endtask
+
+  // --------------------------------------------------------------------------
+  // The cause of a bundle that runs over a failed or a denied line
+  // --------------------------------------------------------------------------
+  // Two executable regions, [E, E + 0x200) and [E + 0x240, E + 0x400), leave
+  // two denied lines between them and denied code after them. Each case jumps
+  // from the ITCM to a bundle that has no stop bit before the next line, and
+  // the handler comes back to the ITCM, where the cause and TVAL are read into
+  // registers that the final compare judges against the model.
+  task automatic icache_fault_order();
+    cas_prog prog = frame();
+    logic [31:0] ext = CODE_EXT + 32'hA000;
+    logic [31:0] starts[5] = '{ext + 32'h0FC, ext + 32'h15C, ext + 32'h1FC, ext + 32'h23C,
+                               ext + 32'h3F0};
+    logic [31:0] failed[4] = '{ext + 32'h100, ext + 32'h140, ext + 32'h240, ext + 32'h3E0};
+    logic [31:0] good_ends[2] = '{ext + 32'h0FC, ext + 32'h1FC};
+    int errors_seen;
+    int faults_seen;
+    mpu_region(prog, 0, cas_pkg::ITCM_BASE, cas_pkg::ITCM_BASE + 32'hFFC0, 3'b101, 24'd0);
+    mpu_region(prog, 1, 32'h0, cas_pkg::DTCM_SIZE_N - 32'h40, 3'b011, 24'o00000003);
+    mpu_region(prog, 2, ext, ext + 32'h1C0, 3'b100, 24'd0);
+    mpu_region(prog, 3, cas_pkg::CTRL_BASE, cas_pkg::CTRL_BASE + 32'hFFC0, 3'b011, 24'd0);
+    mpu_region(prog, 4, ext + 32'h240, ext + 32'h3C0, 3'b100, 24'd0);
+    prog.li(R_ADDR, env.MPU);
+    prog.one(cas_enc::u("MOVI", 20, 1));
+    prog.one(cas_enc::m_imm("SW", 20, R_ADDR, 0));
+    foreach (starts[number]) begin
+      li_label(prog, R_RETURN, $sformatf("back_%0d", number));
+      prog.li(R_JUMP, starts[number]);
+      prog.one(cas_enc::r("JR", 0, R_JUMP, 0));
+      prog.label($sformatf("back_%0d", number));
+      read_trap(prog, 2 + 2 * number, 3 + 2 * number);
+    end
+    prog.one(cas_enc::u("MOVI", R_RETURN, 0));
+    finish(prog);
+    resolve_addresses(prog);
+
+    // The last syllable of each good line before a bad one has no stop bit
+    foreach (good_ends[number]) begin
+      cas_prog piece = new(good_ends[number]);
+      piece.add(body_add(number));
+      env.load_program(piece);
+    end
+    foreach (failed[number]) begin
+      env.sysmem.error_lines[failed[number][31:5]] = 1;
+      env.model.error_lines[failed[number][31:5]]  = 1;
+    end
+    edge_data();
+    env.icache_enable(1);
+    env.sysmem.refill_forbid_base  = ext + 32'h200;
+    env.sysmem.refill_forbid_limit = ext + 32'h240;
+    env.run_and_compare(prog);
+    env.sysmem.refill_forbid_base  = '0;
+    env.sysmem.refill_forbid_limit = '0;
+    env.sysmem.error_lines.delete();
+    env.model.error_lines.delete();
+
+    // The cases are what they are meant to be: three bundles that reach a
+    // failed line first, two that reach a denied line first
+    errors_seen = env.sb.cause_count.exists(int'(cas_pkg::CAUSE_FETCH_ERROR)) ?
+        env.sb.cause_count[int'(cas_pkg::CAUSE_FETCH_ERROR)] : 0;
+    faults_seen = env.sb.cause_count.exists(int'(cas_pkg::CAUSE_FETCH_FAULT)) ?
+        env.sb.cause_count[int'(cas_pkg::CAUSE_FETCH_FAULT)] : 0;
+    env.checks++;
+    if (errors_seen != 3 || faults_seen != 2)
+      env.error($sformatf("%0d FETCH_ERROR and %0d FETCH_FAULT entries, not 3 and 2", errors_seen,
+                          faults_seen));
+    $display("icache_fault_order: %0d FETCH_ERROR and %0d FETCH_FAULT entries", errors_seen,
+             faults_seen);
   endtask
 
   // --------------------------------------------------------------------------
@@ -743,6 +906,8 @@ class cas_icache_tests extends cas_ecc_tests;
       "icache_miss": icache_miss();
       "icache_stale": icache_stale();
       "icache_errors": icache_errors();
+      "icache_miss_prefetch": icache_miss_prefetch();
+      "icache_fault_order": icache_fault_order();
       "icache_wait": icache_wait();
       "icache_disable_handler": icache_disable_handler();
       "icache_core_reset": icache_core_reset();

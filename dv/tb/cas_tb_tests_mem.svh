@@ -3,6 +3,31 @@
 // ============================================================================
 typedef class cas_arb_record;
 
+// One hardware-loop body of the load_after_load test: each syllable's kind,
+// register and bundle, LS0 before LS1
+class cas_waw_case;
+  string name;
+  string kinds[$];
+  int    regs[$];
+  int    bundle_of[$];
+  int    bundles;
+  bit    judged;
+  int    offset;
+
+  static function cas_waw_case make(string name, int bundles, bit judged, int offset,
+                                    string kinds[$], int regs[$], int bundle_of[$]);
+    cas_waw_case item = new();
+    item.name      = name;
+    item.bundles   = bundles;
+    item.judged    = judged;
+    item.offset    = offset;
+    item.kinds     = kinds;
+    item.regs      = regs;
+    item.bundle_of = bundle_of;
+    return item;
+  endfunction
+endclass
+
 class cas_mem_tests extends cas_tests;
   localparam int REQUESTERS = cas_pkg::NUM_REQ;
   localparam int WAIT_TARGET = 8;
@@ -380,6 +405,150 @@ class cas_mem_tests extends cas_tests;
     run_under_load(prog, HOST_AREA, 64, 0, 400000, reached);
     judge_waits("dtcm_load", LOAD_CYCLES);
     if (reached) env.compare_state();
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Loads that rewrite the destination of a load in flight
+  // --------------------------------------------------------------------------
+  // Hardware loops of loads to one or two destinations run from the loop
+  // buffer, alone and under host load on the DTCM. Loads write back in bundle
+  // order, so no load waits for an older load of its own destination, and the
+  // load-store ports present a request in every cycle of the loop: between
+  // the first request and the last, a cycle with no request at either port is
+  // an idle cycle, and a cycle in which every presented request is granted
+  // ends one bundle. The LS1 pointer runs four banks from the LS0 pointer, so
+  // the two slots never meet on a bank, and only the host can refuse them.
+  // The last cases follow a load with results written at commit, a scalar, a
+  // vector, and a vector load that keeps lanes of its destination, which
+  // must wait for the load. They are judged by the model alone.
+  localparam int WAW_TRIPS = 64;
+
+  bit     ls_watch;
+  longint ls_first;
+  longint ls_idle;
+  longint ls_idle_run;
+  longint ls_done;
+  longint ls_refused;
+
+  task automatic watch_ls();
+    ls_first    = -1;
+    ls_idle     = 0;
+    ls_idle_run = 0;
+    ls_done     = 0;
+    ls_refused  = 0;
+    while (ls_watch) begin
+      @(negedge env.ctl.clk);
+      if (env.ctl.ls_req != 2'b00) begin
+        if (ls_first < 0) ls_first = env.ctl.cycle;
+        ls_idle += ls_idle_run;
+        ls_idle_run = 0;
+        if ((env.ctl.ls_req & ~env.ctl.ls_gnt) == 2'b00) ls_done++;
+        else ls_refused++;
+      end else if (ls_first >= 0) begin
+        ls_idle_run++;
+      end
+    end
+  endtask
+
+  // One syllable of a loop body: a load on the LS0 pointer r6 or the LS1
+  // pointer r8, or a result written at commit
+  function logic [31:0] waw_syllable(string kind, int rd, bit ls1);
+    int pointer = ls1 ? 8 : 6;
+    case (kind)
+      "LW": return cas_enc::m_imm("LW", rd, pointer, 2);
+      "LD": return cas_enc::m_imm("LD", rd, pointer, 2);
+      "VLD": return cas_enc::m_imm("VLD", rd, pointer, 1);
+      "VLDP": return cas_enc::m_imm("VLD", rd, pointer, 1, 3);
+      "ADDI": return cas_enc::i("ADDI", rd, 9, 1);
+      default: return cas_enc::v0("VADD", rd, 2, 3);
+    endcase
+  endfunction
+
+  task automatic load_after_load();
+    cas_waw_case cases[$];
+    string results[$];
+    cases.push_back(cas_waw_case::make("LW to one register", 1, 1, 0, '{"LW"}, '{5}, '{0}));
+    cases.push_back(cas_waw_case::make("LW to two registers, two bundles", 2, 1, 0, '{"LW", "LW"},
+                                       '{5, 7}, '{0, 1}));
+    cases.push_back(cas_waw_case::make("LW to one register, two bundles", 2, 1, 0, '{"LW", "LW"},
+                                       '{5, 5}, '{0, 1}));
+    cases.push_back(cas_waw_case::make("LW and LW in two slots", 1, 1, 0, '{"LW", "LW"}, '{5, 7},
+                                       '{0, 0}));
+    cases.push_back(cas_waw_case::make("LD and VLD in two slots", 1, 1, 0, '{"LD", "VLD"},
+                                       '{10, 1}, '{0, 0}));
+    cases.push_back(cas_waw_case::make("VLD to one register", 1, 1, 0, '{"VLD"}, '{1}, '{0}));
+    cases.push_back(cas_waw_case::make("VLD to two registers in two slots, two bundles", 2, 1, 0,
+                                       '{"VLD", "VLD", "VLD", "VLD"}, '{1, 2, 2, 1},
+                                       '{0, 0, 1, 1}));
+    cases.push_back(cas_waw_case::make("unaligned VLD to one register", 1, 1, 4, '{"VLD"}, '{4},
+                                       '{0}));
+    cases.push_back(cas_waw_case::make("LW, then ADDI of its register", 2, 0, 0, '{"LW", "ADDI"},
+                                       '{5, 5}, '{0, 1}));
+    cases.push_back(cas_waw_case::make("VLD, then VADD of its register", 2, 0, 0,
+                                       '{"VLD", "VADD"}, '{1, 1}, '{0, 1}));
+    cases.push_back(cas_waw_case::make("VLD, then a predicated VLD of its register", 2, 0, 0,
+                                       '{"VLD", "VLDP"}, '{1, 1}, '{0, 1}));
+
+    foreach (cases[number]) begin
+      for (int loaded = 0; loaded < 2; loaded++) begin
+        cas_waw_case item = cases[number];
+        cas_prog prog = new();
+        string label;
+        bit reached;
+        longint expected = 0;
+        env.block_reset(8);
+        random_predicates(prog);
+        prog.li(6, 32'h0000_1000 + 32'(item.offset));
+        prog.li(8, 32'h0000_1820 + 32'(item.offset));
+        prog.li(9, 32'h0000_0100 + 32'(number));
+        prog.add_ref(cas_enc::loopi(0, 0, WAW_TRIPS, 0), "waw_end", FIX_END);
+        prog.stop();
+        for (int bundle = 0; bundle < item.bundles; bundle++) begin
+          bit ls1 = 0;
+          bit loads = 0;
+          foreach (item.kinds[index]) begin
+            if (item.bundle_of[index] != bundle) continue;
+            prog.add(waw_syllable(item.kinds[index], item.regs[index], ls1));
+            if (item.kinds[index] != "ADDI" && item.kinds[index] != "VADD") begin
+              ls1   = 1;
+              loads = 1;
+            end
+          end
+          prog.stop();
+          if (loads) expected += WAW_TRIPS;
+        end
+        prog.label("waw_end");
+        finish(prog);
+        env.load_random_data(gen);
+        ls_watch = 1;
+        fork
+          watch_ls();
+        join_none
+        if (loaded) run_under_load(prog, HOST_AREA, 64, 0, 100000, reached);
+        else begin
+          env.load_program(prog);
+          env.run(prog, 100000, reached);
+        end
+        ls_watch = 0;
+        @(negedge env.ctl.clk);
+        if (reached) env.compare_state();
+        if (loaded) label = {item.name, " under host load"};
+        else label = item.name;
+        results.push_back($sformatf("%s: %0d bundles ended in %0d cycles, %0d refused, %0d idle",
+                                    label, ls_done, ls_done + ls_refused + ls_idle, ls_refused,
+                                    ls_idle));
+        env.checks++;
+        if (ls_done != expected)
+          env.error($sformatf("%s: %0d load bundles ended at the DTCM, %0d in the program",
+                              item.name, ls_done, expected));
+        if (item.judged) begin
+          env.checks++;
+          if (ls_idle != 0)
+            env.error($sformatf("%s: %0d cycles with no load-store request", label, ls_idle));
+        end
+      end
+    end
+    foreach (results[index]) $display("load_after_load: %s", results[index]);
   endtask
 
   // --------------------------------------------------------------------------
@@ -1024,6 +1193,7 @@ class cas_mem_tests extends cas_tests;
     known = 1;
     case (name)
       "dtcm_load": dtcm_load();
+      "load_after_load": load_after_load();
       "dtcm_refusal": dtcm_refusal();
       "ls_overlap": ls_overlap();
       "regbus_starve": regbus_starve();
