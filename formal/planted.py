@@ -60,6 +60,13 @@ BUGS = [
     ("rtl/fetch/cas_icache.sv", "slot_full[h] && !slot_dropped[h] && !slot_error[h] && !drop[h]",
      "slot_full[h] && !slot_dropped[h] && !drop[h]", "icache/cas_icache.sby", "bmc",
      "a_taken"),
+    ("rtl/fetch/cas_icache.sv", "f2_way_q[h]     <= way_hit[h][1];",
+     "f2_way_q[h]     <= way_hit[h][0];", "icache/cas_icache.sby", "bmc", "a_taken_data"),
+    ("rtl/fetch/cas_icache.sv", "install_way[h] = lru_q[h][install_set[h]];",
+     "install_way[h] = 1'b0;", "icache/cas_icache.sby", "lru", "a_lru_victim"),
+    ("rtl/fetch/cas_icache.sv", "valid_q[inv_target_q[0]][w][inv_set] <= 1'b0;",
+     "valid_q[inv_target_q[0]][1-w][inv_set] <= 1'b0;", "icache/cas_icache.sby", "bmc",
+     "a_taken_valid"),
 ]
 
 

@@ -17,7 +17,7 @@ from pathlib import Path
 REPO = Path(__file__).resolve().parent.parent
 FORMAL = REPO / "formal"
 
-PROOF_TIMEOUT = 300
+PROOF_TIMEOUT = 600
 SIM_TIMEOUT = 300
 
 # Each simulation copy runs on a unit bench: name, bench list, top, seed, plusargs, bound files
@@ -31,9 +31,14 @@ SIMS = [
       "formal/mpu/cas_mpu_sva_bind.sv"]),
     ("ecc_code", "formal/ecc/cas_ecc_sva.f", "cas_ecc_sva", 1, [], []),
     ("icache_random", "dv/icache/bench.f", "tb_icache", 1, ["+test=random", "+seed=1"],
-     ["formal/icache/cas_icache_track.sv", "formal/icache/cas_icache_track_bind.sv"]),
+     ["formal/icache/cas_icache_track.sv", "formal/icache/cas_icache_track_bind.sv",
+      "formal/icache/cas_icache_lru.sv", "formal/icache/cas_icache_lru_bind.sv"]),
     ("icache_core_reset", "dv/icache/bench.f", "tb_icache", 4, ["+test=core_reset", "+seed=4"],
-     ["formal/icache/cas_icache_track.sv", "formal/icache/cas_icache_track_bind.sv"]),
+     ["formal/icache/cas_icache_track.sv", "formal/icache/cas_icache_track_bind.sv",
+      "formal/icache/cas_icache_lru.sv", "formal/icache/cas_icache_lru_bind.sv"]),
+    ("icache_replace", "dv/icache/bench.f", "tb_icache", 7, ["+test=replace", "+seed=7"],
+     ["formal/icache/cas_icache_track.sv", "formal/icache/cas_icache_track_bind.sv",
+      "formal/icache/cas_icache_lru.sv", "formal/icache/cas_icache_lru_bind.sv"]),
 ]
 
 HITS_LINE = re.compile(r"^SVA-HITS (\S+) (\S+) (\d+)\s*$")

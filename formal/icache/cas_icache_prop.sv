@@ -79,6 +79,9 @@ module cas_icache_prop
       .bus          (bus)
   );
 
+  // The replacement task checks only the victim choice of cas_icache_lru, so
+  // it runs without the line tracker and with the data left out
+`ifndef CAS_LRU_ONLY
   cas_icache_track u_track (
       .clk        (clk),
       .rst        (rst),
@@ -102,6 +105,10 @@ module cas_icache_prop
       .f2_error   (f2_error),
       .f2_data    (f2_data)
   );
+`else
+  m_no_data :
+  assume property (@(posedge clk) r_data == '0);
+`endif
 
   // --------------------------------------------------------------------------
   // Environment
