@@ -460,6 +460,7 @@ class cas_mem_tests extends cas_tests;
       "VLD": return cas_enc::m_imm("VLD", rd, pointer, 1);
       "VLDP": return cas_enc::m_imm("VLD", rd, pointer, 1, 3);
       "ADDI": return cas_enc::i("ADDI", rd, 9, 1);
+      "VPACK": return cas_enc::v1("VPACK8", rd, 2, 3);
       default: return cas_enc::v0("VADD", rd, 2, 3);
     endcase
   endfunction
@@ -486,6 +487,9 @@ class cas_mem_tests extends cas_tests;
                                        '{5, 5}, '{0, 1}));
     cases.push_back(cas_waw_case::make("VLD, then VADD of its register", 2, 0, 0,
                                        '{"VLD", "VADD"}, '{1, 1}, '{0, 1}));
+    // VPACK8 writes its whole destination without reading it, so only the write check holds it
+    cases.push_back(cas_waw_case::make("VLD, then VPACK8 to its register", 2, 0, 0,
+                                       '{"VLD", "VPACK"}, '{1, 1}, '{0, 1}));
     cases.push_back(cas_waw_case::make("VLD, then a predicated VLD of its register", 2, 0, 0,
                                        '{"VLD", "VLDP"}, '{1, 1}, '{0, 1}));
 
@@ -509,7 +513,7 @@ class cas_mem_tests extends cas_tests;
           foreach (item.kinds[index]) begin
             if (item.bundle_of[index] != bundle) continue;
             prog.add(waw_syllable(item.kinds[index], item.regs[index], ls1));
-            if (item.kinds[index] != "ADDI" && item.kinds[index] != "VADD") begin
+            if (!(item.kinds[index] inside {"ADDI", "VADD", "VPACK"})) begin
               ls1   = 1;
               loads = 1;
             end
