@@ -1226,6 +1226,11 @@ line, and the fetcher waits for it. The rules below govern refills.
   an MPU write took effect is dropped before its request goes out. A refill
   whose lookup was made under the old settings and whose request the bridge
   has not yet taken is pending for the MPU, so an MPU write waits for it.
+  In build N the AHB bridge counts a burst it has taken, a refill included,
+  as checked and not performed until its last beat, so an MPU write also
+  waits for a refill on the bus. The register bus drains meanwhile, so no
+  refill starts, and a demand that waits for that refill's slot is looked up
+  again under the new settings.
 - A refill reads the aligned line as one burst, four 64-bit beats on AXI and
   eight 32-bit beats on AHB. When its last beat has arrived, the line is
   written whole into the LRU way of its set (an invalid way first), data, tag
@@ -1303,7 +1308,10 @@ bundle that takes a syllable from it raises FETCH_ERROR at commit, unless an
 earlier syllable of the bundle lies in a line that the MPU denies. A bundle
 that starts in a failed line raises FETCH_ERROR whatever line follows
 (Cascais-DSP Instruction Set, section 9.2). A bundle that is never executed
-raises nothing, and a later fetch of the same line reads it again.
+raises nothing. The slot keeps a failed line, marked, until it starts another
+refill or an invalidation or a core reset drops it, and lookups of the line
+take it from there in that time, so that both lines of a window can fail and
+be taken together. A fetch of the line after that reads it again.
 
 10.7 Waiting on the bus
 -----------------------

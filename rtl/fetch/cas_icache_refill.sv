@@ -134,7 +134,14 @@ module cas_icache_refill
         beat = bus.r_valid && beat_slot == 1'(h);
         case (state_q[h])
           SLOT_IDLE, SLOT_FULL: begin
-            state_q[h] <= SLOT_IDLE;
+            // A good line is installed in its one full cycle. A failed line is
+            // never installed, so it stays in the slot for the lookups until
+            // the slot starts another refill, or an invalidation or a core
+            // reset drops it. Both lines of a window can then fail and still
+            // be taken together.
+            if (state_q[h] == SLOT_IDLE || !error_q[h] || drop[h] || core_rst) begin
+              state_q[h] <= SLOT_IDLE;
+            end
             if (start[h] && !core_rst) begin
               state_q[h]   <= SLOT_CHECK;
               priv_q[h]    <= start_priv;
