@@ -7,6 +7,8 @@ module cas_dec_ls
 (
     input  logic                  present,
     input  logic      [SYL_W-1:0] syl,
+    // Every lane of the bundle's tail mask is enabled
+    input  logic                  full_tail,
     output slot_dec_t             dec
 );
 
@@ -154,7 +156,11 @@ module cas_dec_ls
     dec.ld_pair    = is_pair;
     dec.ld_addr    = f_rt;
 
-    dec.vr_en[0]   = is_vec;
+    // A vector load reads vt only to keep the lanes its predicate or tail mask
+    // leaves off. Under p0 and a full tail mask it keeps none, so it reads
+    // nothing and issues behind an older load of vt without waiting. A tail
+    // mask that commit finds wrong refetches the bundle, which then reads vt.
+    dec.vr_en[0]   = is_vec && !(is_load && f_pred == '0 && full_tail);
     dec.vr_addr[0] = f_rt;
     dec.pr_en[0]   = is_vec;
     dec.pr_addr[0] = f_pred;
@@ -171,7 +177,8 @@ module cas_dec_ls
       dec.ld_en      = qpp_gather || qpp_get_base || qpp_get_lanes;
       dec.ld_vec     = qpp_gather || qpp_get_lanes;
       dec.ld_pair    = qpp_get_base;
-      dec.vr_en[0]   = qpp_access || qpp_set_lanes;
+      dec.vr_en[0]   = (qpp_access && !(qpp_gather && f_pred == '0 && full_tail)) ||
+          qpp_set_lanes;
       dec.pr_en[0]   = qpp_access;
     end
 

@@ -59,22 +59,12 @@ module cas_operands
   // An element-wise vector op reads vd only to keep the lanes its mask leaves off. Commit takes
   // those lanes from the write made as the op entered EX2, so vd waits only for loads and a
   // masked tail right after a writer of the same vector register does not stall.
-  // A vector load reads vt only for the same reason. Under p0 and a full tail mask it keeps no
-  // lane, so it reads nothing, and it issues behind an older load of the same register without
-  // waiting. A tail mask that commit finds wrong refetches the bundle, which then reads vt.
-  logic full_tail;
-
-  assign full_tail = &de_decoded.tail;
-
+  // A vector load drops its read of vt in the load-store decoder when it keeps no lane.
   always_comb begin
     de       = de_decoded;
     de.valid = fb_valid;
     for (int s = 0; s < SLOTS; s++) begin
       if (de_decoded.slot[s].vd_merge) de.slot[s].vr_en[2] = 1'b0;
-      if (de_decoded.slot[s].ld_en && de_decoded.slot[s].ld_vec &&
-          de_decoded.slot[s].pr_addr[0] == '0 && full_tail) begin
-        de.slot[s].vr_en[0] = 1'b0;
-      end
     end
   end
 

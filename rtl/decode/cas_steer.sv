@@ -68,6 +68,9 @@ module cas_steer
   // --------------------------------------------------------------------------
   slot_dec_t [SLOTS-1:0] dec;
   logic                  user_privileged;
+  logic                  full_tail;
+
+  assign full_tail = &fb.tail_mask;
 
   cas_dec_s u_dec_s (
       .present   (slot_present[SLOT_S]),
@@ -79,15 +82,17 @@ module cas_steer
   );
 
   cas_dec_ls u_dec_ls0 (
-      .present(slot_present[SLOT_LS0]),
-      .syl    (slot_syl[SLOT_LS0]),
-      .dec    (dec[SLOT_LS0])
+      .present  (slot_present[SLOT_LS0]),
+      .syl      (slot_syl[SLOT_LS0]),
+      .full_tail(full_tail),
+      .dec      (dec[SLOT_LS0])
   );
 
   cas_dec_ls u_dec_ls1 (
-      .present(slot_present[SLOT_LS1]),
-      .syl    (slot_syl[SLOT_LS1]),
-      .dec    (dec[SLOT_LS1])
+      .present  (slot_present[SLOT_LS1]),
+      .syl      (slot_syl[SLOT_LS1]),
+      .full_tail(full_tail),
+      .dec      (dec[SLOT_LS1])
   );
 
   cas_dec_v #(
