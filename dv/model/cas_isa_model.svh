@@ -186,6 +186,10 @@ class cas_isa_model;
   // Interrupt controller. The external lines follow the bench's drive and
   // are kept across resets, because they belong to the devices.
   logic  [ 15:0] irq_lines;
+  // The ECC source is the level of ECC_STATUS, which the model cannot see,
+  // because it makes no DTCM error of its own. The bench sets it once a host
+  // read has reported an error and clears it with its W1C write.
+  logic          irq_ecc;
   logic  [ 25:0] irq_latched;
   logic  [ 25:0] irq_enable;
   logic  [ 31:0] irq_prio    [    4];
@@ -254,6 +258,7 @@ class cas_isa_model;
     foreach (ecc_code[index]) ecc_code[index] = '0;
     foreach (itcm[index]) itcm[index] = 32'h0;
     irq_lines         = '0;
+    irq_ecc           = 1'b0;
     for (int state = 0; state < 8; state++) begin
       for (int u = 0; u < 2; u++) begin
         int s1 = (state >> 2) & 1;
@@ -323,6 +328,7 @@ class cas_isa_model;
   endfunction
 
   function void block_reset();
+    irq_ecc  = 1'b0;
     mpu_ctrl = '0;
     foreach (rgn_base[index]) begin
       rgn_base[index]  = '0;
@@ -1006,9 +1012,8 @@ class cas_isa_model;
   // --------------------------------------------------------------------------
   // Interrupt controller
   // --------------------------------------------------------------------------
-  // The ECC source stays low, because the model makes no DTCM error
   function logic [25:0] irq_pending();
-    return {1'b0, irq_latched[24:16], irq_lines};
+    return {irq_ecc, irq_latched[24:16], irq_lines};
   endfunction
 
   function logic [3:0] irq_priority(int source);

@@ -78,9 +78,13 @@ class cas_sysmem;
   int                          refill_outstanding;
   int                          max_refills;
   bit                          refill_hold;
+  // Refills of these lines are held as refill_hold holds them all
+  bit                          refill_hold_lines  [logic [26:0]];
   // Lines that no refill may read, such as lines past an executable region
   logic                 [31:0] refill_forbid_base;
   logic                 [31:0] refill_forbid_limit;
+  // More such ranges, each a base and a limit
+  logic                 [31:0] refill_forbid_more [$][2];
   longint                      refill_latency_max;
   longint                      bytes_by_range     [CHANNELS];
   logic                 [31:0] range_base         [CHANNELS];
@@ -206,6 +210,10 @@ class cas_sysmem;
   function void note_refill(logic [31:0] addr, logic priv);
     if (addr >= refill_forbid_base && addr < refill_forbid_limit)
       error($sformatf("refill of %08h, which the MPU does not let execute", addr));
+    foreach (refill_forbid_more[index]) begin
+      if (addr >= refill_forbid_more[index][0] && addr < refill_forbid_more[index][1])
+        error($sformatf("refill of %08h, which the MPU does not let execute", addr));
+    end
     refills.push_back('{addr, priv, cycle});
     refill_outstanding++;
     if (refill_outstanding > max_refills) max_refills = refill_outstanding;
@@ -257,6 +265,14 @@ class cas_sysmem;
         if (refill_hold) begin
           int kept[$];
           foreach (picks[index]) if (reads[picks[index]].id != REFILL_ID) kept.push_back(picks[index]);
+          picks = kept;
+        end else if (refill_hold_lines.size() > 0) begin
+          int kept[$];
+          foreach (picks[index]) begin
+            if (reads[picks[index]].id != REFILL_ID ||
+                !refill_hold_lines.exists(reads[picks[index]].addr[31:5]))
+              kept.push_back(picks[index]);
+          end
           picks = kept;
         end
         read_current = (picks.size() == 0) ? -1 : picks[choice%picks.size()];
@@ -376,7 +392,8 @@ class cas_sysmem;
         vif.hresp   = 1'b1;
         phase_error = phase_error + 1;
       end
-      if (phase_valid && phase_instr && refill_hold) vif.hready = 1'b0;
+      if (phase_valid && phase_instr && (refill_hold || refill_hold_lines.exists(phase_addr[31:5])))
+        vif.hready = 1'b0;
       if (phase_valid && !phase_write) begin
         logic [63:0] word = read64(phase_addr);
         vif.hrdata = phase_addr[2] ? word[63:32] : word[31:0];

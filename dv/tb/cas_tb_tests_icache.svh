@@ -284,6 +284,127 @@ class cas_icache_tests extends cas_ecc_tests;
   endtask
 
   // --------------------------------------------------------------------------
+  // An MPU write while a demand waits for a busy slot
+  // --------------------------------------------------------------------------
+  // The layout of icache_miss_prefetch under an executable region of lines n
+  // to n + 13: the branch to line n + 7 waits for the odd slot, which holds
+  // the prefetch of line n + 3, and the memory model holds that refill's data.
+  // The host then shrinks the region to lines n to n + 5. The demand must be
+  // looked up again once the slot is free and raise FETCH_FAULT, and no refill
+  // of a line outside the region may start after the write (the memory model
+  // fails any refill of those lines). The handler returns to the ITCM, where
+  // the cause and TVAL are read into registers for the final compare.
+  task automatic icache_mpu_wait();
+    cas_prog prog = frame();
+    logic [31:0] base = CODE_EXT + 32'hC000;
+    cas_prog ext = new(base);
+    logic [26:0] line_n = base[31:5];
+    logic [31:0] new_limit = base + 32'h80;
+    logic [1:0] resp;
+    int faults_seen;
+    bit prefetch_taken = 0;
+    bit write_done = 0;
+    bit left_halt = 0;
+    bit reached;
+
+    mpu_region(prog, 0, cas_pkg::ITCM_BASE, cas_pkg::ITCM_BASE + 32'hFFC0, 3'b101, 24'd0);
+    mpu_region(prog, 1, 32'h0, cas_pkg::DTCM_SIZE_N - 32'h40, 3'b011, 24'o00000003);
+    mpu_region(prog, 2, base, base + 32'h180, 3'b100, 24'd0);
+    mpu_region(prog, 3, cas_pkg::CTRL_BASE, cas_pkg::CTRL_BASE + 32'hFFC0, 3'b011, 24'd0);
+    prog.li(R_ADDR, env.MPU);
+    prog.one(cas_enc::u("MOVI", 20, 1));
+    prog.one(cas_enc::m_imm("SW", 20, R_ADDR, 0));
+    // Line n + 8 is made warm first, so that the redirect window of the
+    // branch needs no refill in the even half
+    prog.li(R_JUMP, base + 32'h100);
+    prog.one(cas_enc::r("JR", 0, R_JUMP, 0));
+    prog.label("primed");
+    li_label(prog, R_RETURN, "back");
+    prog.li(R_JUMP, base);
+    prog.one(cas_enc::r("JR", 0, R_JUMP, 0));
+    prog.label("back");
+    read_trap(prog, 2, 3);
+    prog.one(cas_enc::u("MOVI", R_RETURN, 0));
+    finish(prog);
+    resolve_addresses(prog);
+
+    for (int bundle = 0; ext.here() < base + 32'h40; bundle++) ext.one(body_add(bundle));
+    ext.add_ref(cas_enc::j("J", 0), "target", FIX_J);
+    ext.stop();
+    while (ext.here() < base + 32'hE0) ext.one(cas_enc::nop());
+    ext.label("target");
+    for (int bundle = 0; bundle < 3; bundle++) ext.one(body_add(bundle));
+    ext.li(R_JUMP, prog.addr_of("back"));
+    ext.one(cas_enc::r("JR", 0, R_JUMP, 0));
+    while (ext.here() < base + 32'h100) ext.one(cas_enc::nop());
+    ext.li(R_JUMP, prog.addr_of("primed"));
+    ext.one(cas_enc::r("JR", 0, R_JUMP, 0));
+    ext.finish();
+
+    env.sysmem.stall_percent = 0;
+    env.sysmem.latency_min   = REFILL_LATENCY;
+    env.sysmem.latency_max   = REFILL_LATENCY;
+    env.sysmem.ahb_wait_max  = 1;
+    edge_data();
+    env.load_program(prog);
+    env.load_program(ext);
+    env.icache_enable(1);
+    env.sysmem.refill_hold_lines[line_n+27'd3] = 1;
+    env.begin_run(prog);
+    for (int wait_cycles = 0; wait_cycles < 20000 && !prefetch_taken; wait_cycles++) begin
+      @(negedge env.ctl.clk);
+      if (!env.ctl.halted) left_halt = 1;
+      foreach (env.sysmem.refills[index])
+        if (env.sysmem.refills[index].addr[31:5] == line_n + 27'd3) prefetch_taken = 1;
+    end
+    env.checks++;
+    if (!prefetch_taken) env.error("line n + 3 was never prefetched");
+    // Time for line n + 2 to arrive and its branch to commit
+    repeat (300) @(negedge env.ctl.clk);
+    foreach (env.sysmem.refills[index]) begin
+      env.checks++;
+      if (env.sysmem.refills[index].addr[31:5] == line_n + 27'd7)
+        env.error("line n + 7 was read while its slot held the prefetch");
+    end
+
+    // In build M no refill waits for the bus, so the write must not wait for
+    // the held one. In build N the bridge holds the write until the held
+    // burst's last beat, and the register bus drains meanwhile, so no refill
+    // starts. Either way the write takes effect before the demand is looked up
+    // again, while the core commits nothing.
+    fork
+      begin
+        env.host.write32(env.MPU + 32'h100 + 32'(16 * 2) + 32'h4, {new_limit[31:6], 6'd0}, resp);
+        write_done = 1;
+      end
+    join_none
+    for (int wait_cycles = 0; wait_cycles < 400 && !write_done; wait_cycles++)
+      @(negedge env.ctl.clk);
+    env.checks++;
+    if (env.build_m && !write_done)
+      env.error("the MPU write waited for a refill that the bus had taken");
+    if (!env.build_m && write_done)
+      env.error("the MPU write did not wait for the refill burst held on the AHB");
+    env.model.rgn_limit[2] = {new_limit[31:6], 6'd0};
+    env.sysmem.refill_forbid_base  = new_limit + 32'h40;
+    env.sysmem.refill_forbid_limit = base + 32'h1000;
+    env.sysmem.refill_hold_lines.delete();
+    wait (write_done);
+    env.expect_equal("host MPU write response", resp, 2'b00);
+    for (int wait_cycles = 0; wait_cycles < 50000 && !env.ctl.halted; wait_cycles++)
+      @(negedge env.ctl.clk);
+    env.end_run(prog, 50000, left_halt, reached);
+    if (reached) env.compare_state();
+    env.sysmem.refill_forbid_base  = '0;
+    env.sysmem.refill_forbid_limit = '0;
+    faults_seen = env.sb.cause_count.exists(int'(cas_pkg::CAUSE_FETCH_FAULT)) ?
+        env.sb.cause_count[int'(cas_pkg::CAUSE_FETCH_FAULT)] : 0;
+    env.expect_equal("FETCH_FAULT entries", faults_seen, 1);
+    $display("icache_mpu_wait: %0d refills, %0d FETCH_FAULT, none of a line outside the region",
+             env.sysmem.refills.size(), faults_seen);
+  endtask
+
+  // --------------------------------------------------------------------------
   // Changed code runs from the cache until it is invalidated
   // --------------------------------------------------------------------------
   task automatic icache_stale();
@@ -756,6 +877,328 @@ class cas_icache_tests extends cas_ecc_tests;
   endtask
 
   // --------------------------------------------------------------------------
+  // Random programs that call between the ITCM and external code
+  // --------------------------------------------------------------------------
+  // The generator writes one program in two parts, one in the ITCM and one in
+  // system memory, and switches between them at random with a jump through
+  // r29 to where the other part goes on. Its units (bundles, loops, branches,
+  // faults, QPP blocks) never span a switch. Both parts also hold:
+  // - jumps to code that does not run, whose trap the plain handler turns
+  //   into a return by adding r27 to EPC: a denied line in the gap between
+  //   the two executable regions of the external code, a bundle whose second
+  //   syllable lies past the first region's end (FETCH_FAULT), and a line
+  //   whose refill fails (FETCH_ERROR);
+  // - calls through r30 to a routine in the second region, whose next line
+  //   fails and is only prefetched;
+  // - invalidations of all lines or of one line from the core;
+  // - in the ITCM part, ENABLE cleared around a jump to external code, which
+  //   raises FETCH_FAULT, and set again; in the external part, ENABLE cleared
+  //   by the code itself, whose next bundle faults and returns into the ITCM
+  //   part, which sets it again.
+  // While it runs, the host invalidates lines, or halts the core, steps it one
+  // to three bundles and resumes it, at random times. The memory model fails
+  // any refill of a line that no region lets execute.
+  localparam logic [31:0] CALLS_EXT = CODE_EXT + 32'h2_0000;
+  localparam logic [31:0] CALLS_GAP = CALLS_EXT + 32'h8000;
+  localparam logic [31:0] CALLS_SECOND = CALLS_EXT + 32'h8400;
+  localparam logic [31:0] CALLS_ROUTINE = CALLS_SECOND + 32'h40;
+  localparam int R_LINK = 30;
+
+  int calls_made[string];
+
+  // Loads rd with a value known only once the following words are written:
+  // two fixed words, patched by calls_patch
+  function int calls_hole(cas_prog prog, int rd);
+    int index = prog.words.size();
+    prog.one(cas_enc::u("MOVI", rd, 0));
+    prog.one(cas_enc::u("MOVHI", rd, 0));
+    return index;
+  endfunction
+
+  function void calls_patch(cas_prog prog, int index, int rd, logic [31:0] value);
+    prog.words[index]       = cas_enc::u("MOVI", rd, int'({{15{value[16]}}, value[16:0]}));
+    prog.words[index+1]     = cas_enc::u("MOVHI", rd, int'({1'b0, value[31:16]}));
+    prog.words[index][31]   = 1'b1;
+    prog.words[index+1][31] = 1'b1;
+  endfunction
+
+  function void calls_jump(cas_prog prog, logic [31:0] target);
+    prog.li(R_SCRATCH, target);
+    prog.one(cas_enc::r("JR", 0, R_SCRATCH, 0));
+  endfunction
+
+  // A jump to code whose fetch traps, so that the handler returns behind it
+  function void calls_fault(cas_prog prog, logic [31:0] target, string kind);
+    int hole = calls_hole(prog, R_SKIP);
+    calls_jump(prog, target);
+    calls_patch(prog, hole, R_SKIP, prog.here() - target);
+    calls_made[kind] = calls_made.exists(kind) ? calls_made[kind] + 1 : 1;
+  endfunction
+
+  function void calls_enable(cas_prog prog, bit value);
+    prog.li(R_ADDR, env.SYS + 32'(cas_pkg::SYS_ICACHE_CTRL));
+    prog.one(cas_enc::u("MOVI", R_SCRATCH, int'(value)));
+    prog.one(cas_enc::m_imm("SW", R_SCRATCH, R_ADDR, 0));
+  endfunction
+
+  // One unit of the generator's default mix, as program_random picks them
+  function void calls_unit();
+    int choice = gen.range(0, 99);
+    int faults_end = gen.illegal_share + gen.fault_share;
+    if (gen.qpp_share > 0 && gen.chance(gen.qpp_share)) begin
+      gen.qpp_block();
+    end else if (choice < gen.illegal_share) begin
+      gen.flush_labels();
+      gen.illegal_bundle();
+    end else if (choice < faults_end) begin
+      gen.flush_labels();
+      gen.fault_bundle();
+    end else if (choice < faults_end + gen.branch_share) begin
+      gen.branch_bundle();
+    end else if (choice < faults_end + gen.branch_share + gen.loop_share) begin
+      gen.flush_labels();
+      gen.loop_bundle(0, 0);
+    end else if (choice < faults_end + gen.branch_share + gen.loop_share + gen.viterbi_share) begin
+      gen.flush_labels();
+      gen.vvacs_wrap_bundles();
+    end else if (choice < faults_end + gen.branch_share + gen.loop_share + gen.viterbi_share +
+                 gen.fft_edge_share) begin
+      gen.flush_labels();
+      gen.fft_edge_bundles();
+    end else begin
+      gen.random_bundle();
+    end
+  endfunction
+
+  // A call, jump or invalidation of this test rather than a generator unit
+  function void calls_special(cas_prog itcm, cas_prog ext, ref bit in_ext);
+    cas_prog here_prog = in_ext ? ext : itcm;
+    int kind = gen.range(0, 99);
+    gen.flush_labels();
+    if (kind < 30) begin
+      // Switch to the other part
+      calls_jump(here_prog, in_ext ? itcm.here() : ext.here());
+      in_ext = !in_ext;
+      gen.prog = in_ext ? ext : itcm;
+      calls_made["switch"] = calls_made.exists("switch") ? calls_made["switch"] + 1 : 1;
+    end else if (kind < 40) begin
+      calls_fault(here_prog, CALLS_GAP + 32'(4 * gen.range(0, 255)), "denied line");
+    end else if (kind < 46) begin
+      calls_fault(here_prog, CALLS_GAP - 32'd4, "bundle past the region end");
+    end else if (kind < 56) begin
+      calls_fault(here_prog, CALLS_SECOND + 32'(4 * gen.range(0, 15)), "failed line");
+    end else if (kind < 68) begin
+      int hole = calls_hole(here_prog, R_LINK);
+      calls_jump(here_prog, CALLS_ROUTINE);
+      calls_patch(here_prog, hole, R_LINK, here_prog.here());
+      calls_made["routine"] = calls_made.exists("routine") ? calls_made["routine"] + 1 : 1;
+    end else if (kind < 80) begin
+      here_prog.li(R_ADDR, env.SYS + 32'(gen.chance(30) ? cas_pkg::SYS_ICACHE_INV :
+                                                          cas_pkg::SYS_ICACHE_INV_ADDR));
+      here_prog.li(R_SCRATCH, CALLS_EXT + 32'(4 * gen.range(0, 2047)));
+      here_prog.one(cas_enc::m_imm("SW", R_SCRATCH, R_ADDR, 0));
+      calls_made["invalidation"] = calls_made.exists("invalidation") ?
+          calls_made["invalidation"] + 1 : 1;
+    end else if (!in_ext) begin
+      calls_enable(itcm, 0);
+      calls_fault(itcm, ext.base + 32'(4 * gen.range(0, 63)), "external jump with ENABLE at 0");
+      calls_enable(itcm, 1);
+    end else begin
+      // The bundle behind the write faults, and the handler returns into the
+      // ITCM part, which sets ENABLE again
+      int hole = calls_hole(ext, R_SKIP);
+      calls_enable(ext, 0);
+      calls_patch(ext, hole, R_SKIP, itcm.here() - ext.here());
+      in_ext   = 0;
+      gen.prog = itcm;
+      calls_enable(itcm, 1);
+      calls_made["ENABLE cleared by external code"] =
+          calls_made.exists("ENABLE cleared by external code") ?
+          calls_made["ENABLE cleared by external code"] + 1 : 1;
+    end
+  endfunction
+
+  // Halts the core, steps it and resumes it. Returns 1 if it stopped at the end.
+  task automatic calls_steps(logic [31:0] end_pc, output bit ended, output int steps);
+    longint start_cycle;
+    ended = 0;
+    steps = 0;
+    if (env.sb.verbose) $display("%0d halt request", env.ctl.cycle);
+    env.host.poke(env.DBG + 32'(cas_pkg::DBG_CTRL), 32'd1);
+    start_cycle = env.ctl.cycle;
+    while (!env.ctl.halted && env.ctl.cycle - start_cycle < 20000) @(negedge env.ctl.clk);
+    if (env.sb.verbose) $display("%0d halted, model pc %08h", env.ctl.cycle, env.model.pc);
+    repeat (8) @(negedge env.ctl.clk);
+    env.checks++;
+    if (!env.ctl.halted) begin
+      env.error("the core did not halt on DBG_CTRL.HALT");
+      return;
+    end
+    if (env.model.pc == end_pc || env.ctl.fault) begin
+      ended = 1;
+      return;
+    end
+    for (int step = gen.range(1, 3); step > 0; step--) begin
+      int done_before = env.sb.commits;
+      if (env.sb.verbose) $display("%0d step from model pc %08h", env.ctl.cycle, env.model.pc);
+      env.host.poke(env.DBG + 32'(cas_pkg::DBG_CTRL), 32'd4);
+      start_cycle = env.ctl.cycle;
+      while (!(env.ctl.halted && env.sb.commits > done_before) &&
+             env.ctl.cycle - start_cycle < 20000)
+        @(negedge env.ctl.clk);
+      repeat (8) @(negedge env.ctl.clk);
+      env.checks++;
+      if (env.sb.commits != done_before + 1 || !env.ctl.halted) begin
+        env.error($sformatf("a single step resolved %0d bundles, halted %0d",
+                            env.sb.commits - done_before, env.ctl.halted));
+        return;
+      end
+      steps++;
+      if (env.model.pc == end_pc || env.ctl.fault) begin
+        ended = 1;
+        return;
+      end
+    end
+    env.host.poke(env.DBG + 32'(cas_pkg::DBG_CTRL), 32'd2);
+    start_cycle = env.ctl.cycle;
+    while (env.ctl.halted && env.ctl.cycle - start_cycle < 200) @(negedge env.ctl.clk);
+    env.checks++;
+    if (env.ctl.halted && env.model.pc != end_pc) env.error("the core did not resume");
+  endtask
+
+  task automatic icache_random_calls(int bundles);
+    logic [31:0] ext_base = CALLS_EXT + 32'(4 * gen.range(0, 15));
+    cas_prog itcm = new(cas_pkg::ITCM_BASE);
+    cas_prog ext = new(ext_base);
+    cas_prog past_end = new(CALLS_GAP - 32'd4);
+    cas_prog routine = new(CALLS_ROUTINE);
+    cas_fill fill;
+    logic [31:0] end_pc;
+    longint start_cycle;
+    longint next_event;
+    bit in_ext = 0;
+    bit left_halt = 0;
+    bit ended = 0;
+    bit reached;
+    int halts = 0;
+    int steps = 0;
+    int host_invalidations = 0;
+
+    calls_made.delete();
+    gen.mpu_random = 1;
+    gen.prog = itcm;
+    gen.s_history.delete();
+    gen.v_history.delete();
+    gen.prologue();
+    // Two executable regions for the external code, with four denied lines
+    // between them and denied lines after the second
+    gen.mpu_region(6, CALLS_EXT, CALLS_GAP - 32'h40, 1, 3'b100, 24'o00000000);
+    gen.mpu_region(7, CALLS_SECOND, CALLS_SECOND + 32'h80, 1, 3'b100, 24'o00000000);
+    gen.qpp_start();
+    for (int count = 0; count < bundles; count++) begin
+      if (gen.chance(12)) calls_special(itcm, ext, in_ext);
+      else calls_unit();
+    end
+    gen.flush_labels();
+    if (in_ext) begin
+      calls_jump(ext, itcm.here());
+      gen.prog = itcm;
+    end
+    itcm.label("end");
+    itcm.one(cas_enc::j("J", 0));
+    itcm.finish();
+    ext.finish();
+    gen.mpu_random = 0;
+    env.checks++;
+    if (ext.here() > CALLS_GAP - 32'h40)
+      env.error($sformatf("the external part ends at %08h, past its region", ext.here()));
+
+    // The bundle across the end of the first region, and the routine
+    past_end.add(body_add(0));
+    past_end.add(cas_enc::v0("VADD", 20, 20, 21));
+    past_end.stop();
+    past_end.finish();
+    routine.one(body_add(1));
+    routine.one(cas_enc::r("JR", 0, R_LINK, 0));
+    routine.finish();
+
+    fill = new(env, seed);
+    env.load_random_data(gen);
+    fill.dtcm(32'(4 * cas_gen::DATA_WORDS));
+    env.load_program(itcm);
+    env.load_program(ext);
+    env.load_program(past_end);
+    env.load_program(routine);
+    fill.report("icache_random_calls");
+    // Lines 0, 1, 3 and 5 of the second region fail; line 2 holds the routine
+    env.sysmem.error_lines.delete();
+    env.model.error_lines.delete();
+    for (int line = 0; line < 6; line++) begin
+      if (line == 2 || line == 4) continue;
+      env.sysmem.error_lines[CALLS_SECOND[31:5]+27'(line)] = 1;
+      env.model.error_lines[CALLS_SECOND[31:5]+27'(line)]  = 1;
+    end
+    env.sysmem.refill_forbid_base  = CALLS_GAP;
+    env.sysmem.refill_forbid_limit = CALLS_SECOND;
+    env.sysmem.refill_forbid_more.push_back('{CALLS_SECOND + 32'hC0, CALLS_SECOND + 32'h1000});
+    env.sysmem.latency_min = 2;
+    env.sysmem.latency_max = 40;
+    env.icache_enable(1);
+
+    end_pc = itcm.addr_of("end");
+    env.begin_run(itcm);
+    start_cycle = env.ctl.cycle;
+    next_event  = start_cycle + longint'(gen.range(40, 400));
+    while (env.ctl.cycle - start_cycle < 100 * bundles + 200000) begin
+      @(negedge env.ctl.clk);
+      if (!env.ctl.halted) left_halt = 1;
+      if (env.ctl.fault || (left_halt && env.ctl.halted)) break;
+      if (env.ctl.cycle < next_event) continue;
+      if (gen.chance(30)) begin
+        int stepped;
+        calls_steps(end_pc, ended, stepped);
+        halts++;
+        steps += stepped;
+        if (ended) break;
+      end else begin
+        if (gen.chance(30)) env.host.poke(env.SYS + 32'(cas_pkg::SYS_ICACHE_INV), 32'd1);
+        else
+          env.host.poke(env.SYS + 32'(cas_pkg::SYS_ICACHE_INV_ADDR),
+                        ext.base + 32'(4 * gen.range(0, ext.words.size() - 1)));
+        host_invalidations++;
+      end
+      next_event = env.ctl.cycle + longint'(gen.range(40, 400));
+    end
+    env.end_run(itcm, 100 * bundles + 200000, left_halt, reached);
+    if (reached) env.compare_state(32'h0, env.model.dtcm_size);
+    env.sysmem.refill_forbid_base  = '0;
+    env.sysmem.refill_forbid_limit = '0;
+    env.sysmem.refill_forbid_more.delete();
+    env.sysmem.error_lines.delete();
+    env.model.error_lines.delete();
+
+    // The run is what it is meant to be
+    for (int index = env.sysmem.refills.size() - 4; index < env.sysmem.refills.size(); index++)
+      if (index >= 0)
+        $display("icache_random_calls: refill of %08h in cycle %0d", env.sysmem.refills[index].addr,
+                 env.sysmem.refills[index].cycle);
+    foreach (calls_made[kind]) $display("icache_random_calls: %0d x %s", calls_made[kind], kind);
+    $display("icache_random_calls: %0d bundles committed, %0d traps, %0d halts with %0d steps, %s",
+             env.sb.commits, env.sb.traps, halts, steps,
+             $sformatf("%0d host invalidations, %0d refills", host_invalidations,
+                       env.sysmem.refills.size()));
+    env.checks++;
+    if (!calls_made.exists("switch") || calls_made["switch"] < 10 || steps == 0)
+      env.error("the run made fewer than 10 switches or no single step");
+    foreach (env.sb.cause_count[cause])
+      $display("icache_random_calls: cause %0d taken %0d times", cause, env.sb.cause_count[cause]);
+    env.checks++;
+    if (!env.sb.cause_count.exists(int'(cas_pkg::CAUSE_FETCH_ERROR)) ||
+        !env.sb.cause_count.exists(int'(cas_pkg::CAUSE_FETCH_FAULT)))
+      env.error("the run raised no FETCH_ERROR or no FETCH_FAULT");
+  endtask
+
+  // --------------------------------------------------------------------------
   // An invalidation while the refill of its line is held on the bus
   // --------------------------------------------------------------------------
   // The held refill finishes on the bus once the slave lets go, but its line
@@ -908,6 +1351,8 @@ class cas_icache_tests extends cas_ecc_tests;
       "icache_errors": icache_errors();
       "icache_miss_prefetch": icache_miss_prefetch();
       "icache_fault_order": icache_fault_order();
+      "icache_mpu_wait": icache_mpu_wait();
+      "icache_random_calls": icache_random_calls(500);
       "icache_wait": icache_wait();
       "icache_disable_handler": icache_disable_handler();
       "icache_core_reset": icache_core_reset();

@@ -191,6 +191,41 @@ class cas_irq_tests extends cas_dma_tests;
   // --------------------------------------------------------------------------
   // Internal events
   // --------------------------------------------------------------------------
+  // The ECC source: the host stores a word in an area that the program leaves
+  // alone with one bit flipped by the injection and reads it back with the
+  // check on. The corrected read sets ECC_STATUS at a cycle the bench does
+  // not see, so the source is armed until the read has returned.
+  localparam logic [31:0] ECC_WORD = 32'h0000_D000;
+
+  task automatic ecc_source();
+    logic [31:0] word = gen.next();
+    logic [31:0] value;
+    logic [ 1:0] resp;
+    int          bit_index = gen.range(0, 38);
+    logic [38:0] flips = 39'd1 << bit_index;
+    env.host.write32(env.SYS + 32'(cas_pkg::SYS_ECC_CTRL), 32'h1, resp);
+    env.expect_equal("ECC_CTRL write response", resp, 2'b00);
+    env.host.write32(env.SYS + 32'(cas_pkg::SYS_ECC_INJ_DATA), flips[31:0], resp);
+    env.host.write32(env.SYS + 32'(cas_pkg::SYS_ECC_INJ_CTRL), {15'd0, 1'b1, 6'd0, 2'd3, 1'b0,
+                                                                 flips[38:32]}, resp);
+    env.host.write32(ECC_WORD, word, resp);
+    env.expect_equal("write of the flipped word", resp, 2'b00);
+    env.sb.arm(cas_pkg::IRQ_ECC);
+    env.host.read32(ECC_WORD, value, resp);
+    env.model.irq_ecc = 1'b1;
+    env.sb.disarm(cas_pkg::IRQ_ECC, 0);
+    env.expect_equal("corrected read of the flipped word", {resp, value}, {2'b00, word});
+  endtask
+
+  task automatic ecc_source_clear();
+    logic [1:0] resp;
+    env.sb.arm(cas_pkg::IRQ_ECC);
+    env.host.write32(env.SYS + 32'(cas_pkg::SYS_ECC_STATUS), 32'h3, resp);
+    env.model.irq_ecc = 1'b0;
+    env.sb.disarm(cas_pkg::IRQ_ECC, 0);
+    env.expect_equal("ECC_STATUS clear response", resp, 2'b00);
+  endtask
+
   task automatic host_doorbell();
     env.sb.arm(DOORBELL);
     env.host.poke(env.SYS + 32'(cas_pkg::SYS_DOORBELL_C), 32'd1);
@@ -265,6 +300,8 @@ class cas_irq_tests extends cas_dma_tests;
     enable = '1;
     foreach (prio[source]) prio[source] = 1 + source % 15;
     foreach (actions[source]) actions[source] = ACT_CLEAR | (gen.range(0, 8) << 16);
+    // The ECC source stays pending until ECC_STATUS is cleared, so its handler masks it
+    actions[cas_pkg::IRQ_ECC] = ACT_MASK | (gen.range(0, 8) << 16);
     prog = irq_frame();
     spin(prog, "spin");
     edge_data();
@@ -295,9 +332,13 @@ class cas_irq_tests extends cas_dma_tests;
     host_doorbell();
     wait_entry("irq_sources", DOORBELL, 1, STEP_CYCLES, seen);
     cycles(300);
+    ecc_source();
+    wait_entry("irq_sources", cas_pkg::IRQ_ECC, 1, STEP_CYCLES, seen);
+    cycles(300);
+    ecc_source_clear();
+    cycles(100);
 
-    // The ECC source needs a DTCM error, which the model does not make
-    for (int source = 0; source < cas_pkg::IRQ_ECC; source++) begin
+    for (int source = 0; source < SOURCES; source++) begin
       env.expect_equal($sformatf("entries of source %0d", source), entries_of(source), 1);
     end
     halt_and_compare("irq_sources");
