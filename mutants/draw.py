@@ -260,6 +260,10 @@ def main():
         control_count = args.count // 2
         drawn = shuf_draw(control, control_count, f"{args.seed}:{unit}:control")
         drawn += shuf_draw(datapath, args.count - len(drawn), f"{args.seed}:{unit}:datapath")
+        # Too few datapath lines: the rest comes from the control lines not drawn
+        if len(drawn) < args.count:
+            rest = [entry for entry in control if entry not in drawn]
+            drawn += shuf_draw(rest, args.count - len(drawn), f"{args.seed}:{unit}:rest")
         if len(drawn) < args.count:
             sys.exit(f"error: unit {unit} has only {len(drawn)} candidate lines")
 
