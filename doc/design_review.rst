@@ -475,7 +475,10 @@ yet, the column says which are missing.
        removed in a copy of the RTL, the host test failed and the handler
        test passed, because replay starts only after a fetched bundle whose
        next address is START, and the first bundle fetched after RETT already
-       faults. Random runs that toggle ENABLE are not written yet.
+       faults. ``top_icache_random_calls``, ``_b`` and
+       ``top_n_icache_random_calls`` (random programs that clear ENABLE from
+       ITCM code around a jump to external code, and from external code
+       itself, against the model).
    * - C2
      - A demand miss on odd line n prefetches line n+1, which no region lets
        execute, so a device is read. A demand waiting for a busy slot keeps a
@@ -488,9 +491,13 @@ yet, the column says which are missing.
      - ``icache_mpu`` (unit bench: MPU changes under random fetch, with the
        drain rule, any read of a denied line fails), ``top_icache_region_end``
        and ``top_n_icache_region_end`` (code up to the end of an executable
-       region, with a memory model that fails any refill past it), and the
-       checker ``a_start_allowed``. An MPU write while a demand waits for a
-       busy slot is not yet tested at the top level.
+       region, with a memory model that fails any refill past it),
+       ``top_icache_mpu_wait`` and ``top_n_icache_mpu_wait`` (a host MPU write
+       that withdraws the awaited line while the demand waits for a slot
+       whose prefetch the memory model holds: FETCH_FAULT, and no refill of a
+       line outside the region after the write), the random calls tests
+       (regions that end inside the code, with the same memory model), and
+       the checker ``a_start_allowed``.
    * - C3
      - A miss waits on a slave that takes 15,000 cycles or never answers. The
        pipeline drains and EX2 stays empty, so no interrupt, DATA_ERROR or
@@ -522,8 +529,13 @@ yet, the column says which are missing.
        transient errors are tested on the unit bench.
      - ``top_icache_errors`` and ``top_n_icache_errors`` (an executed
        erroring line), ``icache_random`` (transient errors on any beat, with
-       an early last beat as AHB gives). Random top-level runs with erroring
-       lines are not written yet.
+       an early last beat as AHB gives), ``top_icache_fault_order`` and
+       ``top_n_icache_fault_order`` (failed and denied lines in both orders),
+       and the random calls tests, which jump to failing lines, call a routine
+       whose next line fails and is only prefetched, and found a window of two
+       failed lines read again and again, because a failed line left its slot
+       after one cycle. A failed line now stays in its slot until the slot is
+       reused.
    * - C6
      - A core reset lands with a refill outstanding. A slot reset with the
        fetch unit lets a restarted core issue a new ID 4 read in the same

@@ -40,10 +40,19 @@ Task                                  Mode and depth        Property
 ``ecc/cas_ecc:prove``                 k-induction, 1        Every data word decodes as clean, every
                                                             flip of one of the 39 bits is corrected
                                                             and every flip of two is uncorrectable
-``icache/cas_icache:bmc``             bounded, 14           Every line taken from the cache at two
+``icache/cas_icache:bmc``             bounded, 20           Every line taken from the cache at two
                                                             sets is its last clean refill that no
                                                             invalidation or core reset covered
                                                             (section 1.6)
+``icache/cas_icache:cover``           cover, 18             Hits in way 0 and way 1 beside a valid
+                                                            other way in each half, a forward, an
+                                                            invalidation of one way beside a valid
+                                                            other way, and one while a read is on
+                                                            the bus, all reached (section 1.6)
+``icache/cas_icache:lru``             bounded, 27           A line installed into a full set
+                                                            replaces the least recently used way
+``icache/cas_icache:lru_cover``       cover, 27             A replacement of each way reached, that
+                                                            of way 1 after a hit in way 0
 ====================================  ====================  ===========================================
 
 The lookup harness holds no state, so its bounded check of depth 2 covers every
@@ -215,9 +224,38 @@ Property                        Claim
 The environment draws lines from 16 external lines, so that four tags meet in
 each set and half, leaves four bits of each beat free, keeps ENABLE at 1,
 answers only reads it has taken with four beats or fewer ending in an error,
-and never looks up while the cache holds F1. At depth 14 the check reaches
-about one refill and its lookups. It does not reach a second refill of one
-set and a hit on it.
+and never looks up while the cache holds F1.
+
+The bounded check runs to depth 20. The cover task must reach each cover
+point of ``cas_icache_cover`` and ``cas_icache_refill_cover`` within depth
+18, two less than the bounded check, so that the bounded check also covers
+the cycle in which F2 takes each covered line. An unreached cover point fails
+the task, and so ``make formal``. The cover points are listed below.
+
+==============================  ===============================================================
+Cover point                     State reached
+==============================  ===============================================================
+``c_hit_even_way0``,            A hit in way 0, and one in way 1, of a set of the even half
+``c_hit_even_way1``             whose other way holds another valid line
+``c_hit_odd_way0``,             The same in the odd half
+``c_hit_odd_way1``
+``c_forward``                   A needed line answered from a full line buffer
+``c_inv_way0_beside_way1``,     An invalidation of one way of a set whose other way stays
+``c_inv_way1_beside_way0``      valid
+``c_inv_read_out``              An invalidation that drops a refill slot whose read the bus
+                                has taken and whose data is still to come
+==============================  ===============================================================
+
+The replacement check ``cas_icache_lru`` keeps, for each half and set, the
+way last installed or hit, as the lookups and installs show them, and its
+property ``a_lru_victim`` fails if a line installed into a set whose two ways
+are both valid replaces that way. It runs in the ``lru`` task without the
+tracker and with the line data held at zero (``-D CAS_LRU_ONLY``), which a
+victim choice does not depend on, to depth 27, and ``lru_cover`` must reach a
+replacement of each way within that depth. The same checker is bound into the
+cache bench and runs under the simulator in ``make formal`` on
+``icache_random``, ``icache_core_reset`` and ``icache_replace``, where it
+reports how many installs into a full set it saw.
 
 2 Assumptions
 =============
@@ -357,7 +395,18 @@ DTCM code           Data columns compared on 6 of the 7          ``a_double``
 DTCM code           A check-bit flip also reported               ``a_single``
                     uncorrectable
 DTCM code           A data bit added to each check bit           ``a_clean``
+Instruction cache   A dropped refill installed                   ``a_taken_valid``
+Instruction cache   A forward from the even half's line buffer   ``a_taken_data``
+                    in both halves
+Instruction cache   A failed refill installed                    ``a_taken``
+Instruction cache   The F2 select of way 0 for a hit in way 1    ``a_taken_data``
+Instruction cache   The LRU always choosing way 0                ``a_lru_victim``
+Instruction cache   An invalidation by line clearing the other   ``a_taken_valid``
+                    way
 ==================  ===========================================  ============================
+
+The six instruction cache bugs were run with ``python3 formal/planted.py
+--only icache``, and each failed its proof with the property named.
 
 A tail mask one lane too wide in the loop checker was also reported by the
 simulator on the fetch bench.

@@ -1389,8 +1389,17 @@ within 64 bytes, loops and the loop buffer included. With no other traffic on
 the system master and a slave whose first beat follows the accepted request by
 L cycles, a demand miss delays its line at the fetcher by at most L + B + 4
 cycles over a hit, where B is the number of beats of a line (4 in build M, 8
-in build N). Both are measured by ``make test`` (``top_icache_timing``,
-``top_icache_miss`` and their ``_n_`` versions).
+in build N). In build N, L is the time from the address phase of the refill
+to its first data beat, wait states included. Both are measured by
+``make test`` (``top_icache_timing``, ``top_icache_miss`` and their ``_n_``
+versions).
+
+A demand miss whose half's refill slot holds a refill of another line, such
+as the next-line prefetch after a branch, waits for that refill to finish and
+then makes its own. Under the same conditions it delays its line by at most
+2 (L + B) + 4 cycles over a hit. This is measured by ``make test``
+(``top_icache_miss_prefetch`` and ``top_n_icache_miss_prefetch``), which
+branches from line n to a line of the half that n + 1 was prefetched into.
 
 10.2 Turbo half-iteration schedule
 ----------------------------------

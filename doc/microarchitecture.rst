@@ -80,8 +80,37 @@ EX4     LSU         Load alignment and write-back
 
 The scoreboard in DE compares the sources and destinations of the bundle with
 the bundles in EX1 and EX2 and with the load tags that the LSU reports for
-EX3, its skid register and EX4. A bundle issues whole once every source will
-be ready when it reaches EX1. Otherwise DE holds and a bubble enters EX1.
+EX3 and its skid register. A bundle issues whole once every source will be
+ready when it reaches EX1. Otherwise DE holds and a bubble enters EX1.
+
+Sources wait for slow results in EX1 and for every load still to write back.
+Destinations are checked against loads only, and only for results written at
+commit (scalar, vector and predicate results and post-incremented bases): such
+a result is written at EX2, ahead of an older load that writes back at EX4, so
+it waits until that load has written back. A load never waits on the
+destination of an older load. Every load, control-register read and QPP
+readback passes EX3 and writes back at EX4; a bundle leaves EX3 only when both
+of its slots are done; the skid register takes only the bundle that committed
+in the cycle of a refusal and hands it to EX3 before any younger one; and a
+refused bundle holds EX2 and everything behind it. Loads therefore write back
+in bundle order whatever their kind (aligned, unaligned, merged, gather or
+post-increment), and a younger load of a register cannot be overwritten by an
+older one. The checker ``a_commit_after_older_loads`` fails if a commit write
+reaches a register that an older load has still to write.
+
+The load tag of EX4 is left out of the pending set by entry, not by register:
+its load writes back at the coming edge, so a bundle in DE that reads or
+rewrites the register may issue, while a younger load of the same register in
+EX3 or the skid register still counts.
+
+A vector load reads its destination as a source only to keep the lanes its
+predicate or tail mask leaves off. Under p0 and a full tail mask it keeps no
+lane, so the load-store decoder (``cas_dec_ls``) drops that read, from the
+opcode, the predicate field and the registered tail mask of the bundle, and
+the load issues behind an older load of the same register without waiting. If commit finds the tail mask wrong
+it refetches the bundle, which then reads the register. In a loop of
+one-bundle loads to one register the LSU sends a DTCM request in every cycle
+(``make test TESTS=top_load_after_load``, figures in the README).
 
 2.2 Operand bypass
 ------------------
@@ -471,7 +500,12 @@ a refill pending. The request port keeps the slot that it showed until the
 bridge takes it. A two-entry order queue records which slot each read belongs
 to, because both use ID 4 and the data returns in request order. A slot
 dropped by an invalidation or a core reset runs to FULL and then installs
-nothing.
+nothing. A good line spends one cycle in FULL, in which it is installed. A
+failed line is never installed, so its slot stays in FULL, answering lookups
+of the line with the error, until the slot starts another refill or an
+invalidation or a core reset drops it. Without this, a window whose two lines
+both fail would never find both in their slots in one cycle, and the fetcher
+would read them again and again.
 
 A demand refill of a single line also registers its next line. In the next
 cycle F1 is held, the next line takes its half's tag read, and the line

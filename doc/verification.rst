@@ -402,335 +402,9 @@ in that run.
 
 A test of the top-level bench is selected with ``+test=NAME`` and ``+seed=N``,
 and ``+verbose`` prints every bundle as the model commits it. The unit benches
-read their own plusargs. Every line of the test list is given below.
-
-==========================  ============  ====  =============================================================
-Name                        Bench         Seed  Plusargs
-==========================  ============  ====  =============================================================
-common_wrappers             common        1
-common_wrappers_asap7       common/asap7  2
-dtcm_random                 dtcm          1     ``+test=random``
-dtcm_stress                 dtcm          2     ``+test=stress``
-dtcm_bounds                 dtcm          3     ``+test=bounds``
-dtcm_reset                  dtcm          4     ``+test=reset``
-dtcm_share                  dtcm          5     ``+test=share``
-vector_directed             vector        1     ``+test=directed``
-vector_random               vector        1     ``+test=random``
-vector_random_long          vector        7     ``+test=random +cycles=150000``
-turbo_random                turbo         1     ``+test=random``
-turbo_frame                 turbo         3     ``+test=frame``
-turbo_pinned                turbo         5     ``+test=pinned``
-lsu_random_m                lsu           1
-lsu_random_m_s2             lsu           2
-lsu_random_n                lsu/n         3
-sys_regs                    sys           1     ``+TEST=regs``
-sys_axi_random              sys           2     ``+TEST=axi_random``
-sys_axi_random_b            sys           9     ``+TEST=axi_random``
-sys_starve                  sys           3     ``+TEST=starve``
-sys_reset                   sys           4     ``+TEST=reset``
-sys_mpu_order               sys           5     ``+TEST=mpu_order``
-sys_throughput              sys           6     ``+TEST=throughput``
-sys_n_regs                  sys/n         1     ``+TEST=regs``
-sys_n_axi_random            sys/n         2     ``+TEST=axi_random``
-sys_n_reset                 sys/n         4     ``+TEST=reset``
-fetch_straight              fetch         1     ``+test=straight``
-fetch_nest64                fetch         2     ``+test=nest64``
-fetch_loops                 fetch         3     ``+test=loops``
-fetch_regcount              fetch         4     ``+test=regcount``
-fetch_random                fetch         5     ``+test=random``
-fetch_random2               fetch         15    ``+test=random``
-fetch_irq                   fetch         6     ``+test=irq``
-fetch_host                  fetch         7     ``+test=host``
-fetch_mmio                  fetch         8     ``+test=mmio``
-fetch_mpu                   fetch         9     ``+test=mpu``
-fetch_straddle              fetch         10    ``+test=straddle``
-fetch_lbuf                  fetch         11    ``+test=lbuf``
-fetch_lbuf2                 fetch         21    ``+test=lbuf``
-fetch_ab                    fetch         12    ``+test=ab``
-fetch_lbuf_irq              fetch         13    ``+test=lbuf_irq``
-fetch_lbuf_host             fetch         14    ``+test=lbuf_host``
-fetch_fault                 fetch         16    ``+test=fault``
-fetch_halt                  fetch         17    ``+test=halt``
-fetch_corerst               fetch         18    ``+test=corerst``
-decode_scalar               decode        1     ``+test=scalar``
-decode_random               decode        2     ``+test=random +hold=10 +stall=5``
-decode_random_long          decode        3     ``+test=random +units=600 +hold=10 +stall=10 +mispredict=10``
-decode_branch               decode        4     ``+test=branch +mispredict=15``
-decode_loop                 decode        5     ``+test=loop +hold=5``
-decode_fault                decode        6     ``+test=fault +stall=5``
-decode_user                 decode        7     ``+test=user +user``
-decode_double               decode        8     ``+test=double +no_ie``
-decode_debug                decode        9     ``+test=debug +hold=5``
-decode_sync                 decode        10    ``+test=random +sync=3 +hold=5``
-decode_n_fault              decode_n      11    ``+test=fault``
-decode_irq                  decode        13    ``+test=irq +units=200 +hold=5 +stall=5``
-decode_wfi                  decode        14    ``+test=wfi +hold=5``
-decode_wfi_no_ie            decode        15    ``+test=wfi +no_ie``
-decode_nest                 decode        16    ``+test=nest``
-decode_n_irq                decode_n      17    ``+test=irq +mispredict=10``
-decode_debug_irq            decode        18    ``+test=debug_irq +hold=5``
-irq_random                  irq           1
-irq_random_busy             irq           2     ``+ext=10 +event=10``
-irq_core_reset              irq           3     ``+core_reset=1``
-model_selftest              model         1
-top_smoke                   tb            1     ``+test=smoke +seed=1``
-top_scalar_alu              tb            2     ``+test=scalar_alu +seed=2``
-top_scalar_branch           tb            3     ``+test=scalar_branch +seed=3``
-top_csr_pred                tb            4     ``+test=csr_pred +seed=4``
-top_ls_modes                tb            5     ``+test=ls_modes +seed=5``
-top_vector_ops              tb            6     ``+test=vector_ops +seed=6``
-top_turbo                   tb            7     ``+test=turbo +seed=7``
-top_hazards                 tb            8     ``+test=hazards +seed=8``
-top_illegal                 tb            9     ``+test=illegal +seed=9``
-top_traps                   tb            10    ``+test=traps +seed=10``
-top_mpu                     tb            11    ``+test=mpu +seed=11``
-top_loops                   tb            12    ``+test=loops +seed=12``
-top_loops_host              tb            13    ``+test=loops_host +seed=13``
-top_loop_overhead           tb            14    ``+test=loop_overhead +seed=14``
-top_reset_first_access      tb            15    ``+test=reset_first_access +seed=15``
-top_reset_block             tb            16    ``+test=reset_block_traffic +seed=16``
-top_reset_core              tb            17    ``+test=reset_core_traffic +seed=17``
-top_host_reread             tb            18    ``+test=host_reread +seed=18``
-top_debug_control           tb            19    ``+test=debug_control +seed=19``
-top_host_bursts             tb            20    ``+test=host_bursts +seed=20``
-top_host_traffic            tb            21    ``+test=host_traffic +seed=21``
-top_random_1                tb            101   ``+test=random +seed=101``
-top_random_2                tb            102   ``+test=random +seed=102``
-top_random_3                tb            103   ``+test=random +seed=103``
-top_random_long             tb            104   ``+test=random_long +seed=104``
-top_dtcm_load               tb            22    ``+test=dtcm_load +seed=22``
-top_dtcm_refusal            tb            23    ``+test=dtcm_refusal +seed=23``
-top_ls_overlap              tb            24    ``+test=ls_overlap +seed=24``
-top_regbus_starve           tb            25    ``+test=regbus_starve +seed=25``
-top_mpu_sync                tb            26    ``+test=mpu_sync +seed=26``
-top_host_mpu                tb            27    ``+test=host_mpu +seed=27``
-top_host_narrow             tb            28    ``+test=host_narrow +seed=28``
-top_random_mpu_1            tb            111   ``+test=random_mpu +seed=111``
-top_random_mpu_2            tb            112   ``+test=random_mpu +seed=112``
-top_random_mpu_3            tb            113   ``+test=random_mpu +seed=113``
-top_n_smoke                 tb/n          201   ``+test=smoke +seed=201``
-top_n_turbo                 tb/n          202   ``+test=turbo +seed=202``
-top_n_illegal               tb/n          203   ``+test=illegal +seed=203``
-top_n_traps                 tb/n          204   ``+test=traps +seed=204``
-top_n_mpu                   tb/n          205   ``+test=mpu +seed=205``
-top_n_random                tb/n          206   ``+test=random +seed=206``
-top_n_dtcm_load             tb/n          207   ``+test=dtcm_load +seed=207``
-top_n_mpu_sync              tb/n          208   ``+test=mpu_sync +seed=208``
-top_n_host_mpu              tb/n          209   ``+test=host_mpu +seed=209``
-top_n_random_mpu            tb/n          210   ``+test=random_mpu +seed=210``
-dtcm_wrr                    dtcm          6     ``+test=wrr``
-lsu_trap_domain             lsu           4     ``+trap_domains``
-lsu_n_trap_domain           lsu/n         5     ``+trap_domains``
-turbo_kernel_nominal        tb/kernels    1     ``+kernel=turbo +case=nominal``
-turbo_kernel_saturated      tb/kernels    2     ``+kernel=turbo +case=saturated``
-decode_mbz                  decode        12    ``+test=fault +fault_kind=21 +units=200``
-fetch_regcount_long         fetch         22    ``+test=regcount_long``
-fetch_regcount_long2        fetch         23    ``+test=regcount_long``
-fetch_outside               fetch         24    ``+test=outside``
-fetch_reverse_nest          fetch         25    ``+test=reverse_nest``
-fetch_regcount_one          fetch         26    ``+test=regcount_one``
-fetch_regcount_short        fetch         27    ``+test=regcount_short``
-fetch_regcount_short2       fetch         28    ``+test=regcount_short``
-fetch_grid_single           fetch         31    ``+test=grid +shape=single``
-fetch_grid_single_itcm      fetch         32    ``+test=grid +shape=single +itcm``
-fetch_grid_elem             fetch         33    ``+test=grid +shape=elem``
-fetch_grid_elem_itcm        fetch         34    ``+test=grid +shape=elem +itcm``
-fetch_grid_nest             fetch         35    ``+test=grid +shape=nest``
-fetch_grid_nest_itcm        fetch         36    ``+test=grid +shape=nest +itcm``
-fetch_grid_nest_elem        fetch         37    ``+test=grid +shape=nest_elem``
-fetch_grid_nest_elem_itcm   fetch         38    ``+test=grid +shape=nest_elem +itcm``
-fetch_grid_register         fetch         39    ``+test=grid +shape=register +final=100``
-fetch_grid_register_itcm    fetch         40    ``+test=grid +shape=register +itcm +final=100``
-fetch_grid_register_late    fetch         43    ``+test=grid +shape=register``
-fetch_regcount_final        fetch         41    ``+test=regcount_short +final=50``
-fetch_random_final          fetch         42    ``+test=random +final=50``
-dma_chain                   dma           1     ``+test=chain``
-dma_random                  dma           2     ``+test=random``
-dma_random_b                dma           7     ``+test=random``
-dma_abort                   dma           3     ``+test=abort``
-dma_bus_err                 dma           4     ``+test=bus_err``
-dma_malformed               dma           5     ``+test=malformed``
-dma_mpu                     dma           6     ``+test=mpu``
-dma_share                   dma           1     ``+test=share``
-dma_outstanding             dma           8     ``+test=outstanding``
-dma_reset                   dma           9     ``+test=reset``
-dma_n_chain                 dma/n         1     ``+test=chain``
-dma_n_random                dma/n         2     ``+test=random``
-dma_n_abort                 dma/n         3     ``+test=abort``
-dma_n_bus_err               dma/n         4     ``+test=bus_err``
-dma_n_malformed             dma/n         5     ``+test=malformed``
-dma_n_mpu                   dma/n         6     ``+test=mpu``
-dma_n_share                 dma/n         1     ``+test=share``
-dma_n_reset                 dma/n         9     ``+test=reset``
-top_dma_load                tb            31    ``+test=dma_load +seed=31``
-top_dma_store_order         tb            32    ``+test=dma_store_order +seed=32``
-top_dma_mpu_reprogram       tb            34    ``+test=dma_mpu_reprogram +seed=34``
-top_dma_mpu_reprogram_b     tb            31    ``+test=dma_mpu_reprogram +seed=31``
-top_dma_done_irq            tb            33    ``+test=dma_done_irq +seed=33``
-top_n_dma_load              tb/n          231   ``+test=dma_load +seed=231``
-top_n_dma_store_order       tb/n          232   ``+test=dma_store_order +seed=232``
-top_n_dma_mpu_reprogram     tb/n          231   ``+test=dma_mpu_reprogram +seed=231``
-top_n_dma_done_irq          tb/n          233   ``+test=dma_done_irq +seed=233``
-top_arb_skewed              tb            35    ``+test=arb_skewed +seed=35``
-top_n_arb_skewed            tb/n          235   ``+test=arb_skewed +seed=235``
-top_loop_sweep              tb            41    ``+test=loop_sweep +seed=41``
-top_lbuf_tags               tb            42    ``+test=lbuf_tags +seed=42``
-top_loop_sweep_strict       tb            43    ``+test=loop_sweep_strict +seed=41``
-top_n_loop_sweep            tb/n          241   ``+test=loop_sweep +seed=241``
-top_n_lbuf_tags             tb/n          242   ``+test=lbuf_tags +seed=242``
-top_n_loop_sweep_strict     tb/n          243   ``+test=loop_sweep_strict +seed=241``
-top_irq_sources             tb            41    ``+test=irq_sources +seed=41``
-top_irq_priority            tb            42    ``+test=irq_priority +seed=42``
-top_irq_nesting             tb            43    ``+test=irq_nesting +seed=43``
-top_irq_lines               tb            44    ``+test=irq_lines +seed=44``
-top_irq_tail_itcm           tb            45    ``+test=irq_tail_itcm +seed=45``
-top_irq_tail_buffer         tb            46    ``+test=irq_tail_buffer +seed=46``
-top_irq_refusal             tb            47    ``+test=irq_refusal +seed=47``
-top_irq_hold                tb            48    ``+test=irq_hold +seed=48``
-top_irq_tvec                tb            49    ``+test=irq_tvec +seed=49``
-top_irq_fault               tb            50    ``+test=irq_fault +seed=50``
-top_irq_wfi                 tb            51    ``+test=irq_wfi +seed=51``
-top_irq_wfi_debug           tb            52    ``+test=irq_wfi_debug +seed=52``
-top_irq_core_reset          tb            53    ``+test=irq_core_reset +seed=53``
-top_irq_latency             tb            54    ``+test=irq_latency +seed=54``
-top_irq_user                tb            61    ``+test=irq_user +seed=61``
-top_irq_host_page           tb            62    ``+test=irq_host_page +seed=62``
-top_irq_clear_race          tb            63    ``+test=irq_clear_race +seed=63``
-top_irq_step                tb            64    ``+test=irq_step +seed=64``
-top_irq_mpu_hold            tb            65    ``+test=irq_mpu_hold +seed=65``
-top_irq_latency_internal    tb            66    ``+test=irq_latency_internal +seed=66``
-top_n_irq_sources           tb/n          241   ``+test=irq_sources +seed=241``
-top_n_irq_priority          tb/n          242   ``+test=irq_priority +seed=242``
-top_n_irq_nesting           tb/n          243   ``+test=irq_nesting +seed=243``
-top_n_irq_lines             tb/n          244   ``+test=irq_lines +seed=244``
-top_n_irq_tail_itcm         tb/n          245   ``+test=irq_tail_itcm +seed=245``
-top_n_irq_tail_buffer       tb/n          246   ``+test=irq_tail_buffer +seed=246``
-top_n_irq_refusal           tb/n          247   ``+test=irq_refusal +seed=247``
-top_n_irq_hold              tb/n          248   ``+test=irq_hold +seed=248``
-top_n_irq_tvec              tb/n          249   ``+test=irq_tvec +seed=249``
-top_n_irq_fault             tb/n          250   ``+test=irq_fault +seed=250``
-top_n_irq_wfi               tb/n          251   ``+test=irq_wfi +seed=251``
-top_n_irq_wfi_debug         tb/n          252   ``+test=irq_wfi_debug +seed=252``
-top_n_irq_core_reset        tb/n          253   ``+test=irq_core_reset +seed=253``
-top_n_irq_latency           tb/n          254   ``+test=irq_latency +seed=254``
-top_n_irq_user              tb/n          261   ``+test=irq_user +seed=261``
-top_n_irq_host_page         tb/n          262   ``+test=irq_host_page +seed=262``
-top_n_irq_clear_race        tb/n          263   ``+test=irq_clear_race +seed=263``
-top_n_irq_step              tb/n          264   ``+test=irq_step +seed=264``
-top_n_irq_mpu_hold          tb/n          265   ``+test=irq_mpu_hold +seed=265``
-top_n_irq_latency_internal  tb/n          266   ``+test=irq_latency_internal +seed=266``
-top_random_irq_1            tb            121   ``+test=random_irq +seed=121``
-top_random_irq_2            tb            122   ``+test=random_irq +seed=122``
-top_random_irq_3            tb            123   ``+test=random_irq +seed=123``
-top_n_random_irq            tb/n          221   ``+test=random_irq +seed=221``
-top_random_irq_4            tb            124   ``+test=random_irq +seed=124``
-top_random_irq_5            tb            125   ``+test=random_irq +seed=125``
-top_n_random_irq_2          tb/n          222   ``+test=random_irq +seed=222``
-top_n_random_irq_3          tb/n          223   ``+test=random_irq +seed=223``
-top_debug_edges             tb            71    ``+test=debug_edges +seed=71``
-top_n_debug_edges           tb/n          271   ``+test=debug_edges +seed=271``
-dma_drain                   dma           10    ``+test=drain``
-dma_n_drain                 dma/n         10    ``+test=drain``
-dma_bus_err_cancel          dma           11    ``+test=bus_err_cancel``
-dma_n_bus_err_cancel        dma/n         11    ``+test=bus_err_cancel``
-dma_stuck_abort             dma           12    ``+test=stuck_abort``
-dma_n_stuck_abort           dma/n         12    ``+test=stuck_abort``
-dma_stuck_reset             dma           13    ``+test=stuck_reset``
-dma_n_stuck_reset           dma/n         13    ``+test=stuck_reset``
-lsu_regbus_promise          lsu/arb       7
-top_vvacs_steps             tb            71    ``+test=vvacs_steps +seed=71``
-top_vvacs_hazards           tb            72    ``+test=vvacs_hazards +seed=72``
-top_vvacs_masks             tb            73    ``+test=vvacs_masks +seed=73``
-top_vvacs_irq               tb            74    ``+test=vvacs_irq +seed=74``
-top_vvacs_ls                tb            75    ``+test=vvacs_ls +seed=75``
-top_vvacs_illegal           tb            76    ``+test=vvacs_illegal +seed=76``
-top_vvacs_random            tb            77    ``+test=vvacs_random +seed=77``
-top_vvacs_random_irq        tb            78    ``+test=vvacs_random_irq +seed=78``
-top_vvacs_timing            tb            79    ``+test=vvacs_timing +seed=79``
-top_n_vvacs_steps           tb/n          271   ``+test=vvacs_steps +seed=271``
-top_n_vvacs_hazards         tb/n          272   ``+test=vvacs_hazards +seed=272``
-top_n_vvacs_masks           tb/n          273   ``+test=vvacs_masks +seed=273``
-top_n_vvacs_irq             tb/n          274   ``+test=vvacs_irq +seed=274``
-top_n_vvacs_ls              tb/n          275   ``+test=vvacs_ls +seed=275``
-top_n_vvacs_illegal         tb/n          276   ``+test=vvacs_illegal +seed=276``
-top_n_vvacs_random          tb/n          277   ``+test=vvacs_random +seed=277``
-top_n_vvacs_random_irq      tb/n          278   ``+test=vvacs_random_irq +seed=278``
-top_n_vvacs_timing          tb/n          279   ``+test=vvacs_timing +seed=279``
-top_vfft4_worst             tb            81    ``+test=vfft4_worst +seed=81``
-top_vfft4_halves            tb            82    ``+test=vfft4_halves +seed=82``
-top_vfft4_extremes          tb            83    ``+test=vfft4_extremes +seed=83``
-top_vfft4_sticky            tb            84    ``+test=vfft4_sticky +seed=84``
-top_vfft4_masks             tb            85    ``+test=vfft4_masks +seed=85``
-top_vfft4_hazards           tb            86    ``+test=vfft4_hazards +seed=86``
-top_vfft4_illegal           tb            87    ``+test=vfft4_illegal +seed=87``
-top_vfft4_forms             tb            88    ``+test=vfft4_forms +seed=88``
-top_vfft4_random            tb            89    ``+test=vfft4_random +seed=89``
-top_vfft4_random_irq        tb            90    ``+test=vfft4_random_irq +seed=90``
-top_vfft4_random_2          tb            91    ``+test=vfft4_random +seed=91``
-top_vfft4_random_irq_2      tb            92    ``+test=vfft4_random_irq +seed=92``
-top_vfft4_irq               tb            93    ``+test=vfft4_irq +seed=93``
-top_n_vfft4_worst           tb/n          281   ``+test=vfft4_worst +seed=281``
-top_n_vfft4_halves          tb/n          282   ``+test=vfft4_halves +seed=282``
-top_n_vfft4_extremes        tb/n          283   ``+test=vfft4_extremes +seed=283``
-top_n_vfft4_sticky          tb/n          284   ``+test=vfft4_sticky +seed=284``
-top_n_vfft4_masks           tb/n          285   ``+test=vfft4_masks +seed=285``
-top_n_vfft4_hazards         tb/n          286   ``+test=vfft4_hazards +seed=286``
-top_n_vfft4_illegal         tb/n          287   ``+test=vfft4_illegal +seed=287``
-top_n_vfft4_forms           tb/n          288   ``+test=vfft4_forms +seed=288``
-top_n_vfft4_random          tb/n          289   ``+test=vfft4_random +seed=289``
-top_n_vfft4_random_irq      tb/n          290   ``+test=vfft4_random_irq +seed=290``
-top_n_vfft4_random_2        tb/n          291   ``+test=vfft4_random +seed=291``
-top_n_vfft4_random_irq_2    tb/n          292   ``+test=vfft4_random_irq +seed=292``
-top_n_vfft4_irq             tb/n          293   ``+test=vfft4_irq +seed=293``
-top_vfft4_refusal           tb            94    ``+test=vfft4_refusal +seed=94``
-top_vvacs_refusal           tb            95    ``+test=vvacs_refusal +seed=95``
-top_n_vfft4_refusal         tb/n          294   ``+test=vfft4_refusal +seed=294``
-top_n_vvacs_refusal         tb/n          295   ``+test=vvacs_refusal +seed=295``
-top_qpp_scatter_traffic     tb            96    ``+test=qpp_scatter_traffic +seed=96``
-top_n_qpp_scatter_traffic   tb/n          296   ``+test=qpp_scatter_traffic +seed=296``
-top_qpp_flush_branch        tb            501   ``+test=qpp_flush_branch +seed=501``
-top_qpp_flush_rett          tb            502   ``+test=qpp_flush_rett +seed=502``
-top_qpp_flush_trap          tb            503   ``+test=qpp_flush_trap +seed=503``
-top_qpp_step                tb            504   ``+test=qpp_step +seed=504``
-top_qpp_debug_write         tb            505   ``+test=qpp_debug_write +seed=505``
-top_qpp_check_odd_base      tb            506   ``+test=qpp_check_odd_base +seed=506``
-top_qpp_check_range         tb            507   ``+test=qpp_check_range +seed=507``
-top_qpp_check_residue       tb            508   ``+test=qpp_check_residue +seed=508``
-top_qpp_check_dtcm_end      tb            509   ``+test=qpp_check_dtcm_end +seed=509``
-top_qpp_check_mpu_split     tb            510   ``+test=qpp_check_mpu_split +seed=510``
-top_qpp_check_mpu_denied    tb            511   ``+test=qpp_check_mpu_denied +seed=511``
-top_qpp_mpu_reprogram       tb            512   ``+test=qpp_mpu_reprogram +seed=512``
-top_qpp_random_1            tb            521   ``+test=qpp_random +seed=521``
-top_qpp_random_2            tb            522   ``+test=qpp_random_irq +seed=522``
-top_qpp_random_3            tb            523   ``+test=qpp_random_mpu +seed=523``
-top_qpp_random_4            tb            524   ``+test=qpp_random +seed=524 +qpp_share=35 +vextr_share=10``
-top_vextr_v0                tb            525   ``+test=vextr_v0 +seed=525``
-top_qpp_skip                tb            513   ``+test=qpp_skip +seed=513``
-top_qpp_loop                tb            514   ``+test=qpp_loop +seed=514``
-top_qpp_irq_setup           tb            515   ``+test=qpp_irq_setup +seed=515``
-top_qpp_halt_setup          tb            516   ``+test=qpp_halt_setup +seed=516``
-top_vextr_v0_mask           tb            526   ``+test=vextr_v0_mask +seed=526``
-top_n_qpp_flush_branch      tb/n          601   ``+test=qpp_flush_branch +seed=601``
-top_n_qpp_flush_rett        tb/n          602   ``+test=qpp_flush_rett +seed=602``
-top_n_qpp_flush_trap        tb/n          603   ``+test=qpp_flush_trap +seed=603``
-top_n_qpp_step              tb/n          604   ``+test=qpp_step +seed=604``
-top_n_qpp_debug_write       tb/n          605   ``+test=qpp_debug_write +seed=605``
-top_n_qpp_check_odd_base    tb/n          606   ``+test=qpp_check_odd_base +seed=606``
-top_n_qpp_check_range       tb/n          607   ``+test=qpp_check_range +seed=607``
-top_n_qpp_check_residue     tb/n          608   ``+test=qpp_check_residue +seed=608``
-top_n_qpp_check_dtcm_end    tb/n          609   ``+test=qpp_check_dtcm_end +seed=609``
-top_n_qpp_check_mpu_split   tb/n          610   ``+test=qpp_check_mpu_split +seed=610``
-top_n_qpp_check_mpu_denied  tb/n          611   ``+test=qpp_check_mpu_denied +seed=611``
-top_n_qpp_mpu_reprogram     tb/n          612   ``+test=qpp_mpu_reprogram +seed=612``
-top_n_qpp_random_1          tb/n          621   ``+test=qpp_random +seed=621``
-top_n_qpp_random_2          tb/n          622   ``+test=qpp_random_irq +seed=622``
-top_n_vextr_v0              tb/n          625   ``+test=vextr_v0 +seed=625``
-top_n_qpp_skip              tb/n          613   ``+test=qpp_skip +seed=613``
-top_n_qpp_loop              tb/n          614   ``+test=qpp_loop +seed=614``
-top_n_qpp_irq_setup         tb/n          615   ``+test=qpp_irq_setup +seed=615``
-top_n_qpp_halt_setup        tb/n          616   ``+test=qpp_halt_setup +seed=616``
-top_n_vextr_v0_mask         tb/n          626   ``+test=vextr_v0_mask +seed=626``
-==========================  ============  ====  =============================================================
+read their own plusargs. The test list ``dv/tests.list`` gives every test
+that ``make test`` runs, one a line, with its bench, seed and plusargs. The
+tests of each bench are described in section 3.
 
 The bench ``tb/n`` is the same bench compiled with ``CAS_TB_BUILD_N`` against
 ``cas_top_n``. Its model refuses the turbo opcodes, so the turbo test there
@@ -925,8 +599,12 @@ host_narrow             Byte and halfword write bursts of every type into the DT
                         read twice, and the whole area read twice as words
 random_mpu              Generated programs of 400 bundles with the MPU option of section 1.3
 irq_sources             Each of the 16 lines, DMA completion and DMA error (by ABORT) of every
-                        channel through real transfers, and a doorbell written by the host,
-                        each entered exactly once
+                        channel through real transfers, a doorbell written by the host, and
+                        the ECC source, raised by a corrected host read of a word stored
+                        with one bit flipped by the injection, each entered exactly once.
+                        The ECC handler masks its source, and the host then clears
+                        ECC_STATUS. The model takes the ECC level from the bench, armed
+                        while the read is out
 irq_priority            Six sources pending while IE is clear, among them a doorbell written
                         by the core, a source at priority 0 and a disabled one, entered in
                         the order of the bench's own table (priority, then lower number)
@@ -2776,15 +2454,18 @@ the bus. A clean refill of the line that no invalidation or core reset covered
 after its request was taken sets the expected contents, and an invalidation
 or core reset clears them. Every line that F2 takes from the cache, hit or
 forward, must be present in the tracker and match it. Lines come from 16
-external lines and four bits of each beat are free. The proof is bounded at
-depth 14. Three planted bugs in ``formal/planted.py`` (an install of a dropped
-refill, an install of a failed refill, and a forward from the other half's
-line buffer) each make it fail. A fourth, the F2 select of way 0 for a hit in
-way 1, was not caught at that depth, because two refills of one set and a
-hit take about 20 cycles. It was replaced by the forward bug, and the unit
-bench and the top-level tests catch the wrong way. The same tracker, bound into the unit bench, runs under
-the simulator in ``make formal`` on ``icache_random`` and
-``icache_core_reset``.
+external lines and four bits of each beat are free. The bounded check runs to
+depth 20, and its cover task must reach, within depth 18, a hit in each way of
+a set of each half while the other way holds a valid line, a forward from a
+line buffer, an invalidation of one way beside a valid other way, and an
+invalidation while a read is on the bus. A separate task checks the LRU
+victim to depth 27. The Formal Properties document, section 1.6, lists the
+tasks, the cover points and six planted bugs (deliberate test bugs applied to
+a copy of the RTL by ``formal/planted.py``), among them the F2 select of way 0
+for a hit in way 1, an LRU that always picks way 0 and an invalidation of the
+wrong way; each fails the proof. The tracker and the LRU check, bound into
+the unit bench, also run under the simulator in ``make formal`` on
+``icache_random``, ``icache_core_reset`` and ``icache_replace``.
 
 The top-level tests are listed below. Each runs in build M and, as
 ``top_n_...``, in build N.
@@ -2802,11 +2483,23 @@ Test                            Content
                                 single line, from the cycle a hit would have reached
                                 F2 to the cycle its window enters the fetch queue, is
                                 judged against L + B + 4, where L is measured on the
-                                bus in build M and taken as one cycle in build N
+                                bus: from the accepted AXI read to its first beat in
+                                build M, from the AHB address phase to the first data
+                                beat, wait states included, in build N
+``top_icache_miss_prefetch``    A branch from line n to a line of the half that the
+                                prefetch of n + 1 holds, with a slave of fixed latency
+                                and no other traffic. The demand's delay over a hit
+                                is judged against 2 (L + B) + 4
 ``top_icache_stale``            A line changed in system memory still runs its old
                                 code until ``ICACHE_INV_ADDR`` names it
 ``top_icache_errors``           FETCH_FAULT with ENABLE at 0, FETCH_ERROR from a
                                 failing line, and a failing line only read ahead
+``top_icache_fault_order``      Bundles that start in a failed line and run into a
+                                denied line, that start in a denied line and run into
+                                a failed one, and that start in a good line and run
+                                into each: the cause and TVAL of every trap against
+                                the model (FETCH_ERROR for a bundle that starts in a
+                                failed line, whatever follows)
 ``top_icache_wait``             A refill held for 4,000 cycles, an interrupt taken in
                                 place of the awaited bundle with its latency measured,
                                 and a debug halt during the next wait
@@ -2822,6 +2515,16 @@ Test                            Content
                                 share and outstanding-read rules
 ``top_icache_region_end``       Code up to the end of an executable region, with a
                                 memory model that fails any refill of the line past it
+``top_icache_mpu_wait``         A branch to a line whose odd slot holds a prefetch
+                                whose data the memory model holds, with the even line
+                                of the redirect window warm. The host then shrinks the
+                                executable region to exclude the awaited line. In
+                                build M the write must finish while the held data is
+                                still out, because no refill waits for the bus; in
+                                build N it must wait for the held burst. The demand
+                                must raise FETCH_FAULT, and the memory model fails any
+                                refill of a line outside the region issued after the
+                                write
 ``top_icache_inv_line``,        An invalidation of one line, or of all lines, while
 ``top_icache_inv_all``          the refill of the awaited line is held on the bus. The
                                 line must be read a second time
@@ -2839,6 +2542,23 @@ Test                            Content
 ``top_icache_random_dma``       The same beside all four DMA channels and a slave of
                                 30 to 60 cycles, where build M must reach eight DMA
                                 reads outstanding beside the refills
+``top_icache_random_calls``,    A random program of the default mix, 500 units, in
+``top_icache_random_calls_b``   two parts, one in the ITCM and one in system memory,
+                                which jump to each other at random. Both parts also
+                                jump to a denied line between two executable regions,
+                                to a bundle whose second syllable lies past the end of
+                                the first region, and to a line whose refill fails,
+                                whose traps the handler turns into returns; call a
+                                routine whose next line fails and is only prefetched;
+                                and invalidate lines. The ITCM part clears ENABLE
+                                around a jump to external code and sets it again, and
+                                the external part clears ENABLE itself and returns
+                                through the fault into the ITCM. The host invalidates
+                                lines, or halts the core, steps it one to three
+                                bundles and resumes it, at random times. The memory
+                                model fails any refill of a line outside the regions.
+                                The run must switch parts at least 10 times, step at
+                                least once and raise both FETCH_ERROR and FETCH_FAULT
 ==============================  ====================================================
 
 The memory model of the top-level bench checks every request: the DMA reads
@@ -2847,6 +2567,15 @@ line with ID 4 and an instruction protection, an AHB refill is an INCR8 burst,
 and at most two refills are outstanding. It answers a failing code line with
 an error on every beat, so that the model can predict FETCH_ERROR whatever the
 cache has read ahead.
+
+The first runs of ``top_icache_random_calls`` stopped on the cycle watchdog
+in build M: a jump to a failed line whose next line also failed left the
+fetcher reading the two lines in turn without end, because a failed line
+stayed in its slot for one cycle only and the two never sat in their slots
+together. A failed line now stays in its slot until the slot is reused
+(Cascais-DSP Interface Specification, section 10.6). Mutant M096, which keeps
+good lines in their slots as well, fails the checker ``a_one_copy`` in that
+test.
 
 The checker ``cas_icache_chk`` holds the covergroup ``icache_cg``, sampled in
 every cycle out of block reset, with one bin for each of these events: a hit
