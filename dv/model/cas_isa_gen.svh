@@ -25,6 +25,9 @@ class cas_gen;
   bit                 build_m;
   int unsigned        state;
   cas_prog            prog;
+  // Address of the trap handler of the last prologue, also known where the
+  // program is written in more than one part
+  logic        [31:0] handler_pc;
   // Base of the random programs, the ITCM unless a test runs them from
   // system memory
   logic        [31:0] code_base                   = cas_pkg::ITCM_BASE;
@@ -1244,7 +1247,7 @@ class cas_gen;
     // bundle a synchronizing write
     if (sync) begin
       prog.li(R_ADDR, cas_pkg::CTRL_BASE + 32'h5010);
-      prog.li(31, prog.addr_of("handler"));
+      prog.li(31, handler_pc);
     end
     for (int index = 2; index > 0; index--) begin
       int other = range(0, index);
@@ -1480,6 +1483,7 @@ class cas_gen;
     // Trap handler: step EPC over the faulting bundle by r27 bytes and return
     prog.label("handler");
     handler = prog.here();
+    handler_pc = handler;
     if (ecc_handler) begin
       prog.one(cas_enc::m_imm("SW", R_SCRATCH, R_SP, 1));
       prog.one(cas_enc::m_imm("SW", R_ADDR, R_SP, -1));
@@ -1804,9 +1808,10 @@ class cas_gen;
     prog.add_ref(cas_enc::j("J", 0), "start", FIX_J);
     prog.stop();
     irq_handler(prog);
+    handler_pc = prog.addr_of("handler");
     prog.label("start");
     prog.li(R_ADDR, cas_pkg::CTRL_BASE + 32'h5010);
-    prog.li(R_SCRATCH, prog.addr_of("handler"));
+    prog.li(R_SCRATCH, handler_pc);
     prog.one(cas_enc::m_imm("SW", R_SCRATCH, R_ADDR, 0));
     irq_prologue();
     prog.li(R_ADDR, cas_pkg::CTRL_BASE + 32'h500C);

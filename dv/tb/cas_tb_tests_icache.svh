@@ -840,7 +840,6 @@ class cas_icache_tests extends cas_ecc_tests;
       env.sysmem.latency_min = 30;
       env.sysmem.latency_max = 60;
       dma_saturate(weights, descs);
-      foreach (descs[channel]) start_channel(channel);
     end
     fork
       begin
@@ -1023,6 +1022,9 @@ class cas_icache_tests extends cas_ecc_tests;
     longint start_cycle;
     ended = 0;
     steps = 0;
+    // No interrupt is taken while halted or stepping, so the scoreboard's
+    // check that an offered interrupt replaces the next bundle is off
+    env.sb.irq_check_off = 1;
     if (env.sb.verbose) $display("%0d halt request", env.ctl.cycle);
     env.host.poke(env.DBG + 32'(cas_pkg::DBG_CTRL), 32'd1);
     start_cycle = env.ctl.cycle;
@@ -1060,13 +1062,14 @@ class cas_icache_tests extends cas_ecc_tests;
       end
     end
     env.host.poke(env.DBG + 32'(cas_pkg::DBG_CTRL), 32'd2);
+    env.sb.irq_check_off = 0;
     start_cycle = env.ctl.cycle;
     while (env.ctl.halted && env.ctl.cycle - start_cycle < 200) @(negedge env.ctl.clk);
     env.checks++;
     if (env.ctl.halted && env.model.pc != end_pc) env.error("the core did not resume");
   endtask
 
-  task automatic icache_random_calls(int bundles);
+  task automatic icache_random_calls(int bundles, bit dma = 0, bit irq = 0);
     logic [31:0] ext_base = CALLS_EXT + 32'(4 * gen.range(0, 15));
     cas_prog itcm = new(cas_pkg::ITCM_BASE);
     cas_prog ext = new(ext_base);
@@ -1083,21 +1086,41 @@ class cas_icache_tests extends cas_ecc_tests;
     int halts = 0;
     int steps = 0;
     int host_invalidations = 0;
+    int weights[CHANNELS] = '{1, 2, 3, 4};
+    desc_t descs[CHANNELS];
+    longint line_drop[16];
+    int irq_raised = 0;
+    bit dma_started = 0;
 
     calls_made.delete();
     gen.mpu_random = 1;
     gen.prog = itcm;
     gen.s_history.delete();
     gen.v_history.delete();
-    gen.prologue();
+    if (irq) begin
+      // The interrupt handler also takes faults as the plain one does
+      gen.prologue_irq();
+      gen.mpu_prologue();
+    end else begin
+      gen.prologue();
+    end
     // Two executable regions for the external code, with four denied lines
     // between them and denied lines after the second
     gen.mpu_region(6, CALLS_EXT, CALLS_GAP - 32'h40, 1, 3'b100, 24'o00000000);
     gen.mpu_region(7, CALLS_SECOND, CALLS_SECOND + 32'h80, 1, 3'b100, 24'o00000000);
+    // The DMA's system memory, read and written in every domain
+    if (dma)
+      gen.mpu_region(8, SYSTEM_AREA, SYSTEM_AREA + 32'h4_0000 - 32'h40, 1, 3'b011, 24'o33333333);
     gen.qpp_start();
     for (int count = 0; count < bundles; count++) begin
-      if (gen.chance(12)) calls_special(itcm, ext, in_ext);
-      else calls_unit();
+      if (irq && gen.chance(3)) begin
+        gen.flush_labels();
+        gen.irq_reenable_bundle();
+      end else if (gen.chance(12)) begin
+        calls_special(itcm, ext, in_ext);
+      end else begin
+        calls_unit();
+      end
     end
     gen.flush_labels();
     if (in_ext) begin
@@ -1144,7 +1167,14 @@ class cas_icache_tests extends cas_ecc_tests;
     env.sysmem.latency_min = 2;
     env.sysmem.latency_max = 40;
     env.icache_enable(1);
+    if (dma) begin
+      // A slower slave lets the DMA keep its reads out beside the refills
+      env.sysmem.latency_min = 20;
+      env.sysmem.latency_max = 60;
+      dma_saturate(weights, descs);
+    end
 
+    if (irq) env.irq_used = 1;
     end_pc = itcm.addr_of("end");
     env.begin_run(itcm);
     start_cycle = env.ctl.cycle;
@@ -1153,8 +1183,24 @@ class cas_icache_tests extends cas_ecc_tests;
       @(negedge env.ctl.clk);
       if (!env.ctl.halted) left_halt = 1;
       if (env.ctl.fault || (left_halt && env.ctl.halted)) break;
+      // The channels start once the program has opened their system memory
+      if (dma && !dma_started && env.model.rgn_user[8] != '0) begin
+        foreach (descs[channel]) start_channel(channel);
+        dma_started = 1;
+      end
       if (env.ctl.cycle < next_event) continue;
-      if (gen.chance(30)) begin
+      if (irq) begin
+        for (int line = 0; line < 16; line++)
+          if (env.model.irq_lines[line] && env.ctl.cycle >= line_drop[line]) env.set_line(line, 0);
+      end
+      if (irq && gen.chance(50)) begin
+        int line = gen.range(0, 15);
+        if (!env.model.irq_lines[line]) begin
+          env.set_line(line, 1);
+          line_drop[line] = env.ctl.cycle + longint'(gen.range(1, 300));
+        end
+        irq_raised++;
+      end else if (gen.chance(30)) begin
         int stepped;
         calls_steps(end_pc, ended, stepped);
         halts++;
@@ -1170,7 +1216,14 @@ class cas_icache_tests extends cas_ecc_tests;
       next_event = env.ctl.cycle + longint'(gen.range(40, 400));
     end
     env.end_run(itcm, 100 * bundles + 200000, left_halt, reached);
-    if (reached) env.compare_state(32'h0, env.model.dtcm_size);
+    if (dma) begin
+      env.checks++;
+      if (!dma_started) env.error("the DMA channels were never started");
+      dma_release("icache_random_calls", descs);
+      if (reached) env.compare_state(32'h0, 32'(4 * cas_gen::DATA_WORDS));
+    end else if (reached) begin
+      env.compare_state(32'h0, env.model.dtcm_size);
+    end
     env.sysmem.refill_forbid_base  = '0;
     env.sysmem.refill_forbid_limit = '0;
     env.sysmem.refill_forbid_more.delete();
@@ -1183,13 +1236,15 @@ class cas_icache_tests extends cas_ecc_tests;
         $display("icache_random_calls: refill of %08h in cycle %0d", env.sysmem.refills[index].addr,
                  env.sysmem.refills[index].cycle);
     foreach (calls_made[kind]) $display("icache_random_calls: %0d x %s", calls_made[kind], kind);
-    $display("icache_random_calls: %0d bundles committed, %0d traps, %0d halts with %0d steps, %s",
-             env.sb.commits, env.sb.traps, halts, steps,
+    $display("icache_random_calls: %0d bundles and traps, %0d traps, %0d interrupts of %0d lines raised, %0d halts with %0d steps, %s",
+             env.sb.commits, env.sb.traps, env.sb.irq_log.size(), irq_raised, halts, steps,
              $sformatf("%0d host invalidations, %0d refills", host_invalidations,
                        env.sysmem.refills.size()));
     env.checks++;
     if (!calls_made.exists("switch") || calls_made["switch"] < 10 || steps == 0)
       env.error("the run made fewer than 10 switches or no single step");
+    env.checks++;
+    if (irq && env.sb.irq_log.size() == 0) env.error("the run took no interrupt");
     foreach (env.sb.cause_count[cause])
       $display("icache_random_calls: cause %0d taken %0d times", cause, env.sb.cause_count[cause]);
     env.checks++;
@@ -1353,6 +1408,8 @@ class cas_icache_tests extends cas_ecc_tests;
       "icache_fault_order": icache_fault_order();
       "icache_mpu_wait": icache_mpu_wait();
       "icache_random_calls": icache_random_calls(500);
+      "icache_random_calls_dma": icache_random_calls(500, 1);
+      "icache_random_calls_irq": icache_random_calls(500, 0, 1);
       "icache_wait": icache_wait();
       "icache_disable_handler": icache_disable_handler();
       "icache_core_reset": icache_core_reset();
