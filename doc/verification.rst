@@ -2559,6 +2559,13 @@ Test                            Content
                                 model fails any refill of a line outside the regions.
                                 The run must switch parts at least 10 times, step at
                                 least once and raise both FETCH_ERROR and FETCH_FAULT
+``top_icache_random_calls_dma`` The same beside all four DMA channels on the system
+                                master, started once the program has opened their
+                                system memory in an MPU region, with a slave of 20 to
+                                60 cycles
+``top_icache_random_calls_irq`` The same with the interrupt prologue and handler of
+                                the generator, which also take the faults, while the
+                                bench raises the external lines at random times
 ==============================  ====================================================
 
 The memory model of the top-level bench checks every request: the DMA reads

@@ -47,7 +47,9 @@ AHB5 master, and takes the turbo instructions as illegal.
   V1 slots, with the bundle rules and illegal-instruction trap of the ISA.
 - Fully interlocked in-order pipeline (F1, F2, AL, DE, EX1 to EX4) with a
   scoreboard, operand bypass from every result stage, precise per-bundle
-  traps, privilege, domains and double-fault stop.
+  traps, privilege, domains and double-fault stop. Loads write back in
+  order, so a load issues behind an older load of the same destination
+  without waiting; only results written at commit wait for it.
 - Scalar ALU, two-stage 32x32 multiply, branches with static hints, loop
   setup, CSRs and predicate logic.
 - V0: eight real or four complex 16x16 MACs a cycle into 32-bit accumulator
@@ -97,8 +99,10 @@ AHB5 master, and takes the turbo instructions as illegal.
   included. Two refill slots, one a half, with next-line prefetch; each
   refill starts only from an execute lookup of its own line. Invalidation of
   all lines or of one line from the core or the host, with the loop buffer
-  and fetch queue flushed, FETCH_ERROR for a line whose refill failed, hit
-  and miss counters, and a commit point while fetch waits on the bus.
+  and fetch queue flushed, FETCH_ERROR for a bundle that takes a syllable
+  from a line whose refill failed (the failed line stays in its slot until
+  the slot is reused), hit and miss counters, and a commit point while fetch
+  waits on the bus.
   Refills use ID 4 on the system master beside the DMA, marked as
   instruction reads in `m_axi_arprot` or `HPROT`.
 - MPU with 16 regions, supervisor and per-domain user permissions, lock, and
@@ -198,7 +202,9 @@ the customer's targets.
 | FFT kernel, 128 points, forward and inverse | none given (ISA section 10.4 states 200 bundles with no stall) | 200 cycles a transform in both builds and both directions, and 216 to 224 under host load on the DTCM; every output bit-exact with the fixed-point model, within 7.1 LSB of a floating-point FFT at the kernel's scaling (worst 2.069 LSB) and STICKY clear | `test` (`fft_kernel_random`, `fft_kernel_tone`, `fft_kernel_full_scale`, `fft_kernel_round_trip`, `fft_kernel_load` and their `_n_` versions) |
 | FFT round trip, inverse of the forward transform | none given (ISA section 10.4.7 bounds it by 10.7 LSB of the input divided by 512) | worst 1.327 LSB | `test` (`fft_kernel_round_trip`, `fft_kernel_n_round_trip`) |
 | Code from a warm instruction cache against the same code in the ITCM at the same offset within 64 bytes (loops, nested loops, a masked tail, a 64-bundle body in the loop buffer) | exactly the same cycle count | 388 cycles for 331 bundles from both, every commit in the same cycle, in both builds (cold: 388 in M, 396 in N) | `test` (`top_icache_timing`, `top_n_icache_timing`) |
-| Demand miss over a hit, fixed-latency slave, idle master | at most L + B + 4 cycles | worst 16 (M, L = 13 measured on the bus, B = 4, limit 21) and 12 (N, L taken as 1, B = 8, limit 13) | `test` (`top_icache_miss`, `top_n_icache_miss`) |
+| Demand miss over a hit, fixed-latency slave, idle master | at most L + B + 4 cycles | worst 16 (M, L = 13 measured on the bus, B = 4, limit 21) and 12 (N, L = 1 measured on the bus, B = 8, limit 13) | `test` (`top_icache_miss`, `top_n_icache_miss`) |
+| Demand miss behind a prefetch of another line in its half, over a hit, same slave and master | at most 2 (L + B) + 4 cycles (ISA section 10.1) | 18 (M, limit 38) and 17 (N, limit 22) | `test` (`top_icache_miss_prefetch`, `top_n_icache_miss_prefetch`) |
+| DTCM requests of one-bundle and two-bundle loops of loads to one or two destination registers, 64 trips, no bank conflict | none given (Microarchitecture section 2.1 states one a load slot and cycle) | a request in every cycle (64 bundles in 64 cycles, 128 in 128) in all eight loops, in both builds; under host load only refused cycles are added | `test` (`top_load_after_load`, `top_n_load_after_load`) |
 | Interrupt latency while fetch waits 4,000 cycles on a held refill | none given (ISA section 9.5 states 8) | 8 cycles, the interrupt taken in place of the awaited bundle (both builds) | `test` (`top_icache_wait`, `top_n_icache_wait`) |
 | Longest DTCM wait under the full load of `top_dma_load` with the core's program in system memory and its refills on the system master | at most 8 cycles | LS0 4, LS1 5, DMA 6, host 6 (M), LS0 4, LS1 4, DMA 4, host 5 (N) | `test` (`top_icache_dma`, `top_n_icache_dma`) |
 | DMA channel share under that load over 10,000 cycles | within 10 percent | worst 7.6 percent (M), 0.4 percent (N) | `test` (`top_icache_dma`, `top_n_icache_dma`) |
@@ -353,33 +359,23 @@ which is now 50 ps in build N.
 
 The known issues are listed below, one line each with its reason.
 
-- The verification of the instruction cache is not finished. The unit bench,
-  the bounded proof and the top-level tests of both builds pass (Cascais-DSP
-  Verification, section 3.15), among them random programs run from system
-  memory under host invalidations, alone and beside all four DMA channels.
-  No random program yet calls between ITCM and external code, changes ENABLE,
-  ends an MPU region inside its code, executes a failing line or is
-  single-stepped. Not written yet: an MPU write while a demand waits for a
-  busy slot at the top level (the unit bench makes MPU changes under the
-  drain rule).
+- The verification of the instruction cache has gaps. The random programs
+  that call between the ITCM and external code (`top_icache_random_calls`
+  and its `_dma` and `_irq` versions) run under host invalidations, ENABLE
+  changes from the core, single steps, denied, region-crossing and failing
+  lines, DMA traffic or interrupts, but with MPU regions that stay as the
+  prologue set them; random MPU writes under cached fetch run only on the
+  unit bench (`icache_mpu`), and the host clears ENABLE only in the directed
+  `top_icache_disable_host`. No random run combines DMA traffic and
+  interrupts with the calls.
 - The bounded proof of the cache (`formal/icache`) runs at two sets, 16
-  external lines and four free bits a beat, to depth 14, which covers about
-  one refill with its lookups. It is not an unbounded proof, and it does not
-  reach a hit in the second way of a set, so a planted select of the wrong
-  way passed it.
+  external lines and four free bits a beat, to depth 20, and its covers
+  reach a hit in each way of a set of each half within depth 18. It is not
+  an unbounded proof: a case that needs more than about two refills and
+  their hits in one set before the failing lookup is outside it. The LRU
+  check runs to depth 27 without line data.
 - The saturation of `ICACHE_HITS` and `ICACHE_MISSES` is not tested, because
   it takes 2^32 events.
-- A demand miss whose half's slot holds a refill of another line, such as a
-  prefetch, waits for that refill and then makes its own, so it can take two
-  refill times. The miss target was judged only on the misses of
-  `top_icache_miss`, and it is not known whether one of them met this case.
-- The miss target of build N takes L as one cycle, the AHB data phase of the
-  memory model without wait states, and does not measure it.
-- A failing cache line reaches the align stage as words with no stop bit, so
-  a bundle that starts in it and runs on into a denied line raises
-  FETCH_FAULT, not FETCH_ERROR. The ISA model does the same, and the
-  Instruction Set does not state this case.
-- The ECC core interrupt source is still not taken in `top_irq_sources`.
 - `make equiv-synth` was not run on the RTL with the instruction cache. The
   routed netlists of both builds, made from the same synthesis, were proved
   equal to it by `make equiv`.
@@ -400,18 +396,11 @@ The known issues are listed below, one line each with its reason.
   but does not follow the injection for the core and the DMA, DMA
   descriptor reads and writes into the DTCM, the count or the log, which the
   directed tests and the DTCM bench check.
-- A bundle that writes a register which a load in flight will write waits
-  in DE until that load has written back, because the interlock compares
-  destinations with the load tags as well (Microarchitecture, section 2.1).
-  In a loop of single-load bundles that alternate two destination
-  registers, a probe of the DTCM requests showed a request in only about
-  half of the cycles, and in every cycle once each load had a destination
-  of its own. A write-after-write case that needs no wait was not split
-  from the interlock.
-- The ECC core interrupt source is taken as an interrupt only by the
-  directed `top_ecc_core_reset`. No random top-level test takes it, and
-  `top_irq_sources` leaves it out, because the model does not follow the
-  ECC status in time.
+- The ECC interrupt source is taken only by the directed tests
+  `top_ecc_core_reset` and `top_irq_sources`. In the second the bench sets
+  the model's ECC level once the host read that raises it has returned, and
+  treats the source as armed while the read is out. No random top-level
+  test takes it, because the model does not follow `ECC_STATUS` itself.
 - The decode bench ties the DATA_ERROR input of the commit stage to 0, so
   the take and stop paths of DATA_ERROR are checked only by the top-level
   ECC tests.
