@@ -840,6 +840,7 @@ class cas_icache_tests extends cas_ecc_tests;
       env.sysmem.latency_min = 30;
       env.sysmem.latency_max = 60;
       dma_saturate(weights, descs);
+      foreach (descs[channel]) start_channel(channel);
     end
     fork
       begin
