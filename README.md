@@ -220,26 +220,29 @@ requests and read-modify-write holds among its assumptions), MPU containment,
 the window form of the MPU lookup, the MPU's registered answer to the DMA,
 the loop-counter sequencing, and the single-bit correction and double-bit
 detection of the DTCM code for every data word, and checks the instruction
-cache's line contents against its refills to depth 14, 26 of 26 checks. In
-the last full run of `.ci/run` (on a clean clone with an empty `HOME`), `make
-test` passed 444 tests, with the 9 known failures listed in
+cache's line contents against its refills to depth 20, with covers of hits
+in both ways of each half, a forward and invalidations beside a valid way and
+during a read reached within depth 18, and its LRU victim to depth 27, 31 of
+31 checks. In the last full run of `.ci/run` (on a clean clone with an empty
+`HOME`), `make test` passed 459 tests, with the 9 known failures listed in
 `dv/known_failures.txt`, and the turbo, turbo decode, Viterbi and FFT model
-checks. `make mutants-ci` killed all 85 of its live rows, and `make coverage`
+checks. `make mutants-ci` killed all 89 of its live rows, and `make coverage`
 reported 99.2 percent of the RTL's lines and 98.3 percent of its branches
 against a 90 percent target, with all 472 cover bins hit. The bound checkers
 of `rtl/chk` run in every top-level test.
 
-That run took 32 min 5 s on 8 cores beside no other work: `make test` 1,078 s
-(8,161 CPU seconds), with `make lint` (34 s), `make elab` (15 s) and `make
-formal` (64 s) beside it, and `make mutants-ci` 846 s (6,663 CPU seconds),
-with `make coverage` (51 s) beside it. The top-level bench of the tree before
-the instruction cache ran `smoke` in 6.2 s on this machine against the 3.0 s
-that `dv/test_times.tsv` held from the run before, so the machine, not the
-cache, makes most of the difference to the 18 min 18 s of that run. A first
-run of this work, beside two equivalence proofs, took 39 min and left M076
-at the 300 s wall limit of a mutant test, where the bench's cycle watchdog
-had killed it before. The host port model now ends a test after 100,000
-cycles without a handshake, which kills M076 in 13 s. Compiling the models at
+That run took 29 min 4 s on this machine's 8 cores, for its first ten
+minutes beside an equivalence proof of build N: `make test` 961 s (6,847 CPU
+seconds), with `make lint` (49 s), `make elab` (13 s) and `make formal`
+(405 s) beside it, and `make mutants-ci` 782 s (6,165 CPU seconds), with
+`make coverage` (40 s) beside it. The last clean-clone run on the CI machine
+before this work took 1,115 s, with `make test` at 4,554 CPU seconds against
+8,143 in a run of the same 450 tests on this machine, shared with other
+work at the time.
+
+The host port model ends a test after 100,000 cycles without a handshake,
+which kills M076 in 13 s, where it once reached the 300 s wall limit of a
+mutant test. Compiling the models at
 `-O1` cut the build of a top-level bench from about 790 to 470 CPU seconds
 and made its tests 7 to 17 percent slower, and the DMA benches build in about
 100 CPU seconds unoptimized against 300 before. The loop-counter and MPU
@@ -249,23 +252,39 @@ keeps one of two precompiled headers written at once under one key, and every
 build joins one make jobserver, so a mutant copy reuses the objects of `make
 test` and compiles its own units on every free slot.
 
-`make synth` maps build M to 304,098 cells (124,503 um2 with the SRAM macros)
-and build N to 297,936 cells (123,736 um2) at the slow corner, about 30,000
-cells more than before the instruction cache. Timed with ideal clocks and
-wires by fan-out, before any buffering, the worst setup slack is -387.6 ps in
-build M and -544.8 ps in build N, both from the fetch line's F2 address
-through the loop evaluation to the fetch line's loop registers. The synthesis
-estimate of the layout (wires, clock tree and port buffers) puts the same
-netlists at +33 ps and +40 ps. No path from the cache's registered F2 select
-(its way, forward and miss registers beside the ITCM's macro select) and none
-through its F1 tag compare is among the 2,000 worst endpoints of either
-build. The cache's worst endpoint there is its wait register, at -170.7 ps
-(M) and -128.2 ps (N), reached from the F2 address through the line
-fetcher's restart. A first synthesis of the cache, whose 32-bit counters
-added straight from the lookup, put a counter at +29.3 ps with ideal clocks,
-so the counters now add registered events. Before the cache the two builds
-mapped to 273,831 and 269,860 cells at -433.6 ps and -515.2 ps (+2 ps and
-+71 ps by the estimate).
+`make synth` maps build M to 301,639 cells (124,326 um2 with the SRAM
+macros) and build N to 299,078 cells (123,877 um2) at the slow corner. Timed
+with ideal clocks and wires by fan-out, before any buffering, the worst setup
+slack is -470.8 ps in build M and -468.7 ps in build N, both ending at the
+line fetcher's loop registers. The synthesis estimate of the layout (wires,
+clock tree and port buffers) puts the same netlists at +12 ps and +63 ps.
+
+In build M every fetch-unit endpoint among the 2,000 worst (the line
+fetcher's loop registers and PC, the fetch queue, the align stage and the
+cache's wait register) has its worst path from the DE bundle register, the
+align stage's output that decode, the scoreboard and its hold `fb_ready`
+read, so the DE paths are the longest fetch paths there; none starts at the
+F2 address or the cache's F2 select. In build N the worst path starts at the
+cache's registered F2 select (`f2_odd_q`) and reaches the loop registers
+through the arriving window's predecode, and no endpoint among the 2,000
+worst has its worst path from the DE bundle register. No endpoint among the
+2,000 worst of either build has its worst path from the cache's tag or valid
+registers, which feed the F1 tag compare. The same synthesis of build M on
+the RTL before the load interlock change (which drops the commit-write check
+against older loads and the vt read of a vector load that keeps no lane) and
+the fault-order change of the align stage gave -379.0 ps, from the DE bundle
+register, and +51 ps by the estimate. A first version that dropped that read after the
+decoders, in `cas_operands`, gave -451.6 ps from the DE bundle register; the
+read is now dropped inside the load-store decoder. That RTL without the
+change for failed cache lines (one line of `cas_icache_refill`) gave -435.6
+ps from the F2 address, with every path from the DE bundle register above
+-103.6 ps, so these figures move by some tens of picoseconds with
+unrelated changes. Each layout below meets setup at both corners.
+
+`make equiv-synth` proves the synthesized netlist of each build equal to the
+RTL from any power-up state: build M in 2,047 s and build N in 1,737 s of
+the equivalence checker (2,546 s and 2,115 s of wall time with the
+synthesis), on the present RTL.
 
 `make gate-test` runs the top-level test `smoke` on each build's synthesized
 netlist, once for each SRAM fill seed of `GATE_SEEDS` (1, 2 and 3 by
@@ -306,24 +325,31 @@ reason. The limits are the libraries' own (a slew of 320 ps at the standard
 cells and 227 ps at the SRAM macros), and no library sets a fan-out limit. No
 violation is waived. `make equiv` proves the routed netlist equal to the RTL
 from any power-up state. The results on the present RTL are listed below.
-The two proofs ran at the same time, beside a CI run. The flow's stages took 1,673 s of wall time for build M and 1,269 s for
-build N, on a machine shared with test, mutant and equivalence runs.
+Both builds were laid out and proved at the same time, four jobs each, on a
+machine shared with test, mutant and synthesis runs: `make pnr` took 2,953 s
+of wall time for build M and 2,978 s for build N, synthesis included.
 
 | Build | Cells after routing | Area (um2) | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) | Slew, capacitance and fan-out pins | Unrouted nets | DRC violations | Layout | Equivalence |
 |---|---|---|---|---|---|---|---|---|---|---|---|
-| M | 465,063 | 139,318 | +229.4 | +89.8 | +407.4 | +15.5 | 0 | 0 | 0 | passed | proved (3,135 s) |
-| N | 453,545 | 138,062 | +211.2 | +102.1 | +369.2 | +19.7 | 0 | 0 | 0 | passed | proved (3,116 s) |
+| M | 459,145 | 138,609 | +198.5 | +81.5 | +495.2 | +27.3 | 0 | 0 | 0 | passed | proved (1,317 s) |
+| N | 451,152 | 137,924 | +226.5 | +108.3 | +478.3 | +11.5 | 0 | 0 | 0 | passed | proved (1,855 s) |
 
 Cells after routing count the hold and port buffers but no filler or tap
-cells, and the area includes the SRAM macros. The worst setup path of both
-builds runs from `rst_n` through the port budgets alone, to a DTCM macro in
-build M and to `s_axi_rvalid` in build N. The worst path between registers
-of build M starts at the cache's F2 select register and ends at the line
-fetcher's PC, through the arriving window's predecode, and meets the clock by
-254.4 ps. Build N's, in the scalar multiplier, meets it by 243.3 ps. The
-worst hold path of build M ends at a register of the vector operand stage at
-BC, and build N's at the write data that a DTCM bank's write-back register
-drives into its macro at BC.
+cells, and the area includes the SRAM macros. The worst setup path of build
+M runs between registers of the scalar multiplier's partial products, and
+build N's from the ITCM's macro select register to the align stage's
+registered follow-on address. The worst hold path of each build ends at the
+write data that a DTCM bank's write-back register drives into its macro at
+BC.
+
+The layouts of the RTL before the load interlock change, the fault-order
+change of the align stage and the failed-line change of the cache are listed
+for the record. Build M had 465,063 cells (139,318 um2) at +229.4, +89.8,
++407.4 and +15.5 ps (setup WC, hold WC, setup BC, hold BC), and build N
+453,545 cells (138,062 um2) at +211.2, +102.1, +369.2 and +19.7 ps. Both
+passed the layout check and were proved equal to their RTL. The worst path
+between registers of that build M started at the cache's F2 select register
+and ended at the line fetcher's PC, and met the clock by 254.4 ps.
 
 The layouts before the instruction cache are listed for the record. Build M
 had 413,288 cells (126,780 um2) at +217.1, +98.1, +480.1 and +6.1 ps (setup
@@ -376,9 +402,6 @@ The known issues are listed below, one line each with its reason.
   check runs to depth 27 without line data.
 - The saturation of `ICACHE_HITS` and `ICACHE_MISSES` is not tested, because
   it takes 2^32 events.
-- `make equiv-synth` was not run on the RTL with the instruction cache. The
-  routed netlists of both builds, made from the same synthesis, were proved
-  equal to it by `make equiv`.
 - `top_icache_disable_handler` also passes with the flush on a cache setting
   removed, because the first bundle fetched after RETT already faults before
   the loop buffer could replay. Only `top_icache_disable_host` shows that
@@ -418,19 +441,20 @@ The known issues are listed below, one line each with its reason.
   high. An MPU write then waits, and only a block reset releases the channel,
   as the interface specification (section 4.7) states.
 - At synthesis of the present RTL, timed with ideal clocks and wires by
-  fan-out, the fetch unit's paths through the loop evaluation to the fetch
-  line's loop registers miss the clock by up to 433.6 ps in build M and
-  515.2 ps in build N, and the AGU pointer of EX2 by 294.5 ps (M) and
-  230.2 ps (N). Three runs of `make synth` on RTL that differed only by
-  the two last refactors gave a worst slack of -397.3, -491.4 and -433.6 ps
-  in build M and -449.5, -311.5 and -515.2 ps in build N. The layouts of
-  both builds meet the clock after repair. A further restructuring of the
-  fetch decisions (worked out for both values of a pending loop count, or a
-  registered reload select in the line fetcher) was not tried.
-- Both layouts meet hold at the BC corner by only 6.1 ps (M, at the vector
-  operand stage) and 7.2 ps (N, at the write data of a DTCM macro), after a
-  hold repair margin of 50 ps, because detailed routing takes up to 33 ps of
-  hold slack at the macro inputs. With 30 ps, build M missed by 1.5 ps.
+  fan-out, the fetch unit's paths to the fetch line's loop registers miss
+  the clock by up to 470.8 ps in build M (from the DE bundle register) and
+  468.7 ps in build N (from the cache's F2 select), and the AGU pointer of
+  EX2 by 443.8 ps (M) and 321.6 ps (N). Synthesis of one RTL with one job
+  count gives the same netlist every time, but small unrelated RTL changes
+  move these figures by tens of picoseconds and change which start is
+  worst (section "Measured results"). The layouts of both builds meet the
+  clock after repair. A further restructuring of the fetch decisions (worked
+  out for both values of a pending loop count, or a registered reload select
+  in the line fetcher) was not tried.
+- Both layouts meet hold at the BC corner by only 27.3 ps (M) and 11.5 ps
+  (N), both at the write data of a DTCM macro, after a hold repair margin of
+  50 ps, because detailed routing takes hold slack at the macro inputs
+  after the repair (up to 33 ps in an earlier layout). With 30 ps, an earlier layout of build M missed by 1.5 ps.
 - The loop overhead target is missed by one cycle in the first-run cases of
   a count of 0 listed above, so `top_loop_sweep_strict` and
   `top_n_loop_sweep_strict` and five grid tests of the fetch bench are known
