@@ -1846,39 +1846,43 @@ class cas_gen;
     v_history.delete();
     prologue();
     qpp_start();
-    for (int count = 0; count < bundles; count++) begin
-      int choice = range(0, 99);
-      if (qpp_share > 0 && chance(qpp_share)) begin
-        qpp_block();
-        continue;
-      end
-      if (choice < illegal_share) begin
-        flush_labels();
-        illegal_bundle();
-      end else if (choice < illegal_share + fault_share) begin
-        flush_labels();
-        fault_bundle();
-      end else if (choice < illegal_share + fault_share + branch_share) begin
-        branch_bundle();
-      end else if (choice < illegal_share + fault_share + branch_share + loop_share) begin
-        flush_labels();
-        loop_bundle(0, 0);
-      end else if (choice < illegal_share + fault_share + branch_share + loop_share +
-                   viterbi_share) begin
-        flush_labels();
-        vvacs_wrap_bundles();
-      end else if (choice < illegal_share + fault_share + branch_share + loop_share +
-                   viterbi_share + fft_edge_share) begin
-        flush_labels();
-        fft_edge_bundles();
-      end else begin
-        random_bundle();
-      end
-    end
+    for (int count = 0; count < bundles; count++) random_unit();
     flush_labels();
     prog.label("end");
     prog.one(cas_enc::j("J", 0));
     prog.finish();
     return prog;
+  endfunction
+
+  // One unit of the default mix: a QPP block, a fault, a branch, a loop, a
+  // VVACS or VFFT4 sequence or a random bundle, appended to prog
+  function void random_unit();
+    int choice = range(0, 99);
+    if (qpp_share > 0 && chance(qpp_share)) begin
+      qpp_block();
+      return;
+    end
+    if (choice < illegal_share) begin
+      flush_labels();
+      illegal_bundle();
+    end else if (choice < illegal_share + fault_share) begin
+      flush_labels();
+      fault_bundle();
+    end else if (choice < illegal_share + fault_share + branch_share) begin
+      branch_bundle();
+    end else if (choice < illegal_share + fault_share + branch_share + loop_share) begin
+      flush_labels();
+      loop_bundle(0, 0);
+    end else if (choice < illegal_share + fault_share + branch_share + loop_share +
+                 viterbi_share) begin
+      flush_labels();
+      vvacs_wrap_bundles();
+    end else if (choice < illegal_share + fault_share + branch_share + loop_share +
+                 viterbi_share + fft_edge_share) begin
+      flush_labels();
+      fft_edge_bundles();
+    end else begin
+      random_bundle();
+    end
   endfunction
 endclass

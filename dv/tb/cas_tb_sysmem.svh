@@ -207,13 +207,21 @@ class cas_sysmem;
     end
   endfunction
 
+  function bit refill_forbidden(logic [31:0] addr);
+    if (addr >= refill_forbid_base && addr < refill_forbid_limit) return 1;
+    foreach (refill_forbid_more[index])
+      if (addr >= refill_forbid_more[index][0] && addr < refill_forbid_more[index][1]) return 1;
+    return 0;
+  endfunction
+
+  // The slave holds the data of a refill of this address
+  function bit refill_held(logic [31:0] addr);
+    return refill_hold || refill_hold_lines.exists(addr[31:5]);
+  endfunction
+
   function void note_refill(logic [31:0] addr, logic priv);
-    if (addr >= refill_forbid_base && addr < refill_forbid_limit)
+    if (refill_forbidden(addr))
       error($sformatf("refill of %08h, which the MPU does not let execute", addr));
-    foreach (refill_forbid_more[index]) begin
-      if (addr >= refill_forbid_more[index][0] && addr < refill_forbid_more[index][1])
-        error($sformatf("refill of %08h, which the MPU does not let execute", addr));
-    end
     refills.push_back('{addr, priv, cycle});
     refill_outstanding++;
     if (refill_outstanding > max_refills) max_refills = refill_outstanding;
@@ -261,21 +269,13 @@ class cas_sysmem;
     if (!read_shown) begin
       if (read_current < 0 || chance(interleave_percent)) begin
         int choice = int'(next() % 16);
+        int kept[$];
         ready_bursts(reads, picks);
-        if (refill_hold) begin
-          int kept[$];
-          foreach (picks[index]) if (reads[picks[index]].id != REFILL_ID) kept.push_back(picks[index]);
-          picks = kept;
-        end else if (refill_hold_lines.size() > 0) begin
-          int kept[$];
-          foreach (picks[index]) begin
-            if (reads[picks[index]].id != REFILL_ID ||
-                !refill_hold_lines.exists(reads[picks[index]].addr[31:5]))
-              kept.push_back(picks[index]);
-          end
-          picks = kept;
+        foreach (picks[index]) begin
+          if (reads[picks[index]].id != REFILL_ID || !refill_held(reads[picks[index]].addr))
+            kept.push_back(picks[index]);
         end
-        read_current = (picks.size() == 0) ? -1 : picks[choice%picks.size()];
+        read_current = (kept.size() == 0) ? -1 : kept[choice%kept.size()];
       end
       if (read_current >= 0 && !chance(stall_percent)) begin
         burst_t burst = reads[read_current];
@@ -392,8 +392,7 @@ class cas_sysmem;
         vif.hresp   = 1'b1;
         phase_error = phase_error + 1;
       end
-      if (phase_valid && phase_instr && (refill_hold || refill_hold_lines.exists(phase_addr[31:5])))
-        vif.hready = 1'b0;
+      if (phase_valid && phase_instr && refill_held(phase_addr)) vif.hready = 1'b0;
       if (phase_valid && !phase_write) begin
         logic [63:0] word = read64(phase_addr);
         vif.hrdata = phase_addr[2] ? word[63:32] : word[31:0];

@@ -25,6 +25,27 @@ class cas_tests;
   endfunction
 
   // --------------------------------------------------------------------------
+  // SYS page and DTCM error injection from the host
+  // --------------------------------------------------------------------------
+  task automatic sys_write(logic [11:0] offset, logic [31:0] value, logic [1:0] expected = 2'b00);
+    logic [1:0] resp;
+    env.host.write32(env.SYS + 32'(offset), value, resp);
+    env.expect_equal($sformatf("SYS %03h write response", offset), resp, expected);
+  endtask
+
+  // Arms the injection: the next write of the requester stores these flips
+  task automatic arm(int requester, logic [38:0] flips);
+    sys_write(cas_pkg::SYS_ECC_INJ_DATA, flips[31:0]);
+    sys_write(cas_pkg::SYS_ECC_INJ_CTRL, {15'd0, 1'b1, 6'd0, 2'(requester), 1'b0, flips[38:32]});
+  endtask
+
+  function logic [38:0] one_flip();
+    logic [38:0] flips = '0;
+    flips[gen.range(0, 38)] = 1'b1;
+    return flips;
+  endfunction
+
+  // --------------------------------------------------------------------------
   // Program frame
   // --------------------------------------------------------------------------
   // The handler returns to EPC plus r27. When r26 is not zero it returns to

@@ -33,21 +33,10 @@ class cas_ecc_tests extends cas_refusal_tests;
   // --------------------------------------------------------------------------
   // Register and memory helpers
   // --------------------------------------------------------------------------
-  task automatic sys_write(logic [11:0] offset, logic [31:0] value, logic [1:0] expected = 2'b00);
-    logic [1:0] resp;
-    env.host.write32(env.SYS + 32'(offset), value, resp);
-    env.expect_equal($sformatf("SYS %03h write response", offset), resp, expected);
-  endtask
-
   task automatic sys_expect(logic [11:0] offset, logic [31:0] expected, string what);
     logic [31:0] value;
     env.host.peek(env.SYS + 32'(offset), value);
     env.expect_equal(what, value, expected);
-  endtask
-
-  task automatic arm(int requester, logic [38:0] flips);
-    sys_write(cas_pkg::SYS_ECC_INJ_DATA, flips[31:0]);
-    sys_write(cas_pkg::SYS_ECC_INJ_CTRL, {15'd0, 1'b1, 6'd0, 2'(requester), 1'b0, flips[38:32]});
   endtask
 
   task automatic expect_read(logic [31:0] addr, logic [31:0] data, logic [1:0] resp, string what);
@@ -63,12 +52,6 @@ class cas_ecc_tests extends cas_refusal_tests;
     sys_expect(cas_pkg::SYS_ECC_INFO, {15'd0, uncorrectable, 6'd0, 2'(requester), 1'b0,
                                        cas_ecc_ref_pkg::ecc_syndrome(flips)}, {what, ": ECC_INFO"});
   endtask
-
-  function logic [38:0] one_flip();
-    logic [38:0] flips = '0;
-    flips[gen.range(0, 38)] = 1'b1;
-    return flips;
-  endfunction
 
   function logic [38:0] two_flips();
     logic [38:0] flips = '0;

@@ -906,20 +906,8 @@ class cas_icache_tests extends cas_ecc_tests;
 
   int calls_made[string];
 
-  // Loads rd with a value known only once the following words are written:
-  // two fixed words, patched by calls_patch
-  function int calls_hole(cas_prog prog, int rd);
-    int index = prog.words.size();
-    prog.one(cas_enc::u("MOVI", rd, 0));
-    prog.one(cas_enc::u("MOVHI", rd, 0));
-    return index;
-  endfunction
-
-  function void calls_patch(cas_prog prog, int index, int rd, logic [31:0] value);
-    prog.words[index]       = cas_enc::u("MOVI", rd, int'({{15{value[16]}}, value[16:0]}));
-    prog.words[index+1]     = cas_enc::u("MOVHI", rd, int'({1'b0, value[31:16]}));
-    prog.words[index][31]   = 1'b1;
-    prog.words[index+1][31] = 1'b1;
+  function void calls_count(string kind);
+    calls_made[kind] = calls_made.exists(kind) ? calls_made[kind] + 1 : 1;
   endfunction
 
   function void calls_jump(cas_prog prog, logic [31:0] target);
@@ -929,45 +917,16 @@ class cas_icache_tests extends cas_ecc_tests;
 
   // A jump to code whose fetch traps, so that the handler returns behind it
   function void calls_fault(cas_prog prog, logic [31:0] target, string kind);
-    int hole = calls_hole(prog, R_SKIP);
+    int hole = li_hole(prog, R_SKIP);
     calls_jump(prog, target);
-    calls_patch(prog, hole, R_SKIP, prog.here() - target);
-    calls_made[kind] = calls_made.exists(kind) ? calls_made[kind] + 1 : 1;
+    li_patch(prog, hole, R_SKIP, prog.here() - target);
+    calls_count(kind);
   endfunction
 
   function void calls_enable(cas_prog prog, bit value);
     prog.li(R_ADDR, env.SYS + 32'(cas_pkg::SYS_ICACHE_CTRL));
     prog.one(cas_enc::u("MOVI", R_SCRATCH, int'(value)));
     prog.one(cas_enc::m_imm("SW", R_SCRATCH, R_ADDR, 0));
-  endfunction
-
-  // One unit of the generator's default mix, as program_random picks them
-  function void calls_unit();
-    int choice = gen.range(0, 99);
-    int faults_end = gen.illegal_share + gen.fault_share;
-    if (gen.qpp_share > 0 && gen.chance(gen.qpp_share)) begin
-      gen.qpp_block();
-    end else if (choice < gen.illegal_share) begin
-      gen.flush_labels();
-      gen.illegal_bundle();
-    end else if (choice < faults_end) begin
-      gen.flush_labels();
-      gen.fault_bundle();
-    end else if (choice < faults_end + gen.branch_share) begin
-      gen.branch_bundle();
-    end else if (choice < faults_end + gen.branch_share + gen.loop_share) begin
-      gen.flush_labels();
-      gen.loop_bundle(0, 0);
-    end else if (choice < faults_end + gen.branch_share + gen.loop_share + gen.viterbi_share) begin
-      gen.flush_labels();
-      gen.vvacs_wrap_bundles();
-    end else if (choice < faults_end + gen.branch_share + gen.loop_share + gen.viterbi_share +
-                 gen.fft_edge_share) begin
-      gen.flush_labels();
-      gen.fft_edge_bundles();
-    end else begin
-      gen.random_bundle();
-    end
   endfunction
 
   // A call, jump or invalidation of this test rather than a generator unit
@@ -980,7 +939,7 @@ class cas_icache_tests extends cas_ecc_tests;
       calls_jump(here_prog, in_ext ? itcm.here() : ext.here());
       in_ext = !in_ext;
       gen.prog = in_ext ? ext : itcm;
-      calls_made["switch"] = calls_made.exists("switch") ? calls_made["switch"] + 1 : 1;
+      calls_count("switch");
     end else if (kind < 40) begin
       calls_fault(here_prog, CALLS_GAP + 32'(4 * gen.range(0, 255)), "denied line");
     end else if (kind < 46) begin
@@ -988,17 +947,16 @@ class cas_icache_tests extends cas_ecc_tests;
     end else if (kind < 56) begin
       calls_fault(here_prog, CALLS_SECOND + 32'(4 * gen.range(0, 15)), "failed line");
     end else if (kind < 68) begin
-      int hole = calls_hole(here_prog, R_LINK);
+      int hole = li_hole(here_prog, R_LINK);
       calls_jump(here_prog, CALLS_ROUTINE);
-      calls_patch(here_prog, hole, R_LINK, here_prog.here());
-      calls_made["routine"] = calls_made.exists("routine") ? calls_made["routine"] + 1 : 1;
+      li_patch(here_prog, hole, R_LINK, here_prog.here());
+      calls_count("routine");
     end else if (kind < 80) begin
       here_prog.li(R_ADDR, env.SYS + 32'(gen.chance(30) ? cas_pkg::SYS_ICACHE_INV :
                                                           cas_pkg::SYS_ICACHE_INV_ADDR));
       here_prog.li(R_SCRATCH, CALLS_EXT + 32'(4 * gen.range(0, 2047)));
       here_prog.one(cas_enc::m_imm("SW", R_SCRATCH, R_ADDR, 0));
-      calls_made["invalidation"] = calls_made.exists("invalidation") ?
-          calls_made["invalidation"] + 1 : 1;
+      calls_count("invalidation");
     end else if (!in_ext) begin
       calls_enable(itcm, 0);
       calls_fault(itcm, ext.base + 32'(4 * gen.range(0, 63)), "external jump with ENABLE at 0");
@@ -1006,15 +964,13 @@ class cas_icache_tests extends cas_ecc_tests;
     end else begin
       // The bundle behind the write faults, and the handler returns into the
       // ITCM part, which sets ENABLE again
-      int hole = calls_hole(ext, R_SKIP);
+      int hole = li_hole(ext, R_SKIP);
       calls_enable(ext, 0);
-      calls_patch(ext, hole, R_SKIP, itcm.here() - ext.here());
+      li_patch(ext, hole, R_SKIP, itcm.here() - ext.here());
       in_ext   = 0;
       gen.prog = itcm;
       calls_enable(itcm, 1);
-      calls_made["ENABLE cleared by external code"] =
-          calls_made.exists("ENABLE cleared by external code") ?
-          calls_made["ENABLE cleared by external code"] + 1 : 1;
+      calls_count("ENABLE cleared by external code");
     end
   endfunction
 
@@ -1120,7 +1076,7 @@ class cas_icache_tests extends cas_ecc_tests;
       end else if (gen.chance(12)) begin
         calls_special(itcm, ext, in_ext);
       end else begin
-        calls_unit();
+        gen.random_unit();
       end
     end
     gen.flush_labels();

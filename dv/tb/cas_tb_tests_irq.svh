@@ -201,13 +201,9 @@ class cas_irq_tests extends cas_dma_tests;
     logic [31:0] word = gen.next();
     logic [31:0] value;
     logic [ 1:0] resp;
-    int          bit_index = gen.range(0, 38);
-    logic [38:0] flips = 39'd1 << bit_index;
-    env.host.write32(env.SYS + 32'(cas_pkg::SYS_ECC_CTRL), 32'h1, resp);
-    env.expect_equal("ECC_CTRL write response", resp, 2'b00);
-    env.host.write32(env.SYS + 32'(cas_pkg::SYS_ECC_INJ_DATA), flips[31:0], resp);
-    env.host.write32(env.SYS + 32'(cas_pkg::SYS_ECC_INJ_CTRL), {15'd0, 1'b1, 6'd0, 2'd3, 1'b0,
-                                                                 flips[38:32]}, resp);
+    logic [38:0] flips = one_flip();
+    sys_write(cas_pkg::SYS_ECC_CTRL, 32'h1);
+    arm(cas_pkg::REQ_HOST, flips);
     env.host.write32(ECC_WORD, word, resp);
     env.expect_equal("write of the flipped word", resp, 2'b00);
     env.sb.arm(cas_pkg::IRQ_ECC);
@@ -218,12 +214,10 @@ class cas_irq_tests extends cas_dma_tests;
   endtask
 
   task automatic ecc_source_clear();
-    logic [1:0] resp;
     env.sb.arm(cas_pkg::IRQ_ECC);
-    env.host.write32(env.SYS + 32'(cas_pkg::SYS_ECC_STATUS), 32'h3, resp);
+    sys_write(cas_pkg::SYS_ECC_STATUS, 32'h3);
     env.model.irq_ecc = 1'b0;
     env.sb.disarm(cas_pkg::IRQ_ECC, 0);
-    env.expect_equal("ECC_STATUS clear response", resp, 2'b00);
   endtask
 
   task automatic host_doorbell();

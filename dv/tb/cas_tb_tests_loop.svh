@@ -102,25 +102,33 @@ class cas_loop_tests extends cas_irq_tests;
   // label is placed
   function void li_label(cas_prog prog, int rd, string label);
     address_fix_t fix;
-    fix.index = prog.words.size();
     fix.rd    = rd;
     fix.label = label;
+    fix.index = li_hole(prog, rd);
     address_fix.push_back(fix);
-    prog.one(cas_enc::u("MOVI", rd, 0));
-    prog.one(cas_enc::u("MOVHI", rd, 0));
   endfunction
 
   function void resolve_addresses(cas_prog prog);
-    foreach (address_fix[index]) begin
-      logic [31:0] value = prog.addr_of(address_fix[index].label);
-      prog.words[address_fix[index].index] = cas_enc::u(
-          "MOVI", address_fix[index].rd, int'({{15{value[16]}}, value[16:0]}));
-      prog.words[address_fix[index].index+1] = cas_enc::u(
-          "MOVHI", address_fix[index].rd, int'({1'b0, value[31:16]}));
-      prog.words[address_fix[index].index][31]   = 1'b1;
-      prog.words[address_fix[index].index+1][31] = 1'b1;
-    end
+    foreach (address_fix[index])
+      li_patch(prog, address_fix[index].index, address_fix[index].rd,
+               prog.addr_of(address_fix[index].label));
     address_fix.delete();
+  endfunction
+
+  // Two bundles that load rd with a value known only once later words are
+  // written, and the patch that fills them in. Returns the first word's index.
+  function int li_hole(cas_prog prog, int rd);
+    int index = prog.words.size();
+    prog.one(cas_enc::u("MOVI", rd, 0));
+    prog.one(cas_enc::u("MOVHI", rd, 0));
+    return index;
+  endfunction
+
+  function void li_patch(cas_prog prog, int index, int rd, logic [31:0] value);
+    prog.words[index]       = cas_enc::u("MOVI", rd, int'({{15{value[16]}}, value[16:0]}));
+    prog.words[index+1]     = cas_enc::u("MOVHI", rd, int'({1'b0, value[31:16]}));
+    prog.words[index][31]   = 1'b1;
+    prog.words[index+1][31] = 1'b1;
   endfunction
 
   function logic [31:0] body_add(int bundle, int step = 1);
