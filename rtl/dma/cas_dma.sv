@@ -21,8 +21,8 @@ module cas_dma
 );
 
   // An MPU write waits for pending to fall. After this many cycles of pending
-  // the engine stops starting new accesses until it falls, so such a write is
-  // never held off for long by a busy engine.
+  // in which no access is performed, the engine stops starting new accesses
+  // until it falls, so a slave that holds its bursts stops every channel.
   localparam int PEND_LIMIT = 64;
   localparam int PEND_W = $clog2(PEND_LIMIT);
 
@@ -191,9 +191,15 @@ module cas_dma
   logic              tcm_pending;
   logic              rd_pending;
   logic              wr_pending;
+  // Read by the joint pick of build N only
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic              rd_waiting;
+  logic              wr_waiting;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [PEND_W-1:0] pend_count_q;
   logic              hold_q;
   logic              hold;
+  logic              progress_q;
 
   assign pending = tcm_pending || rd_pending || wr_pending || sysbus.held;
 
@@ -202,6 +208,17 @@ module cas_dma
   // which the core commits it.
   assign hold = hold_q || dma_rb.drain;
 
+  // An access is performed at its DTCM grant, at the last beat of a read
+  // burst and at the response of a write burst. The count restarts one cycle
+  // after each, from a register, so the grant path ends at a flop.
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      progress_q <= 1'b0;
+    end else begin
+      progress_q <= dtcm.gnt || (sysbus.r_valid && sysbus.r_last) || sysbus.b_valid;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (rst) begin
       pend_count_q <= '0;
@@ -209,6 +226,10 @@ module cas_dma
     end else if (!pending) begin
       pend_count_q <= '0;
       hold_q       <= 1'b0;
+    end else if (hold_q) begin
+      pend_count_q <= '0;
+    end else if (progress_q) begin
+      pend_count_q <= '0;
     end else if (pend_count_q == PEND_W'(PEND_LIMIT - 1)) begin
       hold_q <= 1'b1;
     end else begin
@@ -244,7 +265,7 @@ module cas_dma
     logic [    CH_W-1:0] joint_chan;
     /* verilator lint_on UNUSEDSIGNAL */
 
-    assign joint_free = !rd_pending && !wr_pending && !hold;
+    assign joint_free = !rd_waiting && !wr_waiting && !hold;
 
     cas_dma_fair u_fair (
         .clk      (clk),
@@ -346,6 +367,7 @@ module cas_dma
       .pool_rdata (pool_rdata),
       .events     (read_events),
       .quiet      (read_quiet),
+      .waiting    (rd_waiting),
       .pending    (rd_pending)
   );
 
@@ -387,6 +409,7 @@ module cas_dma
       .b_err      (sysbus.b_err),
       .events     (write_events),
       .quiet      (write_quiet),
+      .waiting    (wr_waiting),
       .pending    (wr_pending)
   );
 

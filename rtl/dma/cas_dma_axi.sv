@@ -94,7 +94,8 @@ module cas_dma_axi
   assign sysbus.b_id     = m_axi_bid;
   assign sysbus.b_err    = m_axi_bresp[1];
 
-  // A request is on the bus once its address is taken
+  // The engine counts a burst as pending until its last beat or response,
+  // so the bridge holds nothing of its own
   assign sysbus.held     = 1'b0;
 
 endmodule

@@ -41,6 +41,7 @@ module cas_dma_rd
     output logic       [          63:0]               pool_rdata,
     output dma_event_t [  CHANNELS-1:0]               events,
     output logic       [  CHANNELS-1:0]               quiet,
+    output logic                                      waiting,
     output logic                                      pending
 );
 
@@ -318,6 +319,18 @@ module cas_dma_rd
     end
   end
 
-  assign pending = ar_valid_q;
+  // A burst waits from its load until the bus takes its address. It is
+  // pending from its load until its last beat has been received, because
+  // only then has the slave performed it.
+  logic [CHANNELS-1:0] in_flight;
+
+  always_comb begin
+    for (int c = 0; c < CHANNELS; c++) begin
+      in_flight[c] = issue_ptr_q[c] != recv_ptr_q[c];
+    end
+  end
+
+  assign waiting = ar_valid_q;
+  assign pending = ar_valid_q || |in_flight;
 
 endmodule

@@ -45,6 +45,7 @@ module cas_dma_wr
     input  logic                                    b_err,
     output dma_event_t [CHANNELS-1:0]               events,
     output logic       [CHANNELS-1:0]               quiet,
+    output logic                                    waiting,
     output logic                                    pending
 );
 
@@ -444,6 +445,10 @@ module cas_dma_wr
     end
   end
 
-  assign pending = aw_valid_q;
+  // A burst waits from its load until the bus takes its address. It is
+  // pending from its load until its response has been received, because
+  // only then has the slave performed it.
+  assign waiting = aw_valid_q;
+  assign pending = aw_valid_q || writes_q != '0;
 
 endmodule
