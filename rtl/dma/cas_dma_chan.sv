@@ -50,7 +50,8 @@ module cas_dma_chan
     ST_CHECK  = 3'd3,
     ST_BURST  = 3'd4,
     ST_WAIT   = 3'd5,
-    ST_STOP   = 3'd6
+    ST_STOP   = 3'd6,
+    ST_RANGE  = 3'd7
   } state_e;
 
   state_e                            state_q;
@@ -156,8 +157,13 @@ module cas_dma_chan
   dma_event_t self_event;
   dma_event_t fault;
   logic       active;
+  logic       range_bad;
 
+  // A bad row is met in ST_CHECK. The channel then waits in ST_RANGE until
+  // the transfers of the rows before it are done, and only an error or an
+  // abort met meanwhile discards them. The RANGE cause is kept either way.
   assign active = state_q != ST_IDLE && state_q != ST_STOP;
+  assign range_bad = state_q == ST_CHECK && (tcm_row_bad || sys_row_bad);
 
   always_comb begin
     self_event = '0;
@@ -223,9 +229,15 @@ module cas_dma_chan
       end
 
       if (active && fault.valid) begin
-        state_q    <= ST_STOP;
-        cause_q    <= fault.cause;
-        err_addr_q <= fault.addr;
+        if (state_q != ST_RANGE) begin
+          cause_q    <= fault.cause;
+          err_addr_q <= fault.addr;
+        end
+        if (fault.cause == DMA_CAUSE_RANGE && range_bad) begin
+          state_q <= ST_RANGE;
+        end else begin
+          state_q <= ST_STOP;
+        end
       end else begin
         case (state_q)
           ST_IDLE: begin
@@ -297,7 +309,7 @@ module cas_dma_chan
             end
           end
 
-          ST_STOP: begin
+          ST_STOP, ST_RANGE: begin
             if (quiet) begin
               state_q   <= ST_IDLE;
               error_q   <= 1'b1;
