@@ -23,7 +23,9 @@ module cas_dma_wrr
   // Round credits
   // --------------------------------------------------------------------------
   // A round ends when no requesting channel has credit left, so an idle
-  // channel never holds the others back.
+  // channel never holds the others back. Credit left from a larger weight is
+  // cut to the present weight, so a new weight counts from the next pick. A
+  // weight is never 0, so the cut leaves round_done and eligible as they are.
   always_comb begin
     round_done = 1'b1;
     for (int c = 0; c < CHANNELS; c++) begin
@@ -32,8 +34,12 @@ module cas_dma_wrr
       end
     end
     for (int c = 0; c < CHANNELS; c++) begin
-      credit_eff[c] = round_done ? weight[c] : credit_q[c];
-      eligible[c]   = req[c] && credit_eff[c] != '0;
+      if (round_done || credit_q[c] > weight[c]) begin
+        credit_eff[c] = weight[c];
+      end else begin
+        credit_eff[c] = credit_q[c];
+      end
+      eligible[c] = req[c] && credit_eff[c] != '0;
     end
   end
 

@@ -73,7 +73,12 @@ module cas_dtcm_arb
     end
 
     for (int r = 0; r < NUM_REQ; r++) begin
-      credit_eff[r] = round_done ? weight_eff[r] : credit_q[r];
+      // Credit left from a larger weight is cut to the present weight
+      if (round_done || credit_q[r] > weight_eff[r]) begin
+        credit_eff[r] = weight_eff[r];
+      end else begin
+        credit_eff[r] = credit_q[r];
+      end
       eligible[r]   = credit_eff[r] != '0;
       rank[r]       = PTR_W'(r) - ptr_q;
     end
