@@ -68,7 +68,9 @@ module cas_lbuf
   // --------------------------------------------------------------------------
   logic                  from_fetch;
   logic      [LOOPS-1:0] at_start;
+  logic      [LOOPS-1:0] at_end;
   logic                  start_loop;
+  logic                  start_closing;
   loop_reg_t             start_reg;
   logic                  held;
   logic                  rejected;
@@ -80,12 +82,17 @@ module cas_lbuf
     for (int n = 0; n < LOOPS; n++) begin
       at_start[n] = emit_loops[n].active && emit_loops[n].start_pc == emit_pc &&
           emit_fallthrough <= emit_loops[n].end_pc;
+      at_end[n] = emit_fallthrough == emit_loops[n].end_pc;
     end
   end
 
   // The inner loop wins when both loops start at the same bundle
   assign start_loop = at_start[1];
   assign start_reg = emit_loops[start_loop];
+  // The bundle at START closes the new nest when it is its only bundle. The
+  // tags still hold the previous nest here, so the END of the new loop is
+  // taken from the loop registers.
+  assign start_closing = at_end[start_loop];
   assign held = complete && tag_start == start_reg.start_pc && tag_end == start_reg.end_pc &&
       tag_priv == priv && tag_domain == domain;
   assign rejected = reject_valid && reject_start == start_reg.start_pc &&
@@ -149,8 +156,8 @@ module cas_lbuf
         reject_valid <= 1'b0;
       end
     end else if (start) begin
-      capturing  <= !closing;
-      complete   <= closing;
+      capturing  <= !start_closing;
+      complete   <= start_closing;
       last_index <= '0;
       tag_start  <= start_reg.start_pc;
       tag_end    <= start_reg.end_pc;
@@ -188,7 +195,8 @@ module cas_lbuf
 
   always_ff @(posedge clk) begin
     if (start) begin
-      head <= captured;
+      head      <= emit_entry;
+      head.last <= start_closing;
     end
   end
 
