@@ -138,6 +138,8 @@ package dma_tb_pkg;
     int                      ready_percent          = 70;
     bit                      aw_hold;
     bit                      stuck;
+    // Takes addresses and write data but sends no read beat and no response
+    bit                      mute;
     int                      gap_percent            = 20;
     bit               [31:0] err_first     [$];
     bit               [31:0] err_last      [$];
@@ -265,7 +267,7 @@ package dma_tb_pkg;
           if (reads[i].size() > 0 && reads[i][0].due <= vif.cycle) choices.push_back(i);
         end
         vif.rvalid = 1'b0;
-        if (choices.size() > 0 && !rng.chance(gap_percent)) begin
+        if (choices.size() > 0 && !mute && !rng.chance(gap_percent)) begin
           pick       = 2'(choices[rng.below(choices.size())]);
           r_id       = pick;
           vif.rvalid = 1'b1;
@@ -281,7 +283,7 @@ package dma_tb_pkg;
           if (responses[i].size() > 0 && responses[i][0].due <= vif.cycle) choices.push_back(i);
         end
         vif.bvalid = 1'b0;
-        if (choices.size() > 0 && !rng.chance(gap_percent)) begin
+        if (choices.size() > 0 && !mute && !rng.chance(gap_percent)) begin
           pick       = 2'(choices[rng.below(choices.size())]);
           vif.bvalid = 1'b1;
           vif.bid    = pick;

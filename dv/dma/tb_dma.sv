@@ -60,6 +60,7 @@ module tb_dma
   ) u_dtcm (
       .clk              (tbi.clk),
       .rst              (tbi.rst),
+      .ls_rst           (1'b0),
       .ls0              (ls0_port.arbiter),
       .ls1              (ls1_port.arbiter),
       .dma              (dma_port.arbiter),
@@ -253,6 +254,19 @@ module tb_dma
       if (rb.drain && !tbi.pending) drain_quiet++;
       drain_last   <= rb.drain;
       pending_last <= tbi.pending;
+    end
+  end
+
+  // An MPU change takes effect only once the slave has performed every burst
+  // it accepted: the last beat of each read and the response of each write
+  bit mpu_early_seen = 1'b0;
+
+  always @(posedge tbi.clk) begin
+    if (!tbi.rst && BUILD_M && u_mpu.change_req && !tbi.pending && !mpu_early_seen &&
+        (axi.reads_out != 0 || axi.writes_out != 0)) begin
+      mpu_early_seen <= 1'b1;
+      fail($sformatf("MPU change takes effect with %0d reads and %0d writes not performed",
+                     axi.reads_out, axi.writes_out));
     end
   end
 

@@ -45,6 +45,7 @@ module tb_dtcm
   ) u_dut (
       .clk              (ctl.clk),
       .rst              (ctl.rst),
+      .ls_rst           (1'b0),
       .ls0              (ls0_if.arbiter),
       .ls1              (ls1_if.arbiter),
       .dma              (dma_if.arbiter),

@@ -6,6 +6,7 @@ module cas_dtcm_arb_prop
 (
     input logic                                      clk,
     input logic                                      rst,
+    input logic                                      ls_rst,
     input logic     [   NUM_REQ-1:0]                 req,
     input logic     [   NUM_REQ-1:0][DTCM_BANKS-1:0] bank_sel,
     input logic     [DTCM_BANKS-1:0]                 bank_busy,
@@ -41,7 +42,10 @@ module cas_dtcm_arb_prop
   // --------------------------------------------------------------------------
   // The proof starts in reset. Settings hold after it, a request holds until
   // its grant, and a bank can only be busy in the cycle after its own grant.
+  // The core reset, free here, may end a waiting load-store request in the
+  // cycle it is high or in the next.
   logic                                      first_q = 1'b1;
+  logic                                      ls_rst_q;
   logic     [   NUM_REQ-1:0]                 req_q;
   logic     [   NUM_REQ-1:0]                 gnt_q;
   logic     [   NUM_REQ-1:0][DTCM_BANKS-1:0] bank_sel_q;
@@ -50,6 +54,7 @@ module cas_dtcm_arb_prop
 
   always_ff @(posedge clk) begin
     first_q    <= 1'b0;
+    ls_rst_q   <= ls_rst;
     req_q      <= req;
     gnt_q      <= gnt;
     bank_sel_q <= bank_sel;
@@ -72,7 +77,10 @@ module cas_dtcm_arb_prop
       assume (cfg == cfg_q);
       assume ((bank_busy & ~granted_q) == '0);
       for (int r = 0; r < NUM_REQ; r++) begin
-        if (req_q[r] && !gnt_q[r]) assume (req[r] && bank_sel[r] == bank_sel_q[r]);
+        if (req_q[r] && !gnt_q[r]) begin
+          assume ((req[r] && bank_sel[r] == bank_sel_q[r]) ||
+                  (r <= REQ_LS1 && !req[r] && (ls_rst || ls_rst_q)));
+        end
       end
     end
     for (int r = 0; r < NUM_REQ; r++) begin
@@ -114,6 +122,10 @@ module cas_dtcm_arb_prop
     c_behind_scatter :
     cover property (@(posedge clk) !rst && req[r] && bank_sel[r] == '1 && gnt[r] &&
                                    $past(bank_busy) == '1);
+
+    // A waiting request that the core reset ends
+    c_request_dropped :
+    cover property (@(posedge clk) !rst && req_q[r] && !gnt_q[r] && !req[r]);
   end
 
 endmodule

@@ -6,6 +6,7 @@ bind cas_dtcm cas_dtcm_chk #(
 ) u_cas_dtcm_chk (
     .clk        (clk),
     .rst_in     (rst),
+    .ls_rst     (ls_rst),
     .req        (req),
     .bank_sel   (bank_sel),
     .row        (row),

@@ -9,6 +9,7 @@ module cas_dtcm_chk
 ) (
     input logic                                                    clk,
     input logic                                                    rst_in,
+    input logic                                                    ls_rst,
     input logic [   NUM_REQ-1:0]                                   req,
     input logic [   NUM_REQ-1:0][ DTCM_BANKS-1:0]                  bank_sel,
     input logic [   NUM_REQ-1:0][ DTCM_BANKS-1:0][      ROW_W-1:0] row,
@@ -115,10 +116,11 @@ module cas_dtcm_chk
     assert property (@(posedge clk) rst || !req[r] || wait_cycles[r] <= bound_eff[r])
     else $error("requester %0d waited %0d, bound %0d", r, wait_cycles[r], bound_eff[r]);
 
+    // A request holds until its grant, but the core reset ends a load-store
+    // request that waits (Cascais-DSP Interface Specification, section 6).
     m_request_stable :
-    assume property (@(posedge clk) disable iff (rst) req[r] && !gnt[r] |=> req[r] && $stable(
-        fields[r]
-    ))
+    assume property (@(posedge clk) disable iff (rst) req[r] && !gnt[r] |=>
+        (req[r] && $stable(fields[r])) || (r <= REQ_LS1 && !req[r] && (ls_rst || $past(ls_rst))))
     else $error("requester %0d changed its request before the grant", r);
   end
 

@@ -8,6 +8,11 @@ module cas_dtcm
 ) (
     input  logic                                  clk,
     input  logic                                  rst,
+    // The core reset, at which a waiting load-store request may end. Only
+    // the bound checker reads it.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic                                  ls_rst,
+    /* verilator lint_on UNUSEDSIGNAL */
            cas_dtcm_if.arbiter                    ls0,
            cas_dtcm_if.arbiter                    ls1,
            cas_dtcm_if.arbiter                    dma,

@@ -155,6 +155,7 @@ module cas_dsp
   ) u_dtcm (
       .clk              (clk),
       .rst              (rst),
+      .ls_rst           (core_rst),
       .ls0              (dtcm_ls0),
       .ls1              (dtcm_ls1),
       .dma              (dtcm_dma),
