@@ -268,7 +268,8 @@ Checker              Bound in                          Reset
 ``cas_mpu_chk``      ``cas_mpu``                       Block reset, and the core reset as well
                                                        for the fault state
 ``cas_irq_chk``      ``cas_mpu``                       Block or core reset
-``cas_dtcm_chk``     ``cas_dtcm``                      Block reset
+``cas_dtcm_chk``     ``cas_dtcm``                      Block reset. A waiting LS0 or LS1
+                                                       request may end at a core reset
 ``cas_dma_chk``      ``cas_dma``                       Block reset
 ``cas_dma_ahb_chk``  ``cas_dma_ahb``, build N          Block reset
 ``cas_sys_chk``      ``cas_sys``                       Block reset
@@ -499,6 +500,11 @@ loops_host              Element loop of 13 set up through the host port before R
 loop_overhead           Nested loops with inner bodies of 1, 8 and 64 bundles and a masked
                         tail, CYCLE read before and after, cycles against the model's bundle
                         count, target 0 overhead cycles
+loop_same_start         A LOOPI at one START with a body of one bundle and then of two, for
+                        4, 16 and 100 trips, each program run after the other without a
+                        reset, so that the first bundle of the two-bundle body falls through
+                        to the END of the nest buffered before it. CYCLE read before the
+                        setup and after the loop must differ by the bundles committed
 loop_sweep              LOOPI loops with trip counts 0, 1, 2, 3, 4, 8, 9 and 300 and bodies
                         of 1, 2, 3, 4, 7, 8, 9, 31, 63 and 64 bundles, alone and as the inner
                         loop of a two-trip outer loop that ends on the same bundle or one
@@ -528,6 +534,11 @@ reset_block_traffic     Block reset during host read bursts and a random program
                         new program, both with no QPP work
 reset_core_traffic      Core reset during a loop of loads and MACs, register state after the
                         reset, then the program again
+reset_core_stores       Four core resets, each at a random cycle of a 200-trip loop whose one
+                        bundle stores to one bank from LS0 and LS1, so that LS1 waits in
+                        every bundle. Each array must hold a prefix of its stores followed by
+                        its old words, the two prefixes within one word, and no checker may
+                        fail on the dropped request
 host_reread             Host bursts that write, read and read again 64 words of the DTCM and
                         of the ITCM
 debug_control           HALT in a running loop with DBG_STATUS and a register compare, six
@@ -783,9 +794,12 @@ decode_debug_irq        The debug rounds of ``decode_debug`` with the interrupt 
 
 The bench ``dma`` runs ``cas_dma`` with its DTCM and the AXI4 bridge, and
 ``dma/n`` with the AHB5 bridge, against a system memory model with random
-latency and ready rate, error address windows and a mode that never accepts a
-burst. A stand-in of the MPU can stage a region change, which holds the
-register bus in drain while it waits. Expected memory contents come from a
+latency and ready rate, error address windows, a mode that never accepts a
+burst and, in build M, a mode that takes every address and write beat and
+answers nothing. A stand-in of the MPU can stage a region change, which holds
+the register bus in drain while it waits. In build M the bench fails any
+change that takes effect while the slave holds a burst it accepted and has
+not finished (its last read beat or its write response). Expected memory contents come from a
 reference copy to which each chain is applied, and every channel must end with
 the expected done or error pulse, cause and address.
 
@@ -831,6 +845,22 @@ dma_stuck_abort         A read and then a write channel against a system slave t
 dma_stuck_reset         A block reset while a stuck slave holds both channels and an MPU
                         change waits. STATUS reads 0 with pending low in the first cycle
                         after the reset, the MPU change completes, and a chain then runs
+dma_held                A read channel and then a write channel of eight bursts against a
+                        slave that takes every address and answers nothing (build M) or
+                        holds the first transfer (build N). The slave must hold all eight
+                        bursts, pending must stay high, a staged MPU change must wait, and a
+                        second channel started 300 cycles later must make no MPU lookup in
+                        500 cycles. Once the slave answers, the change takes effect and both
+                        channels finish with their data
+dma_range_rows          RANGE errors on a later row: a system row that passes 0xFFFF_FFFF, one
+                        that starts in the block window (negative stride), a read row that
+                        wraps to 0, and DTCM rows that leave the DTCM in both directions.
+                        Every row before the bad one must be moved, then the channel stops
+                        with cause RANGE at the bad row's address
+dma_share_change        Four busy channels, two each way, at weights 1, 9, 4 and 14, then 5,
+                        14, 13 and 1 written while all are busy. Over the 10,000 cycles after
+                        the writes each share of DMA bank cycles must be within 10 percent
+                        of its new weight over the new weight sum
 ======================  =====================================================================
 
 3.5 Interrupt controller bench

@@ -779,6 +779,181 @@ task automatic test_stuck_reset();
 endtask
 
 // --------------------------------------------------------------------------
+// Bursts the slave has accepted and not performed
+// --------------------------------------------------------------------------
+// The slave takes every address (and the write data) and answers nothing. In
+// build N it holds the first transfer of a burst. The bursts stay pending, an
+// MPU change waits for them, and after 64 cycles of pending the engine starts
+// no new access, not even for another channel.
+task automatic held_case(bit dir);
+  desc_c chain[$];
+  int lookups;
+  int taken;
+  bit [31:0] status;
+  set_memory(2, 6, 100);
+  if (BUILD_M) axi.mute = 1'b1;
+  else ahb.stuck = 1'b1;
+  fill_tcm(32'h1000, 64);
+  fill_tcm(32'h6000, 32);
+  foreach (sys_mem.words[k]) sys_model.write({k, 3'b000}, sys_mem.words[k]);
+  if (dir == TO_TCM) begin
+    chain.push_back(make_desc(TO_TCM, 32'hC020_0000, 32'h1000, 32'h200));
+  end else begin
+    chain.push_back(make_desc(TO_SYS, 32'h1000, 32'hC020_0000, 32'h200));
+  end
+  load_chain(32'h100, chain);
+  apply_chain(chain);
+  start(0, 32'h100);
+  repeat (300) @(posedge tbi.clk);
+  if (BUILD_M) begin
+    taken = dir == TO_TCM ? axi.reads_out : axi.writes_out;
+    $display("held %s: the slave holds %0d bursts", dir == TO_TCM ? "reads" : "writes", taken);
+    if (taken != 8) fail($sformatf("the slave took %0d of the 8 bursts", taken));
+  end
+  if (!tbi.pending) fail("pending low while the slave holds accepted bursts");
+
+  // Another channel gets no access while pending has been high for 64 cycles
+  chain.delete();
+  chain.push_back(make_desc(TO_SYS, 32'h6000, 32'hC030_0000, 32'h100));
+  load_chain(32'h140, chain);
+  apply_chain(chain);
+  lookups = u_mpu.lookups;
+  start(2, 32'h140);
+  mpu_pending_change();
+  repeat (500) @(posedge tbi.clk);
+  if (!tbi.pending) fail("pending fell while the slave holds accepted bursts");
+  if (!u_mpu.change_req) fail("MPU change took effect while the slave holds accepted bursts");
+  if (u_mpu.lookups != lookups) begin
+    fail($sformatf("%0d MPU lookups after 64 cycles of pending", u_mpu.lookups - lookups));
+  end
+  reg_read(2, REG_STATUS, status);
+  if (status[2:0] != 3'b001) fail($sformatf("channel 2 status %h while the engine holds", status));
+
+  // Once the slave answers, the change takes effect and both channels finish
+  if (BUILD_M) axi.mute = 1'b0;
+  else ahb.stuck = 1'b0;
+  while (u_mpu.change_req) @(posedge tbi.clk);
+  expect_done(0);
+  expect_done(2);
+  check_tcm(32'h1000, 64);
+  check_sys_all();
+  bus_idle_check();
+endtask
+
+task automatic test_held();
+  held_case(TO_TCM);
+  held_case(TO_SYS);
+endtask
+
+// --------------------------------------------------------------------------
+// RANGE on a later row: the rows before it are moved
+// --------------------------------------------------------------------------
+task automatic range_case(int chan, desc_c d, int good_rows, bit [31:0] err_addr);
+  desc_c chain[$];
+  desc_c moved;
+  chain.push_back(d);
+  load_chain(32'h100 + 32'(chan) * 32'h40, chain);
+  moved = new d;
+  moved.rows = 16'(good_rows);
+  reference_copy(moved, tcm_model, sys_model);
+  start(chan, 32'h100 + 32'(chan) * 32'h40);
+  expect_error(chan, CAUSE_RANGE, err_addr);
+endtask
+
+task automatic test_range_rows();
+  desc_c d;
+  set_memory(20, 40, 70);
+  fill_tcm(32'h1000, 8);
+  // Row 1 passes 0xFFFF_FFFF
+  d = make_desc(TO_SYS, 32'h1000, 32'hFFFF_FFE8, 32'd16, 2, 32'd16, 32'd16);
+  range_case(0, d, 1, 32'hFFFF_FFF8);
+  check_sys(32'hFFFF_FFE8, 2);
+  // Row 1 starts in the block window
+  d = make_desc(TO_SYS, 32'h1000, 32'h0010_0000, 32'd16, 2, 32'd16, 32'hFFFF_FFF0);
+  range_case(1, d, 1, 32'h000F_FFF0);
+  check_sys(32'h0010_0000, 2);
+  // Row 2 of a read wraps to 0
+  d = make_desc(TO_TCM, 32'hFFFF_FFE0, 32'h3000, 32'd16, 3, 32'd16, 32'd16);
+  range_case(2, d, 2, 32'h0000_0000);
+  check_tcm(32'h3000, 4);
+  // A bad DTCM row after good ones, in both directions
+  d = make_desc(TO_TCM, 32'hC000_0000, TCM_SIZE - 32'h100, 32'h40, 4, 32'h40, 32'h80);
+  range_case(3, d, 2, TCM_SIZE);
+  check_tcm(TCM_SIZE - 32'h100, 8);
+  check_tcm(TCM_SIZE - 32'h80, 8);
+  d = make_desc(TO_SYS, TCM_SIZE - 32'h100, 32'hC040_0000, 32'h40, 4, 32'h80, 32'h40);
+  range_case(0, d, 2, TCM_SIZE);
+  check_sys_all();
+  bus_idle_check();
+endtask
+
+// --------------------------------------------------------------------------
+// New weights while every channel is busy
+// --------------------------------------------------------------------------
+task automatic test_share_change();
+  int weights[4] = '{1, 9, 4, 14};
+  int changed[4] = '{5, 14, 13, 1};
+  bit dirs[4] = '{TO_SYS, TO_TCM, TO_SYS, TO_TCM};
+  int total;
+  real weight_sum;
+  real share;
+  real expected;
+  desc_c chain[$];
+
+  ls_load = 1'b1;
+  set_memory(2, 6, 90);
+  share_size = 32'h100;
+  for (int c = 0; c < 4; c++) begin
+    share_base[c] = 32'h2000 + 32'(c) * 32'h1000;
+    chain.delete();
+    if (dirs[c] == TO_TCM) begin
+      chain.push_back(make_desc(TO_TCM, 32'hB000_0000 + 32'(c) * 32'h10_0000, share_base[c],
+                                32'h100, 1000, 32'h100, 32'h0));
+    end else begin
+      chain.push_back(make_desc(TO_SYS, share_base[c], 32'hB800_0000 + 32'(c) * 32'h10_0000,
+                                32'h100, 1000, 32'h0, 32'h100));
+    end
+    load_chain(32'h100 + 32'(c) * 32'h40, chain);
+    reg_write(c, REG_WEIGHT, 32'(weights[c]));
+    share_grants[c] = 0;
+  end
+  for (int c = 0; c < 4; c++) start(c, 32'h100 + 32'(c) * 32'h40);
+  repeat (3000) @(posedge tbi.clk);
+  for (int c = 0; c < 4; c++) reg_write(c, REG_WEIGHT, 32'(changed[c]));
+  share_count = 1'b1;
+  repeat (SHARE_CYCLES) @(posedge tbi.clk);
+  share_count = 1'b0;
+  for (int c = 0; c < 4; c++) begin
+    bit [31:0] status;
+    reg_read(c, REG_STATUS, status);
+    if (!status[0]) fail($sformatf("channel %0d ran out of work in the window", c));
+  end
+  for (int c = 0; c < 4; c++) reg_write(c, REG_CTRL, 32'h2);
+  for (int c = 0; c < 4; c++) expect_error(c, CAUSE_ABORT, 32'h100 + 32'(c) * 32'h40);
+  foreach (sys_mem.words[k]) sys_model.write({k, 3'b000}, sys_mem.words[k]);
+  ls_load = 1'b0;
+
+  total = 0;
+  weight_sum = 0.0;
+  for (int c = 0; c < 4; c++) begin
+    total += share_grants[c];
+    weight_sum += real'(changed[c]);
+  end
+  for (int c = 0; c < 4; c++) begin
+    share    = real'(share_grants[c]) / real'(total);
+    expected = real'(changed[c]) / weight_sum;
+    $display("share change: channel %0d weight %0d grants %0d share %0.4f expected %0.4f", c,
+             changed[c], share_grants[c], share, expected);
+    if (share < expected * (1.0 - SHARE_TOLERANCE) || share > expected * (1.0 + SHARE_TOLERANCE))
+      begin
+      fail($sformatf(
+           "share of channel %0d after the weight change is %0.4f, expected %0.4f within 10 percent",
+           c, share, expected));
+    end
+  end
+endtask
+
+// --------------------------------------------------------------------------
 // Dispatch
 // --------------------------------------------------------------------------
 task automatic run_test(string name);
@@ -798,6 +973,9 @@ task automatic run_test(string name);
     "bus_err_cancel": test_bus_err_cancel();
     "stuck_abort":   test_stuck_abort();
     "stuck_reset":   test_stuck_reset();
+    "held":          test_held();
+    "range_rows":    test_range_rows();
+    "share_change":  test_share_change();
     default:         fail($sformatf("unknown test %s", name));
   endcase
 endtask

@@ -308,9 +308,16 @@ module tb_dtcm
   // Every requester asks for the same bank in every cycle, so exactly one is
   // granted a cycle. While a requester waits, counted from its own last grant,
   // no other requester may be granted more times than its weight.
-  task automatic test_wrr(int phases);
+  // With keep set the weights change at each phase while every requester
+  // keeps its traffic, with no reset between. A requester's credit left from
+  // the old round is cut to its new weight, so in one wait it may be granted
+  // that credit, at most the smaller of its old and new weight, beside a
+  // round of its new weight. The bound of such a phase allows that sum; a
+  // credit kept from a larger old weight exceeds it.
+  task automatic test_wrr(int phases, bit keep = 1'b0);
     int unsigned weight        [NUM_REQ];
     int unsigned weight_eff    [NUM_REQ];
+    int unsigned carried       [NUM_REQ];
     int unsigned bound         [NUM_REQ] = '{63, 63, 63, 63};
     longint      grants_before [NUM_REQ];
     int          most          [NUM_REQ];
@@ -325,6 +332,7 @@ module tb_dtcm
       // Weights up to 7 with read-modify-writes and up to 15 without keep
       // every wait below the urgency threshold of bound 63
       foreach (weight[r]) begin
+        carried[r]    = (phase == 0 || !keep) ? 0 : weight_eff[r];
         weight[r]     = env.rng.below(partial ? 8 : 16);
         weight_eff[r] = (weight[r] == 0) ? 1 : weight[r];
         most[r]       = 0;
@@ -338,7 +346,7 @@ module tb_dtcm
       profile.far_row_percent = 0;
       profile.kind_weight     = partial ? '{2, 1, 1, 1} : '{1, 1, 0, 0};
       env.set_profile(profile);
-      env.reset(2);
+      if (!keep || phase == 0) env.reset(2);
 
       foreach (served[i, r]) served[i][r] = 0;
       urgent_before = env.urgent_cycles;
@@ -356,7 +364,8 @@ module tb_dtcm
             served[i][r]++;
             checks++;
             if (served[i][r] > most[r]) most[r] = served[i][r];
-            if (served[i][r] > int'(weight_eff[r])) begin
+            if (served[i][r] > int'(weight_eff[r]) +
+                int'(carried[r] < weight_eff[r] ? carried[r] : weight_eff[r])) begin
               env.fail($sformatf(
                        "requester %0d granted %0d times while requester %0d waited, weight %0d",
                        r,
@@ -371,7 +380,7 @@ module tb_dtcm
       if (env.urgent_cycles != urgent_before) begin
         env.fail($sformatf("wrr phase %0d reached urgency", phase));
       end
-      env.drain();
+      if (!keep || phase == phases - 1) env.drain();
       $display("wrr phase %0d: weights %0d %0d %0d %0d, most grants in one wait %0d %0d %0d %0d",
                phase, weight_eff[0], weight_eff[1], weight_eff[2], weight_eff[3], most[0], most[1],
                most[2], most[3]);
@@ -405,6 +414,7 @@ module tb_dtcm
       "reset":  test_reset();
       "share":  test_share();
       "wrr":    test_wrr(8);
+      "wrr_change": test_wrr(16, 1'b1);
       "ecc":    test_ecc(6);
       "all": begin
         test_random(4);

@@ -1026,6 +1026,56 @@ class cas_tests;
     end
   endtask
 
+  // A loop at the START of the loop buffered before it, whose first bundle
+  // falls through to that loop's END. Each body is run after the other, and
+  // every run must issue one bundle a cycle from the setup to the exit.
+  task automatic loop_same_start();
+    int trips[3] = '{4, 16, 100};
+    foreach (trips[index]) begin
+      for (int body = 1; body <= 2; body++) begin
+        cas_prog prog = new();
+        logic [31:0] first;
+        logic [31:0] second;
+        longint cycles;
+        longint bundles;
+        bit reached;
+        for (int bundle = 0; bundle < 16; bundle++) prog.one(cas_enc::i("ADDI", 20, 20, 1));
+        first = prog.here();
+        prog.one(cas_enc::csrr(10, cas_pkg::CSR_CYCLE));
+        prog.add_ref(cas_enc::loopi(0, 0, trips[index], 0), "loop_end", FIX_END);
+        prog.stop();
+        for (int bundle = 0; bundle < body; bundle++) begin
+          prog.one(cas_enc::i("ADDI", 21 + bundle, 21 + bundle, 1));
+        end
+        prog.label("loop_end");
+        second = prog.here();
+        prog.one(cas_enc::csrr(11, cas_pkg::CSR_CYCLE));
+        prog.one(cas_enc::nop());
+        finish(prog);
+        env.sb.mark(first);
+        env.sb.mark(second);
+        env.load_program(prog);
+        env.run(prog, 100000, reached);
+        if (!reached) return;
+        env.compare_state();
+        env.checks++;
+        if (env.sb.mark_index[first].size() != 1 || env.sb.mark_index[second].size() != 1) begin
+          env.error($sformatf("loop of %0d trips over %0d bundles: CYCLE reads not seen once each",
+                              trips[index], body));
+          continue;
+        end
+        cycles  = longint'(env.model.r[11]) - longint'(env.model.r[10]);
+        bundles = env.sb.mark_index[second][0] - env.sb.mark_index[first][0];
+        $display("loop_same_start: %0d trips over %0d bundles, %0d bundles in %0d cycles",
+                 trips[index], body, bundles, cycles);
+        if (cycles != bundles) begin
+          env.error($sformatf("loop of %0d trips over %0d bundles: %0d cycles for %0d bundles",
+                              trips[index], body, cycles, bundles));
+        end
+      end
+    end
+  endtask
+
   // --------------------------------------------------------------------------
   // Resets
   // --------------------------------------------------------------------------
@@ -1198,6 +1248,86 @@ class cas_tests;
     end
     env.compare_state();
     env.run_and_compare(prog);
+  endtask
+
+  // Core reset while LS0 and LS1 store to one bank, so that LS1 waits for
+  // it in every bundle. The waiting store is dropped: each array holds a
+  // prefix of its stores, the two within one bundle of each other.
+  task automatic reset_core_stores();
+    const int WORDS = 200;
+    for (int round = 0; round < 4; round++) begin
+      cas_prog prog = new();
+      logic [31:0] old_words[$];
+      logic [31:0] words[2][$];
+      int stored[2];
+      prog.li(1, 32'h0100_0000 * (round + 1));
+      prog.li(10, 32'h3000);
+      prog.li(11, 32'h3800);
+      prog.add_ref(cas_enc::loopi(0, 0, WORDS, 0), "spin_end", FIX_END);
+      prog.stop();
+      prog.add(cas_enc::i("ADDI", 1, 1, 1));
+      prog.add(cas_enc::m_imm("SW", 1, 10, 1));
+      prog.add(cas_enc::m_imm("SW", 1, 11, 1));
+      prog.stop();
+      prog.label("spin_end");
+      finish(prog);
+      old_words.delete();
+      for (int index = 0; index < WORDS; index++) old_words.push_back(32'hA5A5_0000 + 32'(index));
+      env.load_data(32'h3000, old_words);
+      env.load_data(32'h3800, old_words);
+      env.load_program(prog);
+      fork
+        begin
+          bit reached;
+          env.run(prog, 100000, reached);
+        end
+        begin
+          repeat (60 + gen.range(0, 300)) @(negedge env.ctl.clk);
+        end
+      join_any
+      disable fork;
+      env.sb.armed = 0;
+      env.sb.quiet = 1;
+      env.core_reset();
+      repeat (4) @(negedge env.ctl.clk);
+      env.sb.quiet = 0;
+
+      // Each array is a prefix of the stores followed by the old words
+      env.host.read_words(32'h3000, WORDS, words[0]);
+      env.host.read_words(32'h3800, WORDS, words[1]);
+      for (int a = 0; a < 2; a++) begin
+        stored[a] = 0;
+        while (stored[a] < WORDS &&
+               words[a][stored[a]] == 32'h0100_0000 * (round + 1) + 32'(stored[a])) begin
+          stored[a]++;
+        end
+        for (int index = stored[a]; index < WORDS; index++) begin
+          env.checks++;
+          if (words[a][index] != old_words[index]) begin
+            env.error($sformatf("round %0d: array %0d word %0d holds %h after %0d stores",
+                                round, a, index, words[a][index], stored[a]));
+            break;
+          end
+        end
+      end
+      $display("reset_core_stores: round %0d, %0d and %0d words stored", round, stored[0],
+               stored[1]);
+      env.checks++;
+      if (stored[0] - stored[1] > 1 || stored[1] - stored[0] > 1) begin
+        env.error($sformatf("round %0d: LS0 stored %0d words and LS1 %0d", round, stored[0],
+                            stored[1]));
+      end
+      if (stored[0] == 0 || stored[0] == WORDS) begin
+        env.error($sformatf("round %0d: the core reset did not land inside the loop", round));
+      end
+
+      // The model takes the DTCM as the core left it
+      env.load_data(32'h3000, words[0]);
+      env.load_data(32'h3800, words[1]);
+      env.model.start_pc = prog.base;
+      env.model.pc       = prog.base;
+    end
+    env.compare_state();
   endtask
 
   // Debug halt, single steps and a breakpoint inside a loop
@@ -1850,6 +1980,8 @@ class cas_tests;
       "loops": loops();
       "loops_host": loops_host();
       "loop_overhead": loop_overhead();
+      "loop_same_start": loop_same_start();
+      "reset_core_stores": reset_core_stores();
       "reset_first_access": reset_first_access();
       "reset_block_traffic": reset_block_traffic();
       "reset_core_traffic": reset_core_traffic();
