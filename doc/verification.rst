@@ -443,6 +443,15 @@ hash still matches. Otherwise each runs the tests itself. ``make test`` fails
 on a failed test or model check, and ``make coverage`` on its pass rule
 (section 8.2) only.
 
+``dv/known_failures.txt`` lists the tests that miss a target, each with a
+pattern between slashes and the reason. Such a test is labelled KNOWN, and
+does not fail ``make test``, only when it ran to its ``TEST FAILED`` line and
+every error line of its log matches its pattern, which names the listed miss
+and nothing else. A listed test that fails any other check, stops on an
+assertion or the cycle watchdog, times out or does not build is labelled
+FAIL, and one that passes is labelled FIXED and fails the run too, until the
+list is mended.
+
 In CI, ``make lint``, ``make elab`` and ``make formal`` run one after another
 beside ``make test``, and ``make coverage`` runs beside ``make mutants-ci``,
 because neither of a pair takes anything from the other. Each target keeps its

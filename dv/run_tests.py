@@ -98,7 +98,11 @@ def read_tests(path):
     return tests
 
 
+KNOWN_LINE = re.compile(r"^(\S+)\s+/(.+?)/\s+(\S.*)$")
+
+
 def read_known(path):
+    """Reads 'name /pattern/ reason' lines. The pattern matches the error lines of the miss."""
     known = {}
     if not path.exists():
         return known
@@ -106,11 +110,36 @@ def read_known(path):
         line = raw.strip()
         if not line or line.startswith("#"):
             continue
-        fields = line.split(None, 1)
-        if len(fields) < 2:
-            raise ListError(f"{path}:{number}: a known failure needs a name and a reason")
-        known[fields[0]] = fields[1]
+        match = KNOWN_LINE.match(line)
+        if not match:
+            raise ListError(f"{path}:{number}: expected 'name /pattern/ reason'")
+        try:
+            pattern = re.compile(match.group(2))
+        except re.error as error:
+            raise ListError(f"{path}:{number}: bad pattern: {error}") from error
+        known[match.group(1)] = {"pattern": pattern, "reason": match.group(3)}
     return known
+
+
+def judge_known(result, pattern):
+    """A listed test is a known failure only when it ran to its end and every
+    error line of its log is its listed miss. Anything else is a failure."""
+    if result["status"] != "failed":
+        return False, result.get("reason") or result["status"]
+    try:
+        lines = Path(result["log"]).read_text(errors="replace").splitlines()
+    except OSError as error:
+        return False, f"cannot read the log: {error}"
+    if not any(line.startswith("TEST FAILED") for line in lines):
+        return False, f"did not reach its end ({result.get('reason', '')})"
+    errors = [line.strip() for line in lines if not line.startswith("TEST FAILED")
+              and any(error.search(line) for error in ERROR_LINES)]
+    if not errors:
+        return False, "failed with no error line"
+    other = [line for line in errors if not pattern.search(line)]
+    if other:
+        return False, f"failed outside its listed miss: {other[0][:160]}"
+    return True, f"{len(errors)} error line(s), all of the listed miss"
 
 
 def bench_top(bench_file):
@@ -512,9 +541,15 @@ def print_results(tests, known, results):
             if ok:
                 label = "FIXED"
                 result["reason"] = "listed as a known failure but passed"
+                failed += 1
             else:
-                label = "KNOWN"
-                known_failed += 1
+                listed, result["reason"] = judge_known(result, known[name]["pattern"])
+                if listed:
+                    label = "KNOWN"
+                    known_failed += 1
+                else:
+                    label = "FAIL"
+                    failed += 1
         elif ok:
             label = "PASS"
             passed += 1
@@ -524,10 +559,10 @@ def print_results(tests, known, results):
         detail = f"  {result['reason']}" if result.get("reason") else ""
         cpu = f" {result['cpu']:7.1f} CPU s" if "cpu" in result else ""
         print(f"{label:6} {name:32} {result['seconds']:7.1f} s{cpu}{detail}")
-        if label in ("FAIL", "KNOWN"):
+        if label in ("FAIL", "KNOWN", "FIXED"):
             print(f"       log: {result['log']}")
-        if label == "KNOWN":
-            print(f"       known: {known[name]}")
+        if name in known:
+            print(f"       known: {known[name]['reason']}")
     return passed, failed, known_failed
 
 
