@@ -87,7 +87,8 @@ illegal-instruction trap (cause ILLEGAL) and commits nothing.
    syllable, in any order. The first load-store syllable goes to LS0 and the
    second to LS1.
 3. Every syllable uses a defined class and opcode, and its must-be-zero fields
-   are zero.
+   are zero. In the V format, a field that an operation does not use is
+   ignored unless its table marks it zero.
 4. No two syllables of a bundle write the same register. Pair writes count
    for both registers, a post-increment counts as a write of the base
    register, and VVACS counts as a write of its vector pair and of its scalar
@@ -623,8 +624,10 @@ OP      Name      Operation per enabled lane *i*
 0x15    VMOV      ``vd = va``, ``vb`` zero
 0x16    VRADD     Scalar ``rd = sum of enabled lanes of va`` (32-bit, sign-extended lanes);
                   ``rd`` in the ``vd`` field, ``vb`` zero
-0x17    VRMAX     Scalar ``rd = sext(max of enabled lanes)``, -32768 when none is enabled
-0x18    VRMAXI    Scalar ``rd`` = lowest lane index holding the maximum, 0 when none is enabled
+0x17    VRMAX     Scalar ``rd = sext(max of enabled lanes)``, -32768 when none is enabled;
+                  ``rd`` in the ``vd`` field, ``vb`` zero
+0x18    VRMAXI    Scalar ``rd`` = lowest lane index holding the maximum, 0 when none is enabled;
+                  ``rd`` in the ``vd`` field, ``vb`` zero
 0x19    VEXTR     V0 only. Scalar ``rd = sext(va[f4[2:0]])`` as VEXTR of V1 (section 6.3)
 ======  ========  ================================================================================
 
@@ -1335,7 +1338,7 @@ stall, so a VLDQ or VSTQ may sit in the bundle right after the setup of its
 engine.
 
 A branch predicted correctly costs no cycle after a taken prediction in the
-align stage beyond one fetch bubble. A mispredicted branch costs five cycles.
+align stage beyond one fetch bubble. A mispredicted branch adds four cycles.
 
 A hardware loop costs no cycle. From the setup bundle to the first bundle
 after the loop, one bundle issues every cycle, whether the body is fetched from
