@@ -25,7 +25,8 @@ Task                                  Mode and depth        Property
 ====================================  ====================  ===========================================
 ``dtcm/cas_dtcm_arb:bmc``             bounded, 24           Arbiter wait bounds, from reset
 ``dtcm/cas_dtcm_arb:prove``           k-induction, 16       Arbiter wait bounds
-``dtcm/cas_dtcm_arb:cover``           cover, 24             Eight-bank requests and scatter holds
+``dtcm/cas_dtcm_arb:cover``           cover, 24             Eight-bank requests, scatter holds and
+                                                            a request ended by a core reset
                                                             reached (section 1.4)
 ``mpu/cas_mpu_lookup:lookup``         bounded, 2            Lookup allows exactly when the MPU is
                                                             disabled, the port is idle, or the range
@@ -173,6 +174,7 @@ Cover                   Case                                                    
                         all eight banks were busy
 ``c_eight_banks_wait``  A request of all eight banks is granted after waiting 8      10
                         cycles
+``c_request_dropped``   A waiting request ends without its grant, at a core reset    2
 ======================  ===========================================================  ====
 
 The harness covers the arbiter alone. The write-backs of corrected halves
@@ -267,8 +269,10 @@ the inputs.
 Harness            Assumption
 =================  ===============================================================================
 DTCM arbiter       Starts in reset, and reset stays low after it. The settings are stable, a
-                   request holds until granted, and a bank is busy only in the cycle after its
-                   own grant. A request selects at least one bank, and up to all eight.
+                   request holds until granted, except that a waiting LS0 or LS1 request may
+                   end in a cycle of a free core reset or the cycle after, and a bank is busy
+                   only in the cycle after its own grant. A request selects at least one bank,
+                   and up to all eight.
 MPU lookup         ``addr_last - addr_first`` is below 16, modulo 2^32.
 MPU registers      Starts in reset. Register bus, trap requests, the DMA lookup request,
                    pending flags and both resets are otherwise free in every cycle.

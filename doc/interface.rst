@@ -51,8 +51,10 @@ Name            Dir    Width  Description
 ``host_irq``    out    1      Host interrupt, see ``SYS_HIRQ_STATUS``
 ``halted``      out    1      Core halted (``SYS_STATUS.HALTED``)
 ``fault``       out    1      Core stopped on a double fault
-``fault_addr``  out    32     Value of ``SYS_FAULT_ADDR``
-``fault_synd``  out    32     Value of ``SYS_FAULT_SYND``
+``fault_addr``  out    32     Value of ``SYS_FAULT_ADDR``, valid from the cycle
+                              after ``fault`` rises
+``fault_synd``  out    32     Value of ``SYS_FAULT_SYND``, valid from the cycle
+                              after ``fault`` rises
 ==============  =====  =====  ================================================
 
 2.2 Host AXI4 slave
@@ -304,7 +306,9 @@ those of the Cascais-DSP Instruction Set (section 9.2, Causes).
 
 The arbiter settings are indexed by requester r, which is 0 for LS0, 1 for
 LS1, 2 for the DMA and 3 for the host. A weight written as 0 is stored as 1.
-A bound below the minimum of 7 is stored as 7.
+A bound below the minimum of 7 is stored as 7. A new weight applies from the
+next grant: credit that a requester has left from a larger weight is cut to
+the new weight.
 
 4.2 DBG page
 ------------
@@ -556,12 +560,14 @@ START begins the chain at ``DMAn_DESC_PTR`` and clears DONE, ERROR and CAUSE.
 A START while BUSY is 1 is ignored. ABORT stops a busy channel and is ignored
 by an idle one. BUSY is 1 from the START until the channel has stopped. DONE
 is set when the descriptor marked LAST completes, and ERROR when the channel
-stops with an error or an abort.
+stops with an error or an abort. CAUSE is set when the channel meets the
+error or the abort, and ERROR when it stops.
 
 A host write to ``DMAn_DOMAIN`` while ``MPU_CTRL.LOCK`` is 1 gets SLVERR and
 changes nothing. Core writes are not affected. A weight written as 0 is stored
 as 1. A new domain applies from the next MPU lookup and a new weight from the
-next pick.
+next pick: credit that a channel has left from a larger weight is cut to
+the new weight.
 
 Descriptors
 ~~~~~~~~~~~
@@ -631,8 +637,12 @@ Cause  Name                 Condition                                   ``DMAn_E
 =====  ===================  ==========================================  ==========================
 
 The range is checked row by row as the channel reaches each row, so rows
-before the first bad one are moved. A denied access is not performed.
-``DMAn_CUR_DESC`` holds the descriptor that was running.
+before the first bad one are moved: the channel issues nothing for the bad
+row, lets every transfer of the earlier rows finish, and then stops with
+ERROR set. An error or ABORT met while it waits discards those transfers as
+above, and the cause stays RANGE. A denied access is not performed.
+``DMAn_CUR_DESC`` holds the address of the descriptor being fetched or run,
+after a DESC_PTR error the bad pointer.
 
 Transfers
 ~~~~~~~~~
@@ -687,12 +697,15 @@ to 2,262 in build N, where the 32-bit bus is the limit.
 
 The MPU holds a register write while ``pending`` is high. The engine raises it
 while a DTCM request or a system burst waits for its MPU check, or has been
-checked and not yet performed. The MPU answers a check in the cycle after it
+checked and not yet performed. A read burst is performed at its last beat and
+a write burst at its response, in both builds. The MPU answers a check in the cycle after it
 is asked, so no register write can take effect between a check and its
 answer. While ``drain`` is high, from the cycle after an MPU page write
 reaches the register bus (Appendix A), the engine starts no new access, so
 the write waits only for the accesses already checked. After 64 cycles of
-``pending`` the engine also starts no new access until ``pending`` falls.
+``pending`` in which it performs no access (no DTCM grant, no last read beat
+and no write response), the engine also starts no new access until
+``pending`` falls.
 
 The events to the system unit are one-cycle pulses. ``done[n]`` is a pulse
 when a descriptor of channel n with IRQ set completes, and ``err[n]`` when
@@ -751,8 +764,9 @@ channel in one cycle
 A system burst that the slave never accepts, or never completes, keeps
 ``pending`` high. This is the behaviour of the system, not a fault of the
 block. An MPU register write waits for that burst, from the core in EX2 and
-from the host on the register bus. After 64 cycles of ``pending`` the engine
-starts no new access, so the other channels wait as well. An ABORT does not
+from the host on the register bus. After 64 cycles of ``pending`` with no
+access performed the engine starts no new access, so the other channels wait
+as well (``make test``, tests ``dma_held`` and ``dma_n_held``). An ABORT does not
 withdraw a burst that the MPU has already checked, whether it is on the bus,
 where a request cannot be taken back, or still waits for the bus. The aborted
 channel stops issuing and stays BUSY with ERROR clear until the slave
@@ -1206,7 +1220,11 @@ loop buffer included.
 ------------
 
 A lookup that misses on a line that the fetcher needs starts a refill of that
-line, and the fetcher waits for it. The rules below govern refills.
+line, and the fetcher waits for it. The fetcher reads ahead along its
+predicted path, so it can also refill lines that are never executed, the
+targets of jumps in words after a JR, RETT or TRAP, past the end of the code
+or past a halt included. Only the execute check of the MPU keeps refills out
+of a region (section 10.1). The rules below govern refills.
 
 - Each half has one refill slot with a line buffer, so at most two refills
   are in flight, one in each half. A slot is reserved before its request

@@ -462,7 +462,9 @@ second-to-last bundle of the final iteration. Replay is not entered from the
 fetched stream for a final pass, because the line fetcher already holds the
 exit path then. The buffer captures a loop nest from a loop start, is tagged
 with the start and end addresses, privilege, domain and a complete bit, and
-replays only on a tag match. A capture cut by a
+replays only on a tag match. In the cycle a capture starts, the tags still
+hold the previous nest, so whether the bundle at START also closes the nest
+is taken from the END of the starting loop's registers. A capture cut by a
 flush is dropped. An ITCM write inside the captured range or an MPU write
 invalidates the buffer and also flushes the fetch queue, so old code is never
 captured or replayed after a write.
@@ -562,8 +564,20 @@ passes through a pick stage, a lookup stage, a check stage that takes the
 answer, and a request stage that holds it until granted. Each stage moves one
 word a cycle. A word allowed while the request stage is full keeps its answer
 in the check stage, and a word that the check stage cannot take asks again.
-Every access from its lookup to its grant or bus transfer counts in the DMA's
-``pending``.
+Every access from its lookup to its grant counts in the DMA's ``pending``,
+and every system burst from its lookup to its last beat or its response: the
+read side compares each channel's issue and receive pointers of the pool, and
+the write side counts the bursts awaiting a response. Only the bursts that
+wait for their address handshake (``waiting``) decide when the joint pick of
+build N loads the next burst. A counter of the cycles of ``pending`` restarts
+one cycle after each DTCM grant, last read beat or write response, from a
+registered flag; when it reaches 64 the engine starts no new access until
+``pending`` falls. A channel that meets a bad row in its CHECK state waits in
+RANGE, with the cause already set and nothing issued for the row, until its
+earlier transfers are quiet, and then stops. The weighted round-robin picks of
+the DMA and the DTCM arbiter cut a credit left from a larger weight to the
+present weight; as every weight is at least 1, the cut changes neither the
+end of a round nor which requester is eligible, only the count.
 
 4.1 Error correction in the banks
 ---------------------------------
