@@ -177,6 +177,13 @@ module cas_dma_chk
   assert property (@(posedge clk) disable iff (rst) aw_valid |-> pending)
   else $error("write burst waiting without pending");
 
+  // A burst that the bus has taken is performed only at its last read beat
+  // or its write response, so it keeps pending high until then
+  a_pending_outstanding :
+  assert property (@(posedge clk) disable iff (rst)
+      reads_total != '0 || writes_total != '0 |-> pending)
+  else $error("%0d reads and %0d writes on the bus without pending", reads_total, writes_total);
+
   // The MPU answers in the next cycle, and pending keeps an MPU write from
   // changing the regions before that answer is used
   a_pending_lookup :
