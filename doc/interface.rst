@@ -686,14 +686,18 @@ table is the largest of the four channels, as a part of the channel's share.
 ================  ===========  ==============  ================  ==========  ==========
 Case              Weights      Directions      Memory latency    Dev. (M)    Dev. (N)
 ================  ===========  ==============  ================  ==========  ==========
-``to_dtcm``       1, 2, 3, 4   All to DTCM     2 to 6 cycles     0.4 %       1.0 %
-``to_system``     3, 1, 4, 2   All to system   2 to 6 cycles     0.1 %       1.2 %
-``long_latency``  1, 2, 3, 4   All to DTCM     40 to 44 cycles   0.2 %       1.2 %
-``mixed``         4, 1, 2, 8   Two each way    2 to 6 cycles     0.0 %       0.8 %
+``to_dtcm``       1, 2, 3, 4   All to DTCM     2 to 6 cycles     0.3 %       2.1 %
+``to_system``     3, 1, 4, 2   All to system   2 to 6 cycles     0.7 %       0.9 %
+``long_latency``  1, 2, 3, 4   All to DTCM     40 to 44 cycles   0.5 %       2.0 %
+``mixed``         4, 1, 2, 8   Two each way    2 to 6 cycles     0.0 %       1.7 %
 ================  ===========  ==============  ================  ==========  ==========
 
-The DMA took 7,705 to 8,154 of the 10,000 bank cycles in build M and 2,096
-to 2,262 in build N, where the 32-bit bus is the limit.
+The DMA took 7,741 to 8,659 of the 10,000 bank cycles in build M and 2,168
+to 2,352 in build N, where the 32-bit bus is the limit.
+With weights 1, 9, 4 and 14 changed to 5, 14, 13 and 1 while two channels
+move data each way, the shares of the 10,000 cycles after the change deviate
+by at most 5.0 % (M) and 8.4 % (N) from the new weights (``make test``, tests
+``dma_share_change`` and ``dma_n_share_change``).
 
 The MPU holds a register write while ``pending`` is high. The engine raises it
 while a DTCM request or a system burst waits for its MPU check, or has been

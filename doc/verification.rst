@@ -2960,6 +2960,13 @@ so only ``arb_skewed`` exercises the urgency path.
 
 The following limits of the bench are known:
 
+* ``dtcm_wrr_change`` changes the arbiter weights in 16 phases while all four
+  requesters keep their traffic. In one wait that spans a change it allows a
+  requester its credit left from before the change, at most the smaller of
+  its old and new weight, beside a round of its new weight. The bound was
+  reasoned from the credit cut, not proved; the arbiter without the cut
+  exceeds it, and the runs reached up to four grants above the new weight.
+
 * The Instruction Set gives no issue cycle for an illegal bundle, and no
   test checks it. The design issues an illegal bundle without waiting for any
   operand (section 3.11). ``qpp_skip`` runs an illegal QSETB whose

@@ -113,9 +113,12 @@ AHB5 master, and takes the turbo instructions as illegal.
   control register bus with a bounded host wait, debug halt, resume, step,
   breakpoints and register access.
 - Four-channel DMA engine with descriptor chains, 2-D strides, a domain and a
-  weight per channel, abort and error recovery, a shared read pool and write
-  staging, and an AXI4 master (8 reads and 8 writes outstanding, build M,
-  with up to two cache reads beside them) or an AHB5 master (build N).
+  weight per channel, abort and error recovery (a RANGE error on a later row
+  after the earlier rows are moved), a shared read pool and write staging,
+  and an AXI4 master (8 reads and 8 writes outstanding, build M, with up to
+  two cache reads beside them) or an AHB5 master (build N). A system burst
+  stays pending for the MPU until its last read beat or its write response,
+  and a new weight counts from the next pick.
 
 ## Instruction cache registers
 
@@ -189,10 +192,11 @@ the customer's targets.
 | Longest DTCM wait, both load-store slots (with QPP gathers and scatters), the host and all four DMA channels loading the TCM | at most 8 cycles | LS0 3, LS1 5, DMA 5, host 5 (build M), LS0 3, LS1 5, DMA 5, host 5 (build N) | `test` (`top_dma_load`, `top_n_dma_load`) |
 | Longest DTCM wait, both load-store slots and the host saturating the TCM | at most 8 cycles | LS0 2, LS1 3, host 4 (build M) | `test` (`top_dtcm_load`) |
 | Longest DTCM wait, four random requesters at full load, unit bench | at most 8 cycles | 7 | `test` (`dtcm_stress`, `dtcm_bounds`) |
-| DMA channel share of DMA bank cycles over 10,000 cycles | within 10 percent | worst 0.5 percent (M), 1.1 percent (N) | `test` (`dma_share`, `dma_n_share`) |
-| DMA channel share of DMA bank cycles under full TCM load over 10,000 cycles | within 10 percent | worst 6.9 percent (M), 1.3 percent (N) | `test` (`top_dma_load`, `top_n_dma_load`) |
+| DMA channel share of DMA bank cycles over 10,000 cycles | within 10 percent | worst 0.7 percent (M), 2.1 percent (N) | `test` (`dma_share`, `dma_n_share`) |
+| DMA channel share over the 10,000 cycles after new weights are written to four busy channels | within 10 percent | worst 5.0 percent (M), 8.4 percent (N) | `test` (`dma_share_change`, `dma_n_share_change`) |
+| DMA channel share of DMA bank cycles under full TCM load over 10,000 cycles | within 10 percent | worst 6.9 percent (M), 0.5 percent (N) | `test` (`top_dma_load`, `top_n_dma_load`) |
 | Longest DTCM wait under the same full load with the check on and random single-bit flips | at most 8 cycles | LS0 4, LS1 5, DMA 5, host 5 (build M), LS0 3, LS1 5, DMA 5, host 5 (build N), no half uncorrectable | `test` (`top_ecc_dma_load`, `top_n_ecc_dma_load`) |
-| DMA channel share under that load over 10,000 cycles | within 10 percent | worst 7.5 percent (M), 1.4 percent (N) | `test` (`top_ecc_dma_load`, `top_n_ecc_dma_load`) |
+| DMA channel share under that load over 10,000 cycles | within 10 percent | worst 7.2 percent (M), 0.5 percent (N) | `test` (`top_ecc_dma_load`, `top_n_ecc_dma_load`) |
 | Younger bundles committed before DATA_ERROR is taken | none given (ISA section 9.7 states at most B + 2, 10 with the reset bounds) | 2 for a load, a partial store, an unaligned vector load, a VLDQ and a VSTQ with no wait | `test` (`top_ecc_core`, `top_n_ecc_core`, `top_ecc_qpp`, `top_n_ecc_qpp`) |
 | DATA_ERROR entries of random programs with flips of weight 1 and 2, judged by the ISA model | none given | 184 entries over six runs, each within the bound of 10 younger bundles and with its TVAL, from 27 scalar loads, 121 VLD, 3 VLDQ, 31 partial stores and 4 VSTQ; 64 host accesses refused with SLVERR and 14 of 49 DMA rows stopped with DATA_ERROR as the model expected; every stored code word equal to the model's | `test` (`top_ecc_model`, `_b`, `_c`, `_d`, `top_n_ecc_model`, `_b`) |
 | DMA AXI4 transactions outstanding | 8 reads and 8 writes | 8 and 8 | `test` (`dma_outstanding`) |
@@ -206,8 +210,8 @@ the customer's targets.
 | Demand miss behind a prefetch of another line in its half, over a hit, same slave and master | at most 2 (L + B) + 4 cycles (ISA section 10.1) | 18 (M, limit 38) and 17 (N, limit 22) | `test` (`top_icache_miss_prefetch`, `top_n_icache_miss_prefetch`) |
 | DTCM requests of one-bundle and two-bundle loops of loads to one or two destination registers, 64 trips, no bank conflict | none given (Microarchitecture section 2.1 states one a load slot and cycle) | a request in every cycle (64 bundles in 64 cycles, 128 in 128) in all eight loops, in both builds; under host load only refused cycles are added | `test` (`top_load_after_load`, `top_n_load_after_load`) |
 | Interrupt latency while fetch waits 4,000 cycles on a held refill | none given (ISA section 9.5 states 8) | 8 cycles, the interrupt taken in place of the awaited bundle (both builds) | `test` (`top_icache_wait`, `top_n_icache_wait`) |
-| Longest DTCM wait under the full load of `top_dma_load` with the core's program in system memory and its refills on the system master | at most 8 cycles | LS0 4, LS1 5, DMA 6, host 6 (M), LS0 4, LS1 4, DMA 4, host 5 (N) | `test` (`top_icache_dma`, `top_n_icache_dma`) |
-| DMA channel share under that load over 10,000 cycles | within 10 percent | worst 7.6 percent (M), 0.4 percent (N) | `test` (`top_icache_dma`, `top_n_icache_dma`) |
+| Longest DTCM wait under the full load of `top_dma_load` with the core's program in system memory and its refills on the system master | at most 8 cycles | LS0 4, LS1 5, DMA 5, host 6 (M), LS0 3, LS1 4, DMA 4, host 4 (N) | `test` (`top_icache_dma`, `top_n_icache_dma`) |
+| DMA channel share under that load over 10,000 cycles | within 10 percent | worst 6.5 percent (M), 1.0 percent (N) | `test` (`top_icache_dma`, `top_n_icache_dma`) |
 | DMA reads outstanding beside cache refills, build M | 8 reads | 8 DMA reads and 2 refills outstanding | `test` (`top_icache_random_dma`) |
 | Fixed-point turbo loss at FER 0.01, rate 1/3, 8 half-iterations | within 0.3 dB | below 0.3 dB at 90 percent confidence (reduced run) | `test` (`dv/turbo/model/check_model.py`) |
 
@@ -252,34 +256,18 @@ keeps one of two precompiled headers written at once under one key, and every
 build joins one make jobserver, so a mutant copy reuses the objects of `make
 test` and compiles its own units on every free slot.
 
-`make synth` maps build M to 301,639 cells (124,326 um2 with the SRAM
-macros) and build N to 299,078 cells (123,877 um2) at the slow corner. Timed
+`make synth` maps build M to 303,255 cells (124,499 um2 with the SRAM
+macros) and build N to 300,857 cells (123,993 um2) at the slow corner. Timed
 with ideal clocks and wires by fan-out, before any buffering, the worst setup
-slack is -470.8 ps in build M and -468.7 ps in build N, both ending at the
-line fetcher's loop registers. The synthesis estimate of the layout (wires,
-clock tree and port buffers) puts the same netlists at +12 ps and +63 ps.
-
-In build M every fetch-unit endpoint among the 2,000 worst (the line
-fetcher's loop registers and PC, the fetch queue, the align stage and the
-cache's wait register) has its worst path from the DE bundle register, the
-align stage's output that decode, the scoreboard and its hold `fb_ready`
-read, so the DE paths are the longest fetch paths there; none starts at the
-F2 address or the cache's F2 select. In build N the worst path starts at the
-cache's registered F2 select (`f2_odd_q`) and reaches the loop registers
-through the arriving window's predecode, and no endpoint among the 2,000
-worst has its worst path from the DE bundle register. No endpoint among the
-2,000 worst of either build has its worst path from the cache's tag or valid
-registers, which feed the F1 tag compare. The same synthesis of build M on
-the RTL before the load interlock change (which drops the commit-write check
-against older loads and the vt read of a vector load that keeps no lane) and
-the fault-order change of the align stage gave -379.0 ps, from the DE bundle
-register, and +51 ps by the estimate. A first version that dropped that read after the
-decoders, in `cas_operands`, gave -451.6 ps from the DE bundle register; the
-read is now dropped inside the load-store decoder. That RTL without the
-change for failed cache lines (one line of `cas_icache_refill`) gave -435.6
-ps from the F2 address, with every path from the DE bundle register above
--103.6 ps, so these figures move by some tens of picoseconds with
-unrelated changes. Each layout below meets setup at both corners.
+slack is -283.0 ps in build M, from the line fetcher's F2 PC to its PC, and
+-306.0 ps in build N, from a DMA channel's direction bit through the joint
+pick of system bursts to the read pool's issue pointers; 1,219 of build N's
+2,000 worst endpoints are in the DMA. The synthesis estimate of the layout
+(wires, clock tree and port buffers) puts the same netlists at +63 ps and
++42 ps. Synthesis of one RTL with one job count gives the same netlist every
+time, but small unrelated RTL changes move these figures by tens of
+picoseconds and change which start is worst. Each layout below meets setup
+at both corners.
 
 `make equiv-synth` proves the synthesized netlist of each build equal to the
 RTL from any power-up state: build M in 2,047 s and build N in 1,737 s of
@@ -437,20 +425,27 @@ The known issues are listed below, one line each with its reason.
   section 10.1: a LOOPR whose END is not yet fetched, on its first run, a
   LOOPI whose setup reaches the align stage in the cycle its line is read,
   and a LOOPI sharing a line-aligned END with the loop set up just before it.
-- A system slave that never accepts a request keeps the DMA's `pending`
-  high. An MPU write then waits, and only a block reset releases the channel,
-  as the interface specification (section 4.7) states.
+- A system slave that never accepts a burst, or never completes one it
+  accepted, keeps the DMA's `pending` high. An MPU write then waits, every
+  channel stops starting accesses after 64 cycles, and only a block reset
+  releases them without the slave, as the interface specification (section
+  4.7) states.
+- The weight-change test of the DTCM arbiter (`dtcm_wrr_change`) allows a
+  requester, in one wait that spans a change, its credit left from before the
+  change (at most the smaller of its old and new weight) beside a round of its
+  new weight. That bound was reasoned from the credit cut and not proved. In
+  its 16 phases such waits reached up to four grants above the new weight,
+  within the bound; the arbiter without the cut exceeded it.
 - At synthesis of the present RTL, timed with ideal clocks and wires by
-  fan-out, the fetch unit's paths to the fetch line's loop registers miss
-  the clock by up to 470.8 ps in build M (from the DE bundle register) and
-  468.7 ps in build N (from the cache's F2 select), and the AGU pointer of
-  EX2 by 443.8 ps (M) and 321.6 ps (N). Synthesis of one RTL with one job
-  count gives the same netlist every time, but small unrelated RTL changes
-  move these figures by tens of picoseconds and change which start is
-  worst (section "Measured results"). The layouts of both builds meet the
+  fan-out, the line fetcher's PC misses the clock by up to 283.0 ps in build
+  M (from its F2 PC) and 281.7 ps in build N (from the ITCM's macro select),
+  the AGU pointer of EX2 by 256.0 ps (M) and 259.6 ps (N), and in build N
+  the DMA's read pool pointers by 306.0 ps, through the joint pick of system
+  bursts (section "Measured results"). The layouts of both builds meet the
   clock after repair. A further restructuring of the fetch decisions (worked
   out for both values of a pending loop count, or a registered reload select
-  in the line fetcher) was not tried.
+  in the line fetcher) and a registered joint pick in the DMA of build N were
+  not tried.
 - Both layouts meet hold at the BC corner by only 27.3 ps (M) and 11.5 ps
   (N), both at the write data of a DTCM macro, after a hold repair margin of
   50 ps, because detailed routing takes hold slack at the macro inputs
@@ -458,7 +453,8 @@ The known issues are listed below, one line each with its reason.
 - The loop overhead target is missed by one cycle in the first-run cases of
   a count of 0 listed above, so `top_loop_sweep_strict` and
   `top_n_loop_sweep_strict` and five grid tests of the fetch bench are known
-  failures. Two attempts were made at each.
+  failures, each allowed to fail only on the listed cases. Two attempts were
+  made at each.
 - The top-level scoreboard checks an interrupt entry against the exact cycle
   in which the controller offers it, but it falls back to an 8-cycle window
   for bundles with a control-register access, for cycles with no bundle in
@@ -502,7 +498,9 @@ The known issues are listed below, one line each with its reason.
   pass), and under the saturating host load at K = 1,024 (up to 2.733),
   because nearly every bundle of a pass accesses the DTCM and the gather and
   scatter take all eight banks. `turbo_decode_k40` and `turbo_decode_load`
-  are known failures, after two attempts at each. The pass takes 17 bundles
+  are known failures, after two attempts at each; each fails `make test` on
+  any error line other than its cycles a bit, so their data, wait and state
+  checks must pass. The pass takes 17 bundles
   for eight steps against the 16 of the plan, because the bundle after the
   scatter cannot take its two accesses while the scatter holds all eight
   banks (ISA section 10.5.4).
