@@ -228,21 +228,19 @@ cache's line contents against its refills to depth 20, with covers of hits
 in both ways of each half, a forward and invalidations beside a valid way and
 during a read reached within depth 18, and its LRU victim to depth 27, 31 of
 31 checks. In the last full run of `.ci/run` (on a clean clone with an empty
-`HOME`), `make test` passed 459 tests, with the 9 known failures listed in
-`dv/known_failures.txt`, and the turbo, turbo decode, Viterbi and FFT model
-checks. `make mutants-ci` killed all 89 of its live rows, and `make coverage`
-reported 99.2 percent of the RTL's lines and 98.3 percent of its branches
-against a 90 percent target, with all 472 cover bins hit. The bound checkers
-of `rtl/chk` run in every top-level test.
+`HOME`), `make test` passed 470 tests, with the 9 known failures listed in
+`dv/known_failures.txt`, each failing only on its listed miss, and the
+turbo, turbo decode, Viterbi and FFT model checks. `make mutants-ci` killed
+all 89 of its live rows, and `make coverage` reported 99.2 percent of the
+RTL's lines and 98.2 percent of its branches against a 90 percent target,
+with all 472 cover bins hit. The bound checkers of `rtl/chk` run in every
+top-level test.
 
-That run took 29 min 4 s on this machine's 8 cores, for its first ten
-minutes beside an equivalence proof of build N: `make test` 961 s (6,847 CPU
-seconds), with `make lint` (49 s), `make elab` (13 s) and `make formal`
-(405 s) beside it, and `make mutants-ci` 782 s (6,165 CPU seconds), with
-`make coverage` (40 s) beside it. The last clean-clone run on the CI machine
-before this work took 1,115 s, with `make test` at 4,554 CPU seconds against
-8,143 in a run of the same 450 tests on this machine, shared with other
-work at the time.
+That run took 1,170 s on this machine's 8 cores, beside the equivalence
+proofs of both builds: `make test` 624 s (3,982 CPU seconds), with `make
+lint` (95 s), `make elab` (11 s) and `make formal` (148 s) beside it, and
+`make mutants-ci` 546 s (3,215 CPU seconds), with `make coverage` (110 s)
+beside it.
 
 The host port model ends a test after 100,000 cycles without a handshake,
 which kills M076 in 13 s, where it once reached the 300 s wall limit of a
@@ -270,9 +268,9 @@ picoseconds and change which start is worst. Each layout below meets setup
 at both corners.
 
 `make equiv-synth` proves the synthesized netlist of each build equal to the
-RTL from any power-up state: build M in 2,047 s and build N in 1,737 s of
-the equivalence checker (2,546 s and 2,115 s of wall time with the
-synthesis), on the present RTL.
+RTL from any power-up state: build M in 276 s and build N in 275 s of the
+equivalence checker (327 s and 322 s of wall time with the synthesis, both
+builds at the same time, four jobs each), on the present RTL.
 
 `make gate-test` runs the top-level test `smoke` on each build's synthesized
 netlist, once for each SRAM fill seed of `GATE_SEEDS` (1, 2 and 3 by
@@ -313,61 +311,23 @@ reason. The limits are the libraries' own (a slew of 320 ps at the standard
 cells and 227 ps at the SRAM macros), and no library sets a fan-out limit. No
 violation is waived. `make equiv` proves the routed netlist equal to the RTL
 from any power-up state. The results on the present RTL are listed below.
-Both builds were laid out and proved at the same time, four jobs each, on a
-machine shared with test, mutant and synthesis runs: `make pnr` took 2,953 s
-of wall time for build M and 2,978 s for build N, synthesis included.
+Both builds were laid out at the same time, four jobs each: `make pnr` took
+537 s of wall time for build M and 497 s for build N, synthesis included.
+Both routed netlists were then proved at the same time, four jobs each.
 
 | Build | Cells after routing | Area (um2) | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) | Slew, capacitance and fan-out pins | Unrouted nets | DRC violations | Layout | Equivalence |
 |---|---|---|---|---|---|---|---|---|---|---|---|
-| M | 459,145 | 138,609 | +198.5 | +81.5 | +495.2 | +27.3 | 0 | 0 | 0 | passed | proved (1,317 s) |
-| N | 451,152 | 137,924 | +226.5 | +108.3 | +478.3 | +11.5 | 0 | 0 | 0 | passed | proved (1,855 s) |
+| M | 460,703 | 138,987 | +270.5 | +103.2 | +470.6 | +11.0 | 0 | 0 | 0 | passed | proved (613 s) |
+| N | 456,996 | 138,236 | +238.2 | +110.9 | +404.8 | +21.5 | 0 | 0 | 0 | passed | proved (608 s) |
 
 Cells after routing count the hold and port buffers but no filler or tap
 cells, and the area includes the SRAM macros. The worst setup path of build
-M runs between registers of the scalar multiplier's partial products, and
-build N's from the ITCM's macro select register to the align stage's
-registered follow-on address. The worst hold path of each build ends at the
-write data that a DTCM bank's write-back register drives into its macro at
-BC.
-
-The layouts of the RTL before the load interlock change, the fault-order
-change of the align stage and the failed-line change of the cache are listed
-for the record. Build M had 465,063 cells (139,318 um2) at +229.4, +89.8,
-+407.4 and +15.5 ps (setup WC, hold WC, setup BC, hold BC), and build N
-453,545 cells (138,062 um2) at +211.2, +102.1, +369.2 and +19.7 ps. Both
-passed the layout check and were proved equal to their RTL. The worst path
-between registers of that build M started at the cache's F2 select register
-and ended at the line fetcher's PC, and met the clock by 254.4 ps.
-
-The layouts before the instruction cache are listed for the record. Build M
-had 413,288 cells (126,780 um2) at +217.1, +98.1, +480.1 and +6.1 ps (setup
-WC, hold WC, setup BC, hold BC), and build N 399,554 cells (125,332 um2) at
-+197.0, +90.7, +343.1 and +7.2 ps. Both passed the layout check and were
-proved equal to their RTL. The first layout of that build M, with hold
-repaired to 30 ps, missed hold at BC by 1.5 ps at the write data of a DTCM
-bank, so both builds repair hold to 50 ps.
-
-The layouts with the QPP address generator and before SECDED are listed for
-the record. Build M had 344,310 cells (120,370 um2) at +284.0, +88.6,
-+416.5 and +5.5 ps (setup WC, hold WC, setup BC, hold BC), and build N
-372,481 cells (122,384 um2) at +273.3, +104.2, +421.9 and +18.7 ps. Both
-passed the layout check and were proved equal to their RTL.
-
-The layouts of the RTL before the QPP address generator, made before the
-check judged slew and capacitance, held 83 (M) and 92 (N) pins past the slew
-limit in their final reports, on nets between the two ITCM columns and the
-logic east of them that global routing took round detours of up to 250 um.
-The spacing of the ITCM columns and the repeated repair on the global routes
-cleared them.
-
-Earlier layouts of this work are listed for the record. Before the align stage
-and the fetch queue were arranged for their long paths (Cascais-DSP
-Microarchitecture, section 3), build M missed setup at WC by 112.0 ps and,
-with the 150 ps setup repair margin, by 106.8 ps, on the path from the fetch
-queue's head through the align stage to the queue entries, while build N met
-setup by 103.9 ps and 199.6 ps. With the RTL of the table, build N first missed
-hold at BC by 2.7 ps at a DTCM macro input with a 30 ps hold repair margin,
-which is now 50 ps in build N.
+M runs from a register of the scalar multiplier's partial products to the
+AGU pointer of EX2, and build N's from the same kind of register to a QPP
+engine's working copy. The worst hold path of each build ends at the write
+data that a DTCM bank's write-back register drives into its macro at BC.
+No script or patch of an ECO or a metal change exists; every layout is a
+whole run of `make pnr`.
 
 ## Known issues
 
@@ -446,10 +406,11 @@ The known issues are listed below, one line each with its reason.
   out for both values of a pending loop count, or a registered reload select
   in the line fetcher) and a registered joint pick in the DMA of build N were
   not tried.
-- Both layouts meet hold at the BC corner by only 27.3 ps (M) and 11.5 ps
+- Both layouts meet hold at the BC corner by only 11.0 ps (M) and 21.5 ps
   (N), both at the write data of a DTCM macro, after a hold repair margin of
-  50 ps, because detailed routing takes hold slack at the macro inputs
-  after the repair (up to 33 ps in an earlier layout). With 30 ps, an earlier layout of build M missed by 1.5 ps.
+  50 ps, because detailed routing takes hold slack at the macro inputs after
+  the repair. With a margin of 30 ps, a layout of build M missed hold there by
+  1.5 ps.
 - The loop overhead target is missed by one cycle in the first-run cases of
   a count of 0 listed above, so `top_loop_sweep_strict` and
   `top_n_loop_sweep_strict` and five grid tests of the fetch bench are known
