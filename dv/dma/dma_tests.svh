@@ -363,42 +363,42 @@ endtask
 // --------------------------------------------------------------------------
 // Weighted share of DMA bank cycles
 // --------------------------------------------------------------------------
-task automatic share_phase(string name, int weights[4], bit dirs[4], int latency);
-  int total;
-  real weight_sum;
-  real share;
-  real expected;
+// Starts one long descriptor a channel, rows of size bytes, at the weights
+// given, with the grant counts cleared
+task automatic share_start(int weights[4], bit dirs[4], bit [31:0] size, int rows);
   desc_c chain[$];
-
-  set_memory(latency, latency + 4, 90);
-  share_size = 32'h800;
+  share_size = size;
   for (int c = 0; c < 4; c++) begin
     share_base[c] = 32'h2000 + 32'(c) * 32'h1000;
     chain.delete();
     if (dirs[c] == TO_TCM) begin
-      chain.push_back(
-          make_desc(
-          TO_TCM, 32'hB000_0000 + 32'(c) * 32'h10_0000, share_base[c], 32'h800, 400, 32'h800, 32'h0
-          ));
+      chain.push_back(make_desc(TO_TCM, 32'hB000_0000 + 32'(c) * 32'h10_0000, share_base[c],
+                                size, rows, size, 32'h0));
     end else begin
-      chain.push_back(
-          make_desc(
-          TO_SYS, share_base[c], 32'hB800_0000 + 32'(c) * 32'h10_0000, 32'h800, 400, 32'h0, 32'h800
-          ));
+      chain.push_back(make_desc(TO_SYS, share_base[c], 32'hB800_0000 + 32'(c) * 32'h10_0000,
+                                size, rows, 32'h0, size));
     end
     load_chain(32'h100 + 32'(c) * 32'h40, chain);
     reg_write(c, REG_WEIGHT, 32'(weights[c]));
     share_grants[c] = 0;
   end
   for (int c = 0; c < 4; c++) start(c, 32'h100 + 32'(c) * 32'h40);
-  repeat (1000) @(posedge tbi.clk);
-  share_count = 1'b1;
-  repeat (SHARE_CYCLES) @(posedge tbi.clk);
-  share_count = 1'b0;
+endtask
+
+// Aborts every channel and takes the system memory as the slave left it
+task automatic share_stop();
   for (int c = 0; c < 4; c++) reg_write(c, REG_CTRL, 32'h2);
   for (int c = 0; c < 4; c++) expect_error(c, CAUSE_ABORT, 32'h100 + 32'(c) * 32'h40);
   foreach (sys_mem.words[k]) sys_model.write({k, 3'b000}, sys_mem.words[k]);
+endtask
 
+// Each channel's share of the counted DMA bank cycles is within the
+// tolerance of its weight's share
+task automatic share_check(string name, int weights[4]);
+  int total;
+  real weight_sum;
+  real share;
+  real expected;
   total = 0;
   weight_sum = 0.0;
   for (int c = 0; c < 4; c++) begin
@@ -422,6 +422,17 @@ task automatic share_phase(string name, int weights[4], bit dirs[4], int latency
     end
   end
   $display("share %s: %0d DMA bank cycles in %0d cycles", name, total, SHARE_CYCLES);
+endtask
+
+task automatic share_phase(string name, int weights[4], bit dirs[4], int latency);
+  set_memory(latency, latency + 4, 90);
+  share_start(weights, dirs, 32'h800, 400);
+  repeat (1000) @(posedge tbi.clk);
+  share_count = 1'b1;
+  repeat (SHARE_CYCLES) @(posedge tbi.clk);
+  share_count = 1'b0;
+  share_stop();
+  share_check(name, weights);
 endtask
 
 task automatic test_share(bit one_way, bit mixed);
@@ -894,30 +905,10 @@ task automatic test_share_change();
   int weights[4] = '{1, 9, 4, 14};
   int changed[4] = '{5, 14, 13, 1};
   bit dirs[4] = '{TO_SYS, TO_TCM, TO_SYS, TO_TCM};
-  int total;
-  real weight_sum;
-  real share;
-  real expected;
-  desc_c chain[$];
 
   ls_load = 1'b1;
   set_memory(2, 6, 90);
-  share_size = 32'h100;
-  for (int c = 0; c < 4; c++) begin
-    share_base[c] = 32'h2000 + 32'(c) * 32'h1000;
-    chain.delete();
-    if (dirs[c] == TO_TCM) begin
-      chain.push_back(make_desc(TO_TCM, 32'hB000_0000 + 32'(c) * 32'h10_0000, share_base[c],
-                                32'h100, 1000, 32'h100, 32'h0));
-    end else begin
-      chain.push_back(make_desc(TO_SYS, share_base[c], 32'hB800_0000 + 32'(c) * 32'h10_0000,
-                                32'h100, 1000, 32'h0, 32'h100));
-    end
-    load_chain(32'h100 + 32'(c) * 32'h40, chain);
-    reg_write(c, REG_WEIGHT, 32'(weights[c]));
-    share_grants[c] = 0;
-  end
-  for (int c = 0; c < 4; c++) start(c, 32'h100 + 32'(c) * 32'h40);
+  share_start(weights, dirs, 32'h100, 1000);
   repeat (3000) @(posedge tbi.clk);
   for (int c = 0; c < 4; c++) reg_write(c, REG_WEIGHT, 32'(changed[c]));
   share_count = 1'b1;
@@ -928,29 +919,9 @@ task automatic test_share_change();
     reg_read(c, REG_STATUS, status);
     if (!status[0]) fail($sformatf("channel %0d ran out of work in the window", c));
   end
-  for (int c = 0; c < 4; c++) reg_write(c, REG_CTRL, 32'h2);
-  for (int c = 0; c < 4; c++) expect_error(c, CAUSE_ABORT, 32'h100 + 32'(c) * 32'h40);
-  foreach (sys_mem.words[k]) sys_model.write({k, 3'b000}, sys_mem.words[k]);
+  share_stop();
   ls_load = 1'b0;
-
-  total = 0;
-  weight_sum = 0.0;
-  for (int c = 0; c < 4; c++) begin
-    total += share_grants[c];
-    weight_sum += real'(changed[c]);
-  end
-  for (int c = 0; c < 4; c++) begin
-    share    = real'(share_grants[c]) / real'(total);
-    expected = real'(changed[c]) / weight_sum;
-    $display("share change: channel %0d weight %0d grants %0d share %0.4f expected %0.4f", c,
-             changed[c], share_grants[c], share, expected);
-    if (share < expected * (1.0 - SHARE_TOLERANCE) || share > expected * (1.0 + SHARE_TOLERANCE))
-      begin
-      fail($sformatf(
-           "share of channel %0d after the weight change is %0.4f, expected %0.4f within 10 percent",
-           c, share, expected));
-    end
-  end
+  share_check("change", changed);
 endtask
 
 // --------------------------------------------------------------------------
