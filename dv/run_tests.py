@@ -71,6 +71,10 @@ TOP_LINE = re.compile(r"^\s*//\s*top:\s*(\w+)\s*$")
 RUN_START = time.monotonic()
 
 
+def is_error(line):
+    return any(pattern.search(line) for pattern in ERROR_LINES)
+
+
 # -----------------------------------------------------------------------------
 # Lists
 # -----------------------------------------------------------------------------
@@ -132,8 +136,8 @@ def judge_known(result, pattern):
         return False, f"cannot read the log: {error}"
     if not any(line.startswith("TEST FAILED") for line in lines):
         return False, f"did not reach its end ({result.get('reason', '')})"
-    errors = [line.strip() for line in lines if not line.startswith("TEST FAILED")
-              and any(error.search(line) for error in ERROR_LINES)]
+    errors = [line.strip() for line in lines
+              if not line.startswith("TEST FAILED") and is_error(line)]
     if not errors:
         return False, "failed with no error line"
     other = [line for line in errors if not pattern.search(line)]
@@ -315,9 +319,8 @@ def compile_counts(stats_path):
 def judge(log_text, code):
     lines = log_text.splitlines()
     for line in lines:
-        for pattern in ERROR_LINES:
-            if pattern.search(line):
-                return False, line.strip()[:160]
+        if is_error(line):
+            return False, line.strip()[:160]
     if code != 0:
         return False, f"simulator exit {code}"
     if not any(PASS_LINE.match(line) for line in lines):
