@@ -236,10 +236,10 @@ RTL's lines and 98.2 percent of its branches against a 90 percent target,
 with all 472 cover bins hit. The bound checkers of `rtl/chk` run in every
 top-level test.
 
-That run took 869 s on this machine's 8 cores, with nothing else running:
-`make test` 467 s (3,328 CPU seconds), with `make lint` (12 s), `make elab`
-(6 s) and `make formal` (178 s) beside it, and `make mutants-ci` 400 s
-(3,152 CPU seconds), with `make coverage` (21 s) beside it.
+That run took 998 s on this machine's 8 cores, with nothing else running:
+`make test` 493 s (3,525 CPU seconds), with `make lint` (15 s), `make elab`
+(5 s) and `make formal` (183 s) beside it, and `make mutants-ci` 504 s
+(3,980 CPU seconds), with `make coverage` (26 s) beside it.
 
 The host port model ends a test after 100,000 cycles without a handshake,
 which kills M076 in 13 s, where it once reached the 300 s wall limit of a
