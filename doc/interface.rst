@@ -706,10 +706,9 @@ a write burst at its response, in both builds. The MPU answers a check in the cy
 is asked, so no register write can take effect between a check and its
 answer. While ``drain`` is high, from the cycle after an MPU page write
 reaches the register bus (Appendix A), the engine starts no new access, so
-the write waits only for the accesses already checked. After 64 cycles of
-``pending`` in which it performs no access (no DTCM grant, no last read beat
-and no write response), the engine also starts no new access until
-``pending`` falls.
+the write waits only for the accesses already checked. At any other time the
+engine goes on starting accesses while ``pending`` is high, however long the
+slave takes to answer.
 
 The events to the system unit are one-cycle pulses. ``done[n]`` is a pulse
 when a descriptor of channel n with IRQ set completes, and ``err[n]`` when
@@ -768,9 +767,9 @@ channel in one cycle
 A system burst that the slave never accepts, or never completes, keeps
 ``pending`` high. This is the behaviour of the system, not a fault of the
 block. An MPU register write waits for that burst, from the core in EX2 and
-from the host on the register bus. After 64 cycles of ``pending`` with no
-access performed the engine starts no new access, so the other channels wait
-as well (``make test``, tests ``dma_held`` and ``dma_n_held``). An ABORT does not
+from the host on the register bus, and while it waits ``drain`` keeps every
+channel from starting a new access. Without a waiting MPU write the other
+channels go on (``make test``, tests ``dma_held`` and ``dma_n_held``). An ABORT does not
 withdraw a burst that the MPU has already checked, whether it is on the bus,
 where a request cannot be taken back, or still waits for the bus. The aborted
 channel stops issuing and stays BUSY with ERROR clear until the slave

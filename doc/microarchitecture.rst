@@ -569,10 +569,9 @@ and every system burst from its lookup to its last beat or its response: the
 read side compares each channel's issue and receive pointers of the pool, and
 the write side counts the bursts awaiting a response. Only the bursts that
 wait for their address handshake (``waiting``) decide when the joint pick of
-build N loads the next burst. A counter of the cycles of ``pending`` restarts
-one cycle after each DTCM grant, last read beat or write response, from a
-registered flag; when it reaches 64 the engine starts no new access until
-``pending`` falls. A channel that meets a bad row in its CHECK state waits in
+build N loads the next burst. The engine's only hold is the register bus's
+``drain``: while an MPU write waits, no new access starts, and at any other
+time the channels go on however long the slave takes. A channel that meets a bad row in its CHECK state waits in
 RANGE, with the cause already set and nothing issued for the row, until its
 earlier transfers are quiet, and then stops. The weighted round-robin picks of
 the DMA and the DTCM arbiter cut a credit left from a larger weight to the

@@ -857,10 +857,11 @@ dma_stuck_reset         A block reset while a stuck slave holds both channels an
 dma_held                A read channel and then a write channel of eight bursts against a
                         slave that takes every address and answers nothing (build M) or
                         holds the first transfer (build N). The slave must hold all eight
-                        bursts, pending must stay high, a staged MPU change must wait, and a
-                        second channel started 300 cycles later must make no MPU lookup in
-                        500 cycles. Once the slave answers, the change takes effect and both
-                        channels finish with their data
+                        bursts and pending must stay high. A second channel started 300
+                        cycles later must make at least 12 MPU lookups (its descriptor and a
+                        staging block) in 300 cycles, and once an MPU change is staged none
+                        in 500 cycles, while the change waits. Once the slave answers, the
+                        change takes effect and both channels finish with their data
 dma_range_rows          RANGE errors on a later row: a system row that passes 0xFFFF_FFFF, one
                         that starts in the block window (negative stride), a read row that
                         wraps to 0, and DTCM rows that leave the DTCM in both directions.
@@ -870,6 +871,15 @@ dma_share_change        Four busy channels, two each way, at weights 1, 9, 4 and
                         14, 13 and 1 written while all are busy. Over the 10,000 cycles after
                         the writes each share of DMA bank cycles must be within 10 percent
                         of its new weight over the new weight sum
+dma_stream_latency      Four channels at weight 1 stream from system memory into the DTCM,
+                        each with a descriptor whose NEXT points to itself, from a slave that
+                        sends the first beat of a burst 100, 110, 150 or 200 cycles after it
+                        takes the address and the other beats back to back. Over 10,000
+                        cycles after 2,000 of warm-up, at least 10,000 x 64 / (L + 32) words
+                        must move (build M: eight blocks of 8 words, each held for the
+                        latency L, its beats, its drain and its check), and a read must be
+                        in flight in every cycle; build N, one burst at a time with a first
+                        transfer of L wait states, must move 10,000 x 8 / (L + 24)
 ======================  =====================================================================
 
 3.5 Interrupt controller bench

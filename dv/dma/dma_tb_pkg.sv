@@ -301,6 +301,8 @@ package dma_tb_pkg;
     memory_c                 mem;
     rng_c                    rng;
     int                      wait_max         = 2;
+    // Wait states of the first transfer of a burst, in place of a random count
+    int                      first_wait;
     bit               [31:0] err_first   [$];
     bit               [31:0] err_last    [$];
     bit                      data_active;
@@ -350,7 +352,8 @@ package dma_tb_pkg;
             accepted.push_back(vif.haddr);
             data_addr  = vif.haddr;
             data_write = vif.hwrite;
-            data_wait  = rng.below(wait_max + 1);
+            data_wait  = (first_wait > 0 && vif.htrans == 2'b10) ? first_wait :
+                rng.below(wait_max + 1);
             data_err   = in_error(vif.haddr);
             err_second = 1'b0;
           end

@@ -793,9 +793,10 @@ endtask
 // Bursts the slave has accepted and not performed
 // --------------------------------------------------------------------------
 // The slave takes every address (and the write data) and answers nothing. In
-// build N it holds the first transfer of a burst. The bursts stay pending, an
-// MPU change waits for them, and after 64 cycles of pending the engine starts
-// no new access, not even for another channel.
+// build N it holds the first transfer of a burst. The bursts stay pending and
+// an MPU change waits for them. Until the change is asked for, another
+// channel goes on with its accesses; while the change waits, drain is high and
+// no channel starts a new one.
 task automatic held_case(bit dir);
   desc_c chain[$];
   int lookups;
@@ -823,22 +824,34 @@ task automatic held_case(bit dir);
   end
   if (!tbi.pending) fail("pending low while the slave holds accepted bursts");
 
-  // Another channel gets no access while pending has been high for 64 cycles
+  // Another channel reads its descriptor and fills a staging block, though
+  // pending has been high for hundreds of cycles
   chain.delete();
   chain.push_back(make_desc(TO_SYS, 32'h6000, 32'hC030_0000, 32'h100));
   load_chain(32'h140, chain);
   apply_chain(chain);
   lookups = u_mpu.lookups;
   start(2, 32'h140);
+  repeat (300) @(posedge tbi.clk);
+  $display("held %s: channel 2 made %0d MPU lookups with no MPU change waiting",
+           dir == TO_TCM ? "reads" : "writes", u_mpu.lookups - lookups);
+  if (u_mpu.lookups - lookups < 12) begin
+    fail($sformatf("channel 2 made %0d MPU lookups, not its descriptor and a staging block",
+                   u_mpu.lookups - lookups));
+  end
+
+  // While the MPU change waits, nothing new is looked up
   mpu_pending_change();
+  repeat (3) @(posedge tbi.clk);
+  lookups = u_mpu.lookups;
   repeat (500) @(posedge tbi.clk);
   if (!tbi.pending) fail("pending fell while the slave holds accepted bursts");
   if (!u_mpu.change_req) fail("MPU change took effect while the slave holds accepted bursts");
   if (u_mpu.lookups != lookups) begin
-    fail($sformatf("%0d MPU lookups after 64 cycles of pending", u_mpu.lookups - lookups));
+    fail($sformatf("%0d MPU lookups while an MPU change waits", u_mpu.lookups - lookups));
   end
   reg_read(2, REG_STATUS, status);
-  if (status[2:0] != 3'b001) fail($sformatf("channel 2 status %h while the engine holds", status));
+  if (status[2:0] != 3'b001) fail($sformatf("channel 2 status %h while the change waits", status));
 
   // Once the slave answers, the change takes effect and both channels finish
   if (BUILD_M) axi.mute = 1'b0;
@@ -925,6 +938,101 @@ task automatic test_share_change();
 endtask
 
 // --------------------------------------------------------------------------
+// Streaming from a slow slave
+// --------------------------------------------------------------------------
+// Four channels at weight 1 each run one descriptor, whose NEXT points to
+// itself, from system memory into the DTCM. The slave sends the first beat
+// of a burst a fixed number of cycles after it takes the address, and the
+// other beats back to back. Nothing else uses the DTCM.
+//
+// Build M: eight pool blocks allow eight reads in flight, and a burst holds
+// its block for the latency, its 8 beats, its drain of 8 words into the DTCM
+// and the cycles of its check and issue, for which 32 cycles are allowed.
+// At least 64 words then move in every latency + 32 cycles, and a read is in
+// flight in every cycle.
+//
+// Build N: one burst of 16 transfers is on the bus at a time, and the next
+// one is loaded while it runs, so a burst is on the bus in every cycle but a
+// few between bursts, for which 8 cycles a burst are allowed. At least 8 words
+// then move in every latency + 24 cycles.
+task automatic stream_phase(int latency);
+  desc_c d;
+  bit [31:0] ptr;
+  longint words_start;
+  longint words;
+  longint floor;
+  longint busy_sum;
+  int busy_min;
+  int busy;
+
+  if (BUILD_M) begin
+    set_memory(latency, latency, 100);
+    axi.gap_percent = 0;
+  end else begin
+    ahb.wait_max   = 0;
+    ahb.first_wait = latency;
+  end
+  for (int c = 0; c < 4; c++) begin
+    ptr = 32'h100 + 32'(c) * 32'h40;
+    d = make_desc(TO_TCM, 32'h0020_0000 + 32'(c) * 32'h10_0000, 32'h1000 + 32'(c) * 32'h1000,
+                  32'd256, 64, 32'd256, 32'h0);
+    d.last = 1'b0;
+    d.irq  = 1'b0;
+    d.next = ptr;
+    put_desc(ptr, d);
+    reg_write(c, REG_WEIGHT, 32'd1);
+  end
+  for (int c = 0; c < 4; c++) start(c, 32'h100 + 32'(c) * 32'h40);
+  repeat (2000) @(posedge tbi.clk);
+
+  words_start = BUILD_M ? longint'(axi.beats_read) : longint'(ahb.transfers / 2);
+  busy_sum = 0;
+  busy_min = 8;
+  repeat (SHARE_CYCLES) begin
+    @(posedge tbi.clk);
+    busy = BUILD_M ? axi.reads_out : int'(ahb.data_active || tbi.htrans[1]);
+    busy_sum += longint'(busy);
+    if (busy < busy_min) busy_min = busy;
+  end
+  words = (BUILD_M ? longint'(axi.beats_read) : longint'(ahb.transfers / 2)) - words_start;
+  floor = BUILD_M ? longint'(SHARE_CYCLES) * 64 / longint'(latency + 32) :
+      longint'(SHARE_CYCLES) * 8 / longint'(latency + 24);
+
+  for (int c = 0; c < 4; c++) reg_write(c, REG_CTRL, 32'h2);
+  for (int c = 0; c < 4; c++) expect_error(c, CAUSE_ABORT, 32'h100 + 32'(c) * 32'h40);
+  if (BUILD_M) begin
+    axi.gap_percent = 20;
+  end else begin
+    ahb.wait_max   = 2;
+    ahb.first_wait = 0;
+  end
+
+  $display("stream latency %0d: %0d words in %0d cycles (at least %0d)", latency, words,
+           SHARE_CYCLES, floor);
+  if (BUILD_M) begin
+    $display("stream latency %0d: reads in flight at least %0d, %0.2f on average", latency,
+             busy_min, real'(busy_sum) / real'(SHARE_CYCLES));
+  end else begin
+    $display("stream latency %0d: a burst on the bus in %0.3f of the cycles", latency,
+             real'(busy_sum) / real'(SHARE_CYCLES));
+  end
+  if (words < floor) begin
+    fail($sformatf("latency %0d: %0d words moved, expected at least %0d", latency, words, floor));
+  end
+  if (BUILD_M && busy_min == 0) begin
+    fail($sformatf("latency %0d: a cycle with no read in flight", latency));
+  end
+endtask
+
+task automatic test_stream_latency();
+  stream_phase(100);
+  stream_phase(110);
+  stream_phase(150);
+  stream_phase(200);
+  bus_idle_check();
+endtask
+
+// --------------------------------------------------------------------------
 // Dispatch
 // --------------------------------------------------------------------------
 task automatic run_test(string name);
@@ -947,6 +1055,7 @@ task automatic run_test(string name);
     "held":          test_held();
     "range_rows":    test_range_rows();
     "share_change":  test_share_change();
+    "stream_latency": test_stream_latency();
     default:         fail($sformatf("unknown test %s", name));
   endcase
 endtask

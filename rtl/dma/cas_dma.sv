@@ -20,12 +20,6 @@ module cas_dma
     output logic                 [CHANNELS-1:0] err
 );
 
-  // An MPU write waits for pending to fall. After this many cycles of pending
-  // in which no access is performed, the engine stops starting new accesses
-  // until it falls, so a slave that holds its bursts stops every channel.
-  localparam int PEND_LIMIT = 64;
-  localparam int PEND_W = $clog2(PEND_LIMIT);
-
   // ==========================================================================
   // Registers
   // ==========================================================================
@@ -188,54 +182,26 @@ module cas_dma
   // ==========================================================================
   // Pending accesses and the hold that lets an MPU write through
   // ==========================================================================
-  logic              tcm_pending;
-  logic              rd_pending;
-  logic              wr_pending;
+  // An MPU write waits for pending to fall. While it waits, drain is high and
+  // nothing new starts, so pending falls once the accesses already checked
+  // have been performed, however long the slave takes. At any other time
+  // every channel goes on, so a slow slave is never stopped.
+  logic tcm_pending;
+  logic rd_pending;
+  logic wr_pending;
   // Read by the joint pick of build N only
   /* verilator lint_off UNUSEDSIGNAL */
-  logic              rd_waiting;
-  logic              wr_waiting;
+  logic rd_waiting;
+  logic wr_waiting;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [PEND_W-1:0] pend_count_q;
-  logic              hold_q;
-  logic              hold;
-  logic              progress_q;
+  logic hold;
 
   assign pending = tcm_pending || rd_pending || wr_pending || sysbus.held;
 
   // Nothing new starts while drain is high. Once the bus has answered a core
   // MPU page write ready, pending therefore stays low for the cycle after, in
   // which the core commits it.
-  assign hold = hold_q || dma_rb.drain;
-
-  // An access is performed at its DTCM grant, at the last beat of a read
-  // burst and at the response of a write burst. The count restarts one cycle
-  // after each, from a register, so the grant path ends at a flop.
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      progress_q <= 1'b0;
-    end else begin
-      progress_q <= dtcm.gnt || (sysbus.r_valid && sysbus.r_last) || sysbus.b_valid;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      pend_count_q <= '0;
-      hold_q       <= 1'b0;
-    end else if (!pending) begin
-      pend_count_q <= '0;
-      hold_q       <= 1'b0;
-    end else if (hold_q) begin
-      pend_count_q <= '0;
-    end else if (progress_q) begin
-      pend_count_q <= '0;
-    end else if (pend_count_q == PEND_W'(PEND_LIMIT - 1)) begin
-      hold_q <= 1'b1;
-    end else begin
-      pend_count_q <= pend_count_q + PEND_W'(1);
-    end
-  end
+  assign hold    = dma_rb.drain;
 
   // ==========================================================================
   // Order of system bursts
