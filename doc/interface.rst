@@ -1245,13 +1245,11 @@ of a region (section 10.1). The rules below govern refills.
 - No refill starts in a cycle in which the register bus drains for an MPU
   write (Appendix A), and a refill whose lookup was made in the cycle in which
   an MPU write took effect is dropped before its request goes out. A refill
-  whose lookup was made under the old settings and whose request the bridge
-  has not yet taken is pending for the MPU, so an MPU write waits for it.
-  In build N the AHB bridge counts a burst it has taken, a refill included,
-  as checked and not performed until its last beat, so an MPU write also
-  waits for a refill on the bus. The register bus drains meanwhile, so no
-  refill starts, and a demand that waits for that refill's slot is looked up
-  again under the new settings.
+  whose lookup was made under the old settings is pending for the MPU until
+  its last beat has arrived, in both builds, so an MPU write waits for it,
+  whether its request waits for the bus or the slave has taken it. The
+  register bus drains meanwhile, so no refill starts, and a demand that waits
+  for that refill's slot is looked up again under the new settings.
 - A refill reads the aligned line as one burst, four 64-bit beats on AXI and
   eight 32-bit beats on AHB. When its last beat has arrived, the line is
   written whole into the LRU way of its set (an invalid way first), data, tag

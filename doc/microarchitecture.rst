@@ -496,9 +496,10 @@ for a second read of the macro.
 The refill slots live in ``cas_icache_refill``. A slot steps through CHECK
 (one cycle after its lookup, dropped by a core reset or an MPU write that took
 effect in the lookup cycle), REQ (on the bus until taken), DATA and FULL.
-CHECK and REQ form the cache's MPU ``pending``, and no slot is started while
-the register bus drains for an MPU write, so a promised MPU write never finds
-a refill pending. The request port keeps the slot that it showed until the
+CHECK, REQ and DATA form the cache's MPU ``pending``, so an MPU write waits
+for a refill until its last beat, and no slot is started while the register
+bus drains for an MPU write, so a promised MPU write never finds a refill
+pending. The request port keeps the slot that it showed until the
 bridge takes it. A two-entry order queue records which slot each read belongs
 to, because both use ID 4 and the data returns in request order. A slot
 dropped by an invalidation or a core reset runs to FULL and then installs

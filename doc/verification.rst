@@ -2567,13 +2567,17 @@ Test                            Content
 ``top_icache_mpu_wait``         A branch to a line whose odd slot holds a prefetch
                                 whose data the memory model holds, with the even line
                                 of the redirect window warm. The host then shrinks the
-                                executable region to exclude the awaited line. In
-                                build M the write must finish while the held data is
-                                still out, because no refill waits for the bus; in
-                                build N it must wait for the held burst. The demand
-                                must raise FETCH_FAULT, and the memory model fails any
-                                refill of a line outside the region issued after the
-                                write
+                                executable region to exclude the awaited line. The
+                                write must wait for the held refill in both builds.
+                                The demand must raise FETCH_FAULT, and the memory model
+                                fails any refill of a line outside the region issued
+                                after the write
+``top_icache_mpu_refill``       A jump to external code whose refill the slave takes
+                                and holds for 300 cycles, and a host MPU write 5 to 60
+                                cycles (from the seed) after the refill was taken. The
+                                write must not be answered while the slave holds the
+                                refill, must be answered OKAY once it lets it go, with
+                                no refill outstanding, and the run must match the model
 ``top_icache_inv_line``,        An invalidation of one line, or of all lines, while
 ``top_icache_inv_all``          the refill of the awaited line is held on the bus. The
                                 line must be read a second time

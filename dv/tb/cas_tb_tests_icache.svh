@@ -367,11 +367,10 @@ class cas_icache_tests extends cas_ecc_tests;
         env.error("line n + 7 was read while its slot held the prefetch");
     end
 
-    // In build M no refill waits for the bus, so the write must not wait for
-    // the held one. In build N the bridge holds the write until the held
-    // burst's last beat, and the register bus drains meanwhile, so no refill
-    // starts. Either way the write takes effect before the demand is looked up
-    // again, while the core commits nothing.
+    // The write waits for the held refill's last beat in both builds, and the
+    // register bus drains meanwhile, so no refill starts. The write takes
+    // effect before the demand is looked up again, while the core commits
+    // nothing.
     fork
       begin
         env.host.write32(env.MPU + 32'h100 + 32'(16 * 2) + 32'h4, {new_limit[31:6], 6'd0}, resp);
@@ -381,10 +380,7 @@ class cas_icache_tests extends cas_ecc_tests;
     for (int wait_cycles = 0; wait_cycles < 400 && !write_done; wait_cycles++)
       @(negedge env.ctl.clk);
     env.checks++;
-    if (env.build_m && !write_done)
-      env.error("the MPU write waited for a refill that the bus had taken");
-    if (!env.build_m && write_done)
-      env.error("the MPU write did not wait for the refill burst held on the AHB");
+    if (write_done) env.error("the MPU write did not wait for the refill held by the slave");
     env.model.rgn_limit[2] = {new_limit[31:6], 6'd0};
     env.sysmem.refill_forbid_base  = new_limit + 32'h40;
     env.sysmem.refill_forbid_limit = base + 32'h1000;
@@ -402,6 +398,109 @@ class cas_icache_tests extends cas_ecc_tests;
     env.expect_equal("FETCH_FAULT entries", faults_seen, 1);
     $display("icache_mpu_wait: %0d refills, %0d FETCH_FAULT, none of a line outside the region",
              env.sysmem.refills.size(), faults_seen);
+  endtask
+
+  // --------------------------------------------------------------------------
+  // A host MPU write and a refill that the slave has taken
+  // --------------------------------------------------------------------------
+  // The core jumps to a line of external code whose refill the slave takes
+  // and holds. A random 5 to 60 cycles later the host writes an MPU register.
+  // The refill was checked under the old settings, so the write is answered
+  // only after the refill's last beat has arrived. The write moves the base of
+  // region 14, which no access of the test uses, so the run stays the same.
+  task automatic icache_mpu_refill();
+    cas_prog prog = frame();
+    logic [31:0] base = CODE_EXT + 32'hD400;
+    cas_prog ext = new(base);
+    logic [26:0] line = base[31:5];
+    logic [1:0] resp;
+    int delay = gen.range(5, 60);
+    int held_cycles = 300;
+    bit taken = 0;
+    bit write_done = 0;
+    bit left_halt = 0;
+    bit reached;
+    longint taken_cycle;
+    longint released;
+    longint answered;
+    int outstanding_at_answer;
+
+    mpu_region(prog, 0, cas_pkg::ITCM_BASE, cas_pkg::ITCM_BASE + 32'hFFC0, 3'b101, 24'd0);
+    mpu_region(prog, 1, 32'h0, cas_pkg::DTCM_SIZE_N - 32'h40, 3'b011, 24'o00000003);
+    mpu_region(prog, 2, base, base + 32'h3C0, 3'b111, 24'd0);
+    mpu_region(prog, 3, cas_pkg::CTRL_BASE, cas_pkg::CTRL_BASE + 32'hFFC0, 3'b011, 24'd0);
+    prog.li(R_ADDR, env.MPU);
+    prog.one(cas_enc::u("MOVI", 20, 1));
+    prog.one(cas_enc::m_imm("SW", 20, R_ADDR, 0));
+    li_label(prog, R_RETURN, "back");
+    prog.li(R_JUMP, base);
+    prog.one(cas_enc::r("JR", 0, R_JUMP, 0));
+    prog.label("back");
+    prog.one(cas_enc::u("MOVI", R_RETURN, 0));
+    finish(prog);
+    resolve_addresses(prog);
+
+    ext.one(cas_enc::u("MOVI", 1, 11));
+    ext.one(cas_enc::u("MOVI", 2, 22));
+    ext.li(R_JUMP, prog.addr_of("back"));
+    ext.one(cas_enc::r("JR", 0, R_JUMP, 0));
+    ext.finish();
+
+    env.sysmem.stall_percent = 0;
+    env.sysmem.latency_min   = REFILL_LATENCY;
+    env.sysmem.latency_max   = REFILL_LATENCY;
+    edge_data();
+    env.load_program(prog);
+    env.load_program(ext);
+    env.icache_enable(1);
+    env.sysmem.refill_hold_lines[line] = 1;
+    env.begin_run(prog);
+    for (int wait_cycles = 0; wait_cycles < 20000 && !taken; wait_cycles++) begin
+      @(negedge env.ctl.clk);
+      if (!env.ctl.halted) left_halt = 1;
+      foreach (env.sysmem.refills[index]) if (env.sysmem.refills[index].addr[31:5] == line) taken = 1;
+    end
+    taken_cycle = env.ctl.cycle;
+    env.checks++;
+    if (!taken) begin
+      env.error("the refill of the external line was never taken");
+      return;
+    end
+
+    repeat (delay) @(negedge env.ctl.clk);
+    fork
+      begin
+        env.host.write32(env.MPU + 32'h100 + 32'(16 * 14), 32'h0123_4540, resp);
+        answered = env.ctl.cycle;
+        outstanding_at_answer = env.sysmem.refill_outstanding;
+        write_done = 1;
+      end
+    join_none
+    repeat (held_cycles) @(negedge env.ctl.clk);
+    env.checks++;
+    if (write_done) begin
+      env.error($sformatf(
+                "the MPU write was answered %0d cycles after the refill was taken, while the slave held it",
+                answered - taken_cycle));
+    end
+    released = env.ctl.cycle;
+    env.sysmem.refill_hold_lines.delete();
+    for (int wait_cycles = 0; wait_cycles < 2000 && !write_done; wait_cycles++)
+      @(negedge env.ctl.clk);
+    env.checks++;
+    if (!write_done) begin
+      env.error("the MPU write was not answered after the refill was released");
+      return;
+    end
+    env.expect_equal("host MPU write response", resp, 2'b00);
+    env.expect_equal("refills outstanding when the MPU write was answered", outstanding_at_answer, 0);
+    env.model.rgn_base[14] = 32'h0123_4540 & 32'hFFFF_FFC1;
+    $display("icache_mpu_refill: write sent %0d cycles after the refill was taken, answered %0d cycles after the slave let it go",
+             delay, answered - released);
+    for (int wait_cycles = 0; wait_cycles < 50000 && !env.ctl.halted; wait_cycles++)
+      @(negedge env.ctl.clk);
+    env.end_run(prog, 50000, left_halt, reached);
+    if (reached) env.compare_state();
   endtask
 
   // --------------------------------------------------------------------------
@@ -1364,6 +1463,7 @@ class cas_icache_tests extends cas_ecc_tests;
       "icache_miss_prefetch": icache_miss_prefetch();
       "icache_fault_order": icache_fault_order();
       "icache_mpu_wait": icache_mpu_wait();
+      "icache_mpu_refill": icache_mpu_refill();
       "icache_random_calls": icache_random_calls(500);
       "icache_random_calls_dma": icache_random_calls(500, 1);
       "icache_random_calls_irq": icache_random_calls(500, 0, 1);

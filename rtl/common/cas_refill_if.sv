@@ -18,7 +18,7 @@ interface cas_refill_if;
   logic              r_last;
   logic              r_err;
 
-  // A refill checked by its execute lookup and not yet taken by the bridge
+  // A refill checked by its execute lookup and not yet at its last beat
   logic              pending;
 
   modport cache(

@@ -215,11 +215,12 @@ module cas_icache_refill
   assign line    = line_q;
   assign buffer  = buffer_q;
 
-  // Checked under the MPU settings of its lookup and not yet taken by the bridge
+  // Checked under the MPU settings of its lookup and not yet performed, which
+  // a refill is at its last beat, so an MPU write waits for a refill on the bus
   always_comb begin
     bus.pending = 1'b0;
     for (int h = 0; h < IC_HALVES; h++) begin
-      if (state_q[h] == SLOT_CHECK || state_q[h] == SLOT_REQ) begin
+      if (state_q[h] == SLOT_CHECK || state_q[h] == SLOT_REQ || state_q[h] == SLOT_DATA) begin
         bus.pending = 1'b1;
       end
     end
