@@ -767,9 +767,8 @@ channel in one cycle
 A system burst that the slave never accepts, or never completes, keeps
 ``pending`` high. This is the behaviour of the system, not a fault of the
 block. An MPU register write waits for that burst, from the core in EX2 and
-from the host on the register bus, and while it waits ``drain`` keeps every
-channel from starting a new access. Without a waiting MPU write the other
-channels go on (``make test``, tests ``dma_held`` and ``dma_n_held``). An ABORT does not
+from the host on the register bus, with the other channels held by the rule
+on ``drain`` above (``make test``, tests ``dma_held`` and ``dma_n_held``). An ABORT does not
 withdraw a burst that the MPU has already checked, whether it is on the bus,
 where a request cannot be taken back, or still waits for the bus. The aborted
 channel stops issuing and stays BUSY with ERROR clear until the slave
