@@ -200,6 +200,7 @@ the customer's targets.
 | Younger bundles committed before DATA_ERROR is taken | none given (ISA section 9.7 states at most B + 2, 10 with the reset bounds) | 2 for a load, a partial store, an unaligned vector load, a VLDQ and a VSTQ with no wait | `test` (`top_ecc_core`, `top_n_ecc_core`, `top_ecc_qpp`, `top_n_ecc_qpp`) |
 | DATA_ERROR entries of random programs with flips of weight 1 and 2, judged by the ISA model | none given | 184 entries over six runs, each within the bound of 10 younger bundles and with its TVAL, from 27 scalar loads, 121 VLD, 3 VLDQ, 31 partial stores and 4 VSTQ; 64 host accesses refused with SLVERR and 14 of 49 DMA rows stopped with DATA_ERROR as the model expected; every stored code word equal to the model's | `test` (`top_ecc_model`, `_b`, `_c`, `_d`, `top_n_ecc_model`, `_b`) |
 | DMA AXI4 transactions outstanding | 8 reads and 8 writes | 8 and 8 | `test` (`dma_outstanding`) |
+| DMA reads in flight, four channels streaming from a slave whose first beat comes 100, 110, 150 or 200 cycles after the address (build M) | 8 reads outstanding | at least 6 in every cycle, 7.13 to 7.53 on average; 5,336, 4,923, 3,776 and 2,919 words in 10,000 cycles (build N, one burst at a time: 676, 624, 480 and 368 words, a burst on the bus in 98.3 to 99.1 percent of the cycles) | `test` (`dma_stream_latency`, `dma_n_stream_latency`) |
 | Viterbi decode kernel, tail-biting code of rate 1/3, K = 7, ACS loop | none given (ISA section 10.3 states four cycles a trellis step) | 4.000 cycles a step in both builds, decisions and decoded bits bit-exact with the fixed-point model, every clean full-scale block passing its CRC; 4.102 cycles a step under host load on the DTCM | `test` (`viterbi_kernel_mpdcch`, `viterbi_kernel_npdcch`, `viterbi_kernel_clean`, `viterbi_kernel_load` and their `_n_` versions) |
 | Viterbi decode of one control block (passes, best state, traceback) | none given | 18.8 to 23.6 cycles a decoded bit (K = 45 over two passes to K = 31 over three) | `test` (same tests) |
 | VVACS back to back in the kernel's slot schedule | none given (ISA section 10.3 states one a cycle) | 8 steps in 33 bundles and 33 cycles (both builds) | `test` (`top_vvacs_timing`, `top_n_vvacs_timing`) |
@@ -253,17 +254,18 @@ keeps one of two precompiled headers written at once under one key, and every
 build joins one make jobserver, so a mutant copy reuses the objects of `make
 test` and compiles its own units on every free slot.
 
-`make synth` maps build M to 303,255 cells (124,499 um2 with the SRAM
-macros) and build N to 300,857 cells (123,993 um2) at the slow corner. Timed
+`make synth` maps build M to 303,741 cells (124,563 um2 with the SRAM
+macros) and build N to 296,476 cells (123,612 um2) at the slow corner. Timed
 with ideal clocks and wires by fan-out, before any buffering, the worst setup
-slack is -283.0 ps in build M, from the line fetcher's F2 PC to its PC, and
--306.0 ps in build N, from a DMA channel's direction bit through the joint
-pick of system bursts to the read pool's issue pointers; 1,219 of build N's
-2,000 worst endpoints are in the DMA. The synthesis estimate of the layout
-(wires, clock tree and port buffers) puts the same netlists at +63 ps and
-+42 ps. Synthesis of one RTL with one job count gives the same netlist every
-time, but small unrelated RTL changes move these figures by tens of
-picoseconds and change which start is worst. Each layout below meets setup
+slack is -636.3 ps in build M, from the align stage's fetch buffer to the
+line fetcher's loop state, and -541.2 ps in build N, from the cache's F2
+hit flag to the same loop state; 262 of build N's 2,000 worst endpoints are
+in the DMA channels and 466 in its read pool. The synthesis estimate of the
+layout (wires, clock tree and port buffers) puts the same netlists at
++64 ps and +31 ps. Synthesis of one RTL with one job count gives the same
+netlist every time, but small unrelated RTL changes move these figures, by
+up to about 350 ps at the ideal-clock figure between the present RTL and the
+one before it, and change which start is worst. Each layout below meets setup
 at both corners.
 
 `make equiv-synth` proves the synthesized netlist of each build equal to the
@@ -310,20 +312,22 @@ reason. The limits are the libraries' own (a slew of 320 ps at the standard
 cells and 227 ps at the SRAM macros), and no library sets a fan-out limit. No
 violation is waived. `make equiv` proves the routed netlist equal to the RTL
 from any power-up state. The results on the present RTL are listed below.
-Both builds were laid out at the same time, four jobs each: `make pnr` took
-537 s of wall time for build M and 497 s for build N, synthesis included.
-Both routed netlists were then proved at the same time, four jobs each.
+Both builds were laid out from the RTL of commit b2ddf49, which is the
+present RTL (the later commits change documents only), at the same time,
+four jobs each, beside a run of top-level tests: `make pnr` took 750 s of
+wall time for build M and 772 s for build N, synthesis included. Both routed
+netlists were then proved at the same time, four jobs each.
 
 | Build | Cells after routing | Area (um2) | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) | Slew, capacitance and fan-out pins | Unrouted nets | DRC violations | Layout | Equivalence |
 |---|---|---|---|---|---|---|---|---|---|---|---|
-| M | 460,703 | 138,987 | +270.5 | +103.2 | +470.6 | +11.0 | 0 | 0 | 0 | passed | proved (613 s) |
-| N | 456,996 | 138,236 | +238.2 | +110.9 | +404.8 | +21.5 | 0 | 0 | 0 | passed | proved (608 s) |
+| M | 458,863 | 138,977 | +263.7 | +78.3 | +456.2 | +15.0 | 0 | 0 | 0 | passed | proved (728 s) |
+| N | 454,277 | 138,119 | +323.3 | +120.6 | +476.4 | +20.0 | 0 | 0 | 0 | passed | proved (653 s) |
 
 Cells after routing count the hold and port buffers but no filler or tap
 cells, and the area includes the SRAM macros. The worst setup path of build
-M runs from a register of the scalar multiplier's partial products to the
-AGU pointer of EX2, and build N's from the same kind of register to a QPP
-engine's working copy. The worst hold path of each build ends at the write
+M runs from the decode pipeline's EX1 register to a QPP engine's working
+copy, and build N's from the same register to the line fetcher's loop
+state. The worst hold path of each build ends at the write
 data that a DTCM bank's write-back register drives into its macro at BC.
 No script or patch of an ECO or a metal change exists; every layout is a
 whole run of `make pnr`.
@@ -385,10 +389,11 @@ The known issues are listed below, one line each with its reason.
   LOOPI whose setup reaches the align stage in the cycle its line is read,
   and a LOOPI sharing a line-aligned END with the loop set up just before it.
 - A system slave that never accepts a burst, or never completes one it
-  accepted, keeps the DMA's `pending` high. An MPU write then waits, every
-  channel stops starting accesses after 64 cycles, and only a block reset
-  releases them without the slave, as the interface specification (section
-  4.7) states.
+  accepted, keeps the DMA's `pending` (and, for a refill, the cache's) high.
+  An MPU write then waits, and while it waits no DMA channel starts an
+  access; only a block reset releases the channels without the slave, as the
+  interface specification (section 4.7) states. Without a waiting MPU write
+  the engine goes on, however slowly the slave answers.
 - The weight-change test of the DTCM arbiter (`dtcm_wrr_change`) allows a
   requester, in one wait that spans a change, its credit left from before the
   change (at most the smaller of its old and new weight) beside a round of its
@@ -396,16 +401,18 @@ The known issues are listed below, one line each with its reason.
   its 16 phases such waits reached up to four grants above the new weight,
   within the bound; the arbiter without the cut exceeded it.
 - At synthesis of the present RTL, timed with ideal clocks and wires by
-  fan-out, the line fetcher's PC misses the clock by up to 283.0 ps in build
-  M (from its F2 PC) and 281.7 ps in build N (from the ITCM's macro select),
-  the AGU pointer of EX2 by 256.0 ps (M) and 259.6 ps (N), and in build N
-  the DMA's read pool pointers by 306.0 ps, through the joint pick of system
-  bursts (section "Measured results"). The layouts of both builds meet the
-  clock after repair. A further restructuring of the fetch decisions (worked
-  out for both values of a pending loop count, or a registered reload select
-  in the line fetcher) and a registered joint pick in the DMA of build N were
+  fan-out, the line fetcher's loop state misses the clock by up to 636.3 ps
+  in build M (from the align stage's fetch buffer) and 541.2 ps in build N
+  (from the cache's F2 hit flag), and its PC by 606.0 ps (M) and 453.3 ps
+  (N); the AGU pointer of EX2 by 259.2 ps (M) and 297.2 ps (N); and the DMA
+  channels' row registers by 260.5 ps (M, a word count) and 414.3 ps (N, an
+  address), from a channel's descriptor register, and in build N the read pool by 304.3 ps
+  (section "Measured results"). The layouts of both builds meet the clock
+  after repair. A further restructuring of the fetch decisions (worked out
+  for both values of a pending loop count, or a registered reload select in
+  the line fetcher) and a registered joint pick in the DMA of build N were
   not tried.
-- Both layouts meet hold at the BC corner by only 11.0 ps (M) and 21.5 ps
+- Both layouts meet hold at the BC corner by only 15.0 ps (M) and 20.0 ps
   (N), both at the write data of a DTCM macro, after a hold repair margin of
   50 ps, because detailed routing takes hold slack at the macro inputs after
   the repair. With a margin of 30 ps, a layout of build M missed hold there by
