@@ -269,9 +269,10 @@ one before it, and change which start is worst. Each layout below meets setup
 at both corners.
 
 `make equiv-synth` proves the synthesized netlist of each build equal to the
-RTL from any power-up state: build M in 276 s and build N in 275 s of the
-equivalence checker (327 s and 322 s of wall time with the synthesis, both
-builds at the same time, four jobs each), on the present RTL.
+RTL from any power-up state: build M in 601 s and build N in 407 s of the
+equivalence checker (671 s and 460 s of wall time with the synthesis, both
+builds at the same time, four jobs each, beside a CI run), on the present
+RTL.
 
 `make gate-test` runs the top-level test `smoke` on each build's synthesized
 netlist, once for each SRAM fill seed of `GATE_SEEDS` (1, 2 and 3 by
@@ -330,7 +331,9 @@ copy, and build N's from the same register to the line fetcher's loop
 state. The worst hold path of each build ends at the write
 data that a DTCM bank's write-back register drives into its macro at BC.
 No script or patch of an ECO or a metal change exists; every layout is a
-whole run of `make pnr`.
+whole run of `make pnr`. Excerpts of the logs of these runs, the synthesis,
+the layout, both proofs and the gate-level runs of each build, are kept in
+`tools/runs/`.
 
 ## Known issues
 
