@@ -229,7 +229,7 @@ cache's line contents against its refills to depth 20, with covers of hits
 in both ways of each half, a forward and invalidations beside a valid way and
 during a read reached within depth 18, and its LRU victim to depth 27, 31 of
 31 checks. In the last full run of `.ci/run` (on a clean clone with an empty
-`HOME`), `make test` passed 470 tests, with the 9 known failures listed in
+`HOME`), `make test` passed 474 tests, with the 9 known failures listed in
 `dv/known_failures.txt`, each failing only on its listed miss, and the
 turbo, turbo decode, Viterbi and FFT model checks. `make mutants-ci` killed
 all 89 of its live rows, and `make coverage` reported 99.2 percent of the
@@ -237,10 +237,12 @@ RTL's lines and 98.2 percent of its branches against a 90 percent target,
 with all 472 cover bins hit. The bound checkers of `rtl/chk` run in every
 top-level test.
 
-That run took 998 s on this machine's 8 cores, with nothing else running:
-`make test` 493 s (3,525 CPU seconds), with `make lint` (15 s), `make elab`
-(5 s) and `make formal` (183 s) beside it, and `make mutants-ci` 504 s
-(3,980 CPU seconds), with `make coverage` (26 s) beside it.
+That run took 1,110 s on this machine's 8 cores, with two proofs of
+synthesized netlists (four jobs each) running beside it, one for its first
+three and the other for its first eight minutes: `make test` 652 s (4,322
+CPU seconds), with `make lint` (84 s), `make elab` (7 s) and `make formal`
+(197 s) beside it, and `make mutants-ci` 455 s (3,577 CPU seconds), with
+`make coverage` (20 s) beside it.
 
 The host port model ends a test after 100,000 cycles without a handshake,
 which kills M076 in 13 s, where it once reached the 300 s wall limit of a
