@@ -998,8 +998,7 @@ task automatic stream_phase(int latency);
   floor = BUILD_M ? longint'(SHARE_CYCLES) * 64 / longint'(latency + 32) :
       longint'(SHARE_CYCLES) * 8 / longint'(latency + 24);
 
-  for (int c = 0; c < 4; c++) reg_write(c, REG_CTRL, 32'h2);
-  for (int c = 0; c < 4; c++) expect_error(c, CAUSE_ABORT, 32'h100 + 32'(c) * 32'h40);
+  share_stop();
   if (BUILD_M) begin
     axi.gap_percent = 20;
   end else begin

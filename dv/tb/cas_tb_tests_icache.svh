@@ -59,6 +59,38 @@ class cas_icache_tests extends cas_ecc_tests;
   endtask
 
   // --------------------------------------------------------------------------
+  // MPU set-up and refill watch of the tests of external code
+  // --------------------------------------------------------------------------
+  // Region 0 is the ITCM, 1 the DTCM (the host reads it back in domain 0 at
+  // the end), 2 the external code, with the supervisor permissions given,
+  // and 3 the control region.
+  function void ext_regions(cas_prog prog, logic [31:0] base, logic [31:0] limit,
+                            logic [2:0] sup);
+    mpu_region(prog, 0, cas_pkg::ITCM_BASE, cas_pkg::ITCM_BASE + 32'hFFC0, 3'b101, 24'd0);
+    mpu_region(prog, 1, 32'h0, cas_pkg::DTCM_SIZE_N - 32'h40, 3'b011, 24'o00000003);
+    mpu_region(prog, 2, base, limit, sup, 24'd0);
+    mpu_region(prog, 3, cas_pkg::CTRL_BASE, cas_pkg::CTRL_BASE + 32'hFFC0, 3'b011, 24'd0);
+  endfunction
+
+  // Sets MPU_CTRL.ENABLE
+  function void mpu_enable(cas_prog prog);
+    prog.li(R_ADDR, env.MPU);
+    prog.one(cas_enc::u("MOVI", 20, 1));
+    prog.one(cas_enc::m_imm("SW", 20, R_ADDR, 0));
+  endfunction
+
+  // Waits up to 20,000 cycles for the memory model to take a refill of the
+  // line, and notes whether the core has left its halt meanwhile
+  task automatic wait_refill(logic [26:0] line, inout bit left_halt, output bit taken);
+    taken = 0;
+    for (int wait_cycles = 0; wait_cycles < 20000 && !taken; wait_cycles++) begin
+      @(negedge env.ctl.clk);
+      if (!env.ctl.halted) left_halt = 1;
+      foreach (env.sysmem.refills[index]) if (env.sysmem.refills[index].addr[31:5] == line) taken = 1;
+    end
+  endtask
+
+  // --------------------------------------------------------------------------
   // Program of loops, the same words at any base
   // --------------------------------------------------------------------------
   // The program is kept under 8 KiB, so a warm cache holds all of it.
@@ -302,18 +334,13 @@ class cas_icache_tests extends cas_ecc_tests;
     logic [31:0] new_limit = base + 32'h80;
     logic [1:0] resp;
     int faults_seen;
-    bit prefetch_taken = 0;
+    bit prefetch_taken;
     bit write_done = 0;
     bit left_halt = 0;
     bit reached;
 
-    mpu_region(prog, 0, cas_pkg::ITCM_BASE, cas_pkg::ITCM_BASE + 32'hFFC0, 3'b101, 24'd0);
-    mpu_region(prog, 1, 32'h0, cas_pkg::DTCM_SIZE_N - 32'h40, 3'b011, 24'o00000003);
-    mpu_region(prog, 2, base, base + 32'h180, 3'b100, 24'd0);
-    mpu_region(prog, 3, cas_pkg::CTRL_BASE, cas_pkg::CTRL_BASE + 32'hFFC0, 3'b011, 24'd0);
-    prog.li(R_ADDR, env.MPU);
-    prog.one(cas_enc::u("MOVI", 20, 1));
-    prog.one(cas_enc::m_imm("SW", 20, R_ADDR, 0));
+    ext_regions(prog, base, base + 32'h180, 3'b100);
+    mpu_enable(prog);
     // Line n + 8 is made warm first, so that the redirect window of the
     // branch needs no refill in the even half
     prog.li(R_JUMP, base + 32'h100);
@@ -351,12 +378,7 @@ class cas_icache_tests extends cas_ecc_tests;
     env.icache_enable(1);
     env.sysmem.refill_hold_lines[line_n+27'd3] = 1;
     env.begin_run(prog);
-    for (int wait_cycles = 0; wait_cycles < 20000 && !prefetch_taken; wait_cycles++) begin
-      @(negedge env.ctl.clk);
-      if (!env.ctl.halted) left_halt = 1;
-      foreach (env.sysmem.refills[index])
-        if (env.sysmem.refills[index].addr[31:5] == line_n + 27'd3) prefetch_taken = 1;
-    end
+    wait_refill(line_n + 27'd3, left_halt, prefetch_taken);
     env.checks++;
     if (!prefetch_taken) env.error("line n + 3 was never prefetched");
     // Time for line n + 2 to arrive and its branch to commit
@@ -416,7 +438,7 @@ class cas_icache_tests extends cas_ecc_tests;
     logic [1:0] resp;
     int delay = gen.range(5, 60);
     int held_cycles = 300;
-    bit taken = 0;
+    bit taken;
     bit write_done = 0;
     bit left_halt = 0;
     bit reached;
@@ -425,13 +447,8 @@ class cas_icache_tests extends cas_ecc_tests;
     longint answered;
     int outstanding_at_answer;
 
-    mpu_region(prog, 0, cas_pkg::ITCM_BASE, cas_pkg::ITCM_BASE + 32'hFFC0, 3'b101, 24'd0);
-    mpu_region(prog, 1, 32'h0, cas_pkg::DTCM_SIZE_N - 32'h40, 3'b011, 24'o00000003);
-    mpu_region(prog, 2, base, base + 32'h3C0, 3'b111, 24'd0);
-    mpu_region(prog, 3, cas_pkg::CTRL_BASE, cas_pkg::CTRL_BASE + 32'hFFC0, 3'b011, 24'd0);
-    prog.li(R_ADDR, env.MPU);
-    prog.one(cas_enc::u("MOVI", 20, 1));
-    prog.one(cas_enc::m_imm("SW", 20, R_ADDR, 0));
+    ext_regions(prog, base, base + 32'h3C0, 3'b111);
+    mpu_enable(prog);
     li_label(prog, R_RETURN, "back");
     prog.li(R_JUMP, base);
     prog.one(cas_enc::r("JR", 0, R_JUMP, 0));
@@ -455,11 +472,7 @@ class cas_icache_tests extends cas_ecc_tests;
     env.icache_enable(1);
     env.sysmem.refill_hold_lines[line] = 1;
     env.begin_run(prog);
-    for (int wait_cycles = 0; wait_cycles < 20000 && !taken; wait_cycles++) begin
-      @(negedge env.ctl.clk);
-      if (!env.ctl.halted) left_halt = 1;
-      foreach (env.sysmem.refills[index]) if (env.sysmem.refills[index].addr[31:5] == line) taken = 1;
-    end
+    wait_refill(line, left_halt, taken);
     taken_cycle = env.ctl.cycle;
     env.checks++;
     if (!taken) begin
@@ -592,14 +605,9 @@ class cas_icache_tests extends cas_ecc_tests;
     logic [31:0] good_ends[2] = '{ext + 32'h0FC, ext + 32'h1FC};
     int errors_seen;
     int faults_seen;
-    mpu_region(prog, 0, cas_pkg::ITCM_BASE, cas_pkg::ITCM_BASE + 32'hFFC0, 3'b101, 24'd0);
-    mpu_region(prog, 1, 32'h0, cas_pkg::DTCM_SIZE_N - 32'h40, 3'b011, 24'o00000003);
-    mpu_region(prog, 2, ext, ext + 32'h1C0, 3'b100, 24'd0);
-    mpu_region(prog, 3, cas_pkg::CTRL_BASE, cas_pkg::CTRL_BASE + 32'hFFC0, 3'b011, 24'd0);
+    ext_regions(prog, ext, ext + 32'h1C0, 3'b100);
     mpu_region(prog, 4, ext + 32'h240, ext + 32'h3C0, 3'b100, 24'd0);
-    prog.li(R_ADDR, env.MPU);
-    prog.one(cas_enc::u("MOVI", 20, 1));
-    prog.one(cas_enc::m_imm("SW", 20, R_ADDR, 0));
+    mpu_enable(prog);
     foreach (starts[number]) begin
       li_label(prog, R_RETURN, $sformatf("back_%0d", number));
       prog.li(R_JUMP, starts[number]);
@@ -655,14 +663,8 @@ class cas_icache_tests extends cas_ecc_tests;
     cas_prog prog = frame();
     cas_prog ext = new(CODE_EXT + 32'h8000);
     logic [31:0] region_end = ext.base + 32'h400;
-    mpu_region(prog, 0, cas_pkg::ITCM_BASE, cas_pkg::ITCM_BASE + 32'hFFC0, 3'b101, 24'd0);
-    // The host reads the DTCM back in domain 0 at the end
-    mpu_region(prog, 1, 32'h0, cas_pkg::DTCM_SIZE_N - 32'h40, 3'b011, 24'o00000003);
-    mpu_region(prog, 2, ext.base, region_end - 32'h40, 3'b100, 24'd0);
-    mpu_region(prog, 3, cas_pkg::CTRL_BASE, cas_pkg::CTRL_BASE + 32'hFFC0, 3'b011, 24'd0);
-    prog.li(R_ADDR, env.MPU);
-    prog.one(cas_enc::u("MOVI", 20, 1));
-    prog.one(cas_enc::m_imm("SW", 20, R_ADDR, 0));
+    ext_regions(prog, ext.base, region_end - 32'h40, 3'b100);
+    mpu_enable(prog);
     // The jump lands in the last line of the region, so the redirect window is
     // denied, the line is read alone, and its demand refill looks the next
     // line up for a prefetch
