@@ -237,12 +237,12 @@ RTL's lines and 98.2 percent of its branches against a 90 percent target,
 with all 472 cover bins hit. The bound checkers of `rtl/chk` run in every
 top-level test.
 
-That run took 1,110 s on this machine's 8 cores, with two proofs of
-synthesized netlists (four jobs each) running beside it, one for its first
-three and the other for its first eight minutes: `make test` 652 s (4,322
-CPU seconds), with `make lint` (84 s), `make elab` (7 s) and `make formal`
-(197 s) beside it, and `make mutants-ci` 455 s (3,577 CPU seconds), with
-`make coverage` (20 s) beside it.
+That run took 1,284 s on this machine's 8 cores, with nothing else
+started beside it: `make test` 749 s (5,407 CPU seconds), with `make lint`
+(16 s), `make elab` (6 s) and `make formal` (252 s) beside it, and `make
+mutants-ci` 534 s (4,205 CPU seconds), with `make coverage` (24 s) beside it.
+The run before it, on the same RTL with two proofs of synthesized netlists
+beside it, took 1,110 s.
 
 The host port model ends a test after 100,000 cycles without a handshake,
 which kills M076 in 13 s, where it once reached the 300 s wall limit of a
