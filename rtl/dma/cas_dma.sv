@@ -77,7 +77,6 @@ module cas_dma
   logic       [CHANNELS-1:0] write_quiet;
   logic       [CHANNELS-1:0] tcm_busy;
   logic       [CHANNELS-1:0] stop;
-  logic       [CHANNELS-1:0] launch;
 
   for (genvar c = 0; c < CHANNELS; c++) begin : g_chan
     cas_dma_chan #(
@@ -100,7 +99,6 @@ module cas_dma
         .burst_take (read_take[c] || write_take[c]),
         .quiet      (quiet[c]),
         .stop       (stop[c]),
-        .launch     (launch[c]),
         .busy       (busy[c]),
         .done_flag  (done_flag[c]),
         .error_flag (error_flag[c]),
@@ -340,13 +338,14 @@ module cas_dma
   // ==========================================================================
   // System writes
   // ==========================================================================
-  cas_dma_wr u_wr (
+  cas_dma_wr #(
+      .BUILD_M(BUILD_M)
+  ) u_wr (
       .clk        (clk),
       .rst        (rst),
       .bursts     (bursts),
       .dirs       (dirs),
       .stop       (stop),
-      .launch     (launch),
       .weight     (weight),
       .hold       (hold),
       .select     (write_select),

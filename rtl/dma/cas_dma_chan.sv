@@ -27,7 +27,6 @@ module cas_dma_chan
     input  logic                    burst_take,
     input  logic                    quiet,
     output logic                    stop,
-    output logic                    launch,
     output logic                    busy,
     output logic                    done_flag,
     output logic                    error_flag,
@@ -327,7 +326,6 @@ module cas_dma_chan
   // Outputs
   // --------------------------------------------------------------------------
   assign stop       = state_q == ST_STOP;
-  assign launch     = state_q == ST_IDLE && start;
   assign busy       = state_q != ST_IDLE;
   assign done_flag  = done_q;
   assign error_flag = error_q;

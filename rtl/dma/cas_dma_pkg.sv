@@ -14,7 +14,6 @@ package cas_dma_pkg;
   localparam int POOL_BLOCKS = 8;
   localparam int BLOCK_W = 3;
   localparam int BUF_ADDR_W = 6;
-  localparam int STAGE_SLOTS = 2;
   localparam int MAX_WRITES = 8;
   localparam int WORD_BYTES = 8;
   localparam int DESC_WORDS = 4;

@@ -1,16 +1,17 @@
 // ============================================================================
-// cas_dma_wr.sv : write staging and system write bursts
+// cas_dma_wr.sv : write staging pool and system write bursts
 // ============================================================================
 module cas_dma_wr
   import cas_pkg::*;
   import cas_dma_pkg::*;
-(
+#(
+    parameter bit BUILD_M = 1'b1
+) (
     input  logic                                    clk,
     input  logic                                    rst,
     input  dma_burst_t [CHANNELS-1:0]               bursts,
     input  logic       [CHANNELS-1:0]               dirs,
     input  logic       [CHANNELS-1:0]               stop,
-    input  logic       [CHANNELS-1:0]               launch,
     input  logic       [CHANNELS-1:0][WEIGHT_W-1:0] weight,
     input  logic                                    hold,
     input  logic       [CHANNELS-1:0]               select,
@@ -50,6 +51,7 @@ module cas_dma_wr
 );
 
   localparam int COUNT_W = BEAT_W + 1;
+  localparam int PTR_W = BLOCK_W + 1;
   localparam int WRITES_W = $clog2(MAX_WRITES) + 1;
   localparam int JOB_PTR_W = $clog2(MAX_WRITES) + 1;
   // Three words in flight keep one beat a cycle going. The array has four
@@ -57,49 +59,111 @@ module cas_dma_wr
   localparam int WBUF_DEPTH = 3;
   localparam int WBUF_ENTRIES = 4;
   localparam int WBUF_W = 2;
+  // Blocks a channel may hold that are not yet requested on the bus. The AHB5
+  // bus of build N carries one burst at a time, so there a channel that
+  // holds a second full block only keeps it from the others.
+  localparam int STAGE_UNSENT = BUILD_M ? 2 : 1;
 
   typedef enum logic [1:0] {
-    SLOT_FREE = 2'd0,
-    SLOT_FILL = 2'd1,
-    SLOT_FULL = 2'd2,
-    SLOT_SEND = 2'd3
-  } slot_e;
+    BLK_FREE = 2'd0,
+    BLK_FILL = 2'd1,
+    BLK_FULL = 2'd2,
+    BLK_SEND = 2'd3
+  } blk_e;
 
   typedef struct packed {
-    logic [CH_W-1:0]   chan;
-    logic              slot;
-    logic [BEAT_W-1:0] len;
+    logic [BLOCK_W-1:0] blk;
+    logic [BEAT_W-1:0]  len;
   } job_t;
 
   // --------------------------------------------------------------------------
-  // Slot state
+  // Pool blocks and per-channel block order
   // --------------------------------------------------------------------------
-  slot_e [CHANNELS-1:0][STAGE_SLOTS-1:0]              slot_q;
-  logic  [CHANNELS-1:0][STAGE_SLOTS-1:0][ ADDR_W-1:0] slot_tcm_q;
-  logic  [CHANNELS-1:0][STAGE_SLOTS-1:0][ ADDR_W-1:0] slot_sys_q;
-  logic  [CHANNELS-1:0][STAGE_SLOTS-1:0][ BEAT_W-1:0] slot_len_q;
-  logic  [CHANNELS-1:0][STAGE_SLOTS-1:0][COUNT_W-1:0] slot_issued_q;
-  logic  [CHANNELS-1:0][STAGE_SLOTS-1:0][COUNT_W-1:0] slot_back_q;
-  logic  [CHANNELS-1:0]                               fill_ptr_q;
-  logic  [CHANNELS-1:0]                               issue_ptr_q;
-  logic  [CHANNELS-1:0]                               send_ptr_q;
+  blk_e [POOL_BLOCKS-1:0]                               blk_q;
+  logic [POOL_BLOCKS-1:0][       CH_W-1:0]              blk_chan_q;
+  logic [POOL_BLOCKS-1:0][     ADDR_W-1:0]              blk_tcm_q;
+  logic [POOL_BLOCKS-1:0][     ADDR_W-1:0]              blk_sys_q;
+  logic [POOL_BLOCKS-1:0][     BEAT_W-1:0]              blk_len_q;
+  logic [POOL_BLOCKS-1:0][    COUNT_W-1:0]              blk_back_q;
+  logic [   CHANNELS-1:0][POOL_BLOCKS-1:0][BLOCK_W-1:0] order_q;
+  logic [   CHANNELS-1:0][      PTR_W-1:0]              take_ptr_q;
+  logic [   CHANNELS-1:0][      PTR_W-1:0]              issue_ptr_q;
+  logic [   CHANNELS-1:0][      PTR_W-1:0]              send_ptr_q;
+  logic [   CHANNELS-1:0][     BEAT_W-1:0]              issue_beat_q;
+  logic [       CH_W-1:0]                               alloc_ptr_q;
 
   // --------------------------------------------------------------------------
-  // Burst intake and fill offers
+  // Block allotment, one a cycle
+  // --------------------------------------------------------------------------
+  // A channel holds at most STAGE_UNSENT blocks not yet requested on the bus,
+  // and in build M takes the second only once the first has at most two words
+  // left to ask of the DTCM. A channel of low weight therefore holds one block
+  // while it fills, no channel hoards full blocks while the bus is busy, and
+  // the rest of the pool serves the blocks on their way to the bus.
+  logic [   CHANNELS-1:0][    BLOCK_W-1:0]              issue_blk;
+  logic [   CHANNELS-1:0][    BLOCK_W-1:0]              send_blk;
+  logic [   CHANNELS-1:0]                               room;
+  logic [   CHANNELS-1:0]                               ask;
+  logic [POOL_BLOCKS-1:0]                               free;
+  logic                                                 any_free;
+  logic [    BLOCK_W-1:0]                               new_blk;
+  logic [   CHANNELS-1:0]                               grant;
+  logic [       CH_W-1:0]                               grant_chan;
+
+  always_comb begin
+    for (int c = 0; c < CHANNELS; c++) begin
+      logic [PTR_W-1:0] unissued;
+      logic [PTR_W-1:0] unsent;
+      unissued = take_ptr_q[c] - issue_ptr_q[c];
+      unsent = take_ptr_q[c] - send_ptr_q[c];
+      issue_blk[c] = order_q[c][issue_ptr_q[c][BLOCK_W-1:0]];
+      send_blk[c] = order_q[c][send_ptr_q[c][BLOCK_W-1:0]];
+      room[c]      = unsent < PTR_W'(STAGE_UNSENT) && (unissued == '0 ||
+          (unissued == PTR_W'(1) &&
+          {1'b0, issue_beat_q[c]} + COUNT_W'(1) >= {1'b0, blk_len_q[issue_blk[c]]}));
+      ask[c] = bursts[c].valid && dirs[c] == DIR_TO_SYS && !stop[c] && room[c];
+    end
+
+    any_free = 1'b0;
+    new_blk  = '0;
+    for (int b = POOL_BLOCKS - 1; b >= 0; b--) begin
+      free[b] = blk_q[b] == BLK_FREE;
+      if (free[b]) begin
+        any_free = 1'b1;
+        new_blk  = BLOCK_W'(b);
+      end
+    end
+  end
+
+  always_comb begin
+    logic [CH_W-1:0] index;
+    logic            found;
+    grant      = '0;
+    grant_chan = '0;
+    found      = 1'b0;
+    for (int step = 0; step < CHANNELS; step++) begin
+      index = alloc_ptr_q + CH_W'(step);
+      if (!found && any_free && ask[index]) begin
+        found        = 1'b1;
+        grant[index] = 1'b1;
+        grant_chan   = index;
+      end
+    end
+  end
+
+  assign burst_take = grant;
+
+  // --------------------------------------------------------------------------
+  // Fill offers
   // --------------------------------------------------------------------------
   always_comb begin
     for (int c = 0; c < CHANNELS; c++) begin
-      burst_take[c] = bursts[c].valid && dirs[c] == DIR_TO_SYS && !stop[c] &&
-          slot_q[c][fill_ptr_q[c]] == SLOT_FREE;
-
-      ops[c] = '0;
-      ops[c].valid    = slot_q[c][issue_ptr_q[c]] == SLOT_FILL && !stop[c] &&
-          slot_issued_q[c][issue_ptr_q[c]] <= COUNT_W'(slot_len_q[c][issue_ptr_q[c]]);
-      ops[c].kind = OP_FILL;
-      ops[c].addr     = slot_tcm_q[c][issue_ptr_q[c]] +
-          (ADDR_W'(slot_issued_q[c][issue_ptr_q[c]]) << 3);
-      ops[c].buf_addr = {CH_W'(c), issue_ptr_q[c], slot_issued_q[c][issue_ptr_q[c]][BEAT_W-1:0]};
-      ops[c].word = '0;
+      ops[c]          = '0;
+      ops[c].valid    = issue_ptr_q[c] != take_ptr_q[c] && !stop[c];
+      ops[c].kind     = OP_FILL;
+      ops[c].addr     = blk_tcm_q[issue_blk[c]] + (ADDR_W'(issue_beat_q[c]) << 3);
+      ops[c].buf_addr = {issue_blk[c], issue_beat_q[c]};
+      ops[c].word     = '0;
     end
   end
 
@@ -116,14 +180,14 @@ module cas_dma_wr
   logic                aw_checked_q;
   logic                aw_asked_q;
   logic [    CH_W-1:0] aw_chan_q;
-  logic                aw_slot_q;
+  logic [ BLOCK_W-1:0] aw_blk_q;
   logic [  ADDR_W-1:0] aw_addr_q;
   logic [  BEAT_W-1:0] aw_len_q;
 
   always_comb begin
     for (int c = 0; c < CHANNELS; c++) begin
-      offer[c] = slot_q[c][send_ptr_q[c]] == SLOT_FULL && !stop[c] &&
-          writes_q < WRITES_W'(MAX_WRITES);
+      offer[c] = send_ptr_q[c] != issue_ptr_q[c] && blk_q[send_blk[c]] == BLK_FULL &&
+          !stop[c] && writes_q < WRITES_W'(MAX_WRITES);
       want[c] = offer[c] && select[c];
     end
   end
@@ -169,7 +233,7 @@ module cas_dma_wr
       aw_checked_q <= 1'b0;
       aw_asked_q   <= 1'b0;
       aw_chan_q    <= '0;
-      aw_slot_q    <= 1'b0;
+      aw_blk_q     <= '0;
       aw_addr_q    <= '0;
       aw_len_q     <= '0;
     end else if (load) begin
@@ -177,9 +241,9 @@ module cas_dma_wr
       aw_checked_q <= 1'b0;
       aw_asked_q   <= 1'b0;
       aw_chan_q    <= pick_chan;
-      aw_slot_q    <= send_ptr_q[pick_chan];
-      aw_addr_q    <= slot_sys_q[pick_chan][send_ptr_q[pick_chan]];
-      aw_len_q     <= slot_len_q[pick_chan][send_ptr_q[pick_chan]];
+      aw_blk_q     <= send_blk[pick_chan];
+      aw_addr_q    <= blk_sys_q[send_blk[pick_chan]];
+      aw_len_q     <= blk_len_q[send_blk[pick_chan]];
     end else if (aw_drop || aw_deny || aw_done) begin
       aw_valid_q   <= 1'b0;
       aw_checked_q <= 1'b0;
@@ -258,7 +322,7 @@ module cas_dma_wr
 
   always_ff @(posedge clk) begin
     if (aw_done) begin
-      job_q[job_tail_q[JOB_PTR_W-2:0]] <= '{chan: aw_chan_q, slot: aw_slot_q, len: aw_len_q};
+      job_q[job_tail_q[JOB_PTR_W-2:0]] <= '{blk: aw_blk_q, len: aw_len_q};
     end
     if (w_inflight_q) begin
       wbuf_data_q[wbuf_tail_q] <= stage_rdata;
@@ -271,14 +335,20 @@ module cas_dma_wr
   assign w_last  = wbuf_last_q[wbuf_head_q];
 
   // --------------------------------------------------------------------------
-  // Staging array, two blocks per channel
+  // Staging pool
   // --------------------------------------------------------------------------
-  logic fill_back;
+  // A block freed by a stopped channel can be taken by another channel while
+  // the stopped channel's fills are still in the DTCM pipeline, so a return
+  // is written only into a block that its channel is filling.
+  logic [BLOCK_W-1:0] back_blk;
+  logic               fill_back;
 
-  assign fill_back = ret.valid && ret.kind == OP_FILL;
+  assign back_blk = ret.buf_addr[BUF_ADDR_W-1-:BLOCK_W];
+  assign fill_back = ret.valid && ret.kind == OP_FILL && blk_q[back_blk] == BLK_FILL &&
+      blk_chan_q[back_blk] == ret.chan;
 
   cas_ram_1r1w #(
-      .DEPTH(CHANNELS * STAGE_SLOTS * BLOCK_BEATS),
+      .DEPTH(POOL_BLOCKS * BLOCK_BEATS),
       .WIDTH(64)
   ) u_stage (
       .clk  (clk),
@@ -286,7 +356,7 @@ module cas_dma_wr
       .waddr(ret.buf_addr),
       .wdata(ret.data),
       .re   (w_read),
-      .raddr({job.chan, job.slot, w_beat_q}),
+      .raddr({job.blk, w_beat_q}),
       .rdata(stage_rdata)
   );
 
@@ -341,83 +411,80 @@ module cas_dma_wr
   end
 
   // --------------------------------------------------------------------------
-  // Slot updates
+  // Block and pointer state
   // --------------------------------------------------------------------------
-  logic [CH_W-1:0] back_chan;
-  logic            back_slot;
-
-  assign back_chan = ret.buf_addr[BUF_ADDR_W-1-:CH_W];
-  assign back_slot = ret.buf_addr[BEAT_W];
-
+  // A stopped channel gives up every block not yet requested on the bus, and
+  // its order entries with them. Stop is applied last, so it wins over a
+  // return that fills a block in the same cycle.
   always_ff @(posedge clk) begin
     if (rst) begin
-      slot_q        <= '0;
-      slot_issued_q <= '0;
-      slot_back_q   <= '0;
-      fill_ptr_q    <= '0;
-      issue_ptr_q   <= '0;
-      send_ptr_q    <= '0;
+      blk_q        <= '0;
+      blk_back_q   <= '0;
+      take_ptr_q   <= '0;
+      issue_ptr_q  <= '0;
+      send_ptr_q   <= '0;
+      issue_beat_q <= '0;
+      alloc_ptr_q  <= '0;
     end else begin
+      if (|grant) begin
+        blk_q[new_blk]         <= BLK_FILL;
+        blk_back_q[new_blk]    <= '0;
+        take_ptr_q[grant_chan] <= take_ptr_q[grant_chan] + PTR_W'(1);
+        alloc_ptr_q            <= grant_chan + CH_W'(1);
+      end
+
+      if (fill_back) begin
+        blk_back_q[back_blk] <= blk_back_q[back_blk] + COUNT_W'(1);
+        if (blk_back_q[back_blk] == COUNT_W'(blk_len_q[back_blk])) begin
+          blk_q[back_blk] <= BLK_FULL;
+        end
+      end
+
+      if (load) begin
+        blk_q[send_blk[pick_chan]] <= BLK_SEND;
+        send_ptr_q[pick_chan]      <= send_ptr_q[pick_chan] + PTR_W'(1);
+      end
+
+      if (aw_drop || aw_deny) begin
+        blk_q[aw_blk_q] <= BLK_FREE;
+      end
+
+      if (w_read_last) begin
+        blk_q[job.blk] <= BLK_FREE;
+      end
+
       for (int c = 0; c < CHANNELS; c++) begin
-        if (burst_take[c]) begin
-          slot_q[c][fill_ptr_q[c]]        <= SLOT_FILL;
-          slot_issued_q[c][fill_ptr_q[c]] <= '0;
-          slot_back_q[c][fill_ptr_q[c]]   <= '0;
-          fill_ptr_q[c]                   <= !fill_ptr_q[c];
-        end
-
         if (fill_take[c]) begin
-          slot_issued_q[c][issue_ptr_q[c]] <= slot_issued_q[c][issue_ptr_q[c]] + COUNT_W'(1);
-          if (slot_issued_q[c][issue_ptr_q[c]] == COUNT_W'(slot_len_q[c][issue_ptr_q[c]])) begin
-            issue_ptr_q[c] <= !issue_ptr_q[c];
+          if (issue_beat_q[c] == blk_len_q[issue_blk[c]]) begin
+            issue_ptr_q[c]  <= issue_ptr_q[c] + PTR_W'(1);
+            issue_beat_q[c] <= '0;
+          end else begin
+            issue_beat_q[c] <= issue_beat_q[c] + BEAT_W'(1);
           end
         end
 
-        if (fill_back && back_chan == CH_W'(c) && slot_q[c][back_slot] == SLOT_FILL) begin
-          slot_back_q[c][back_slot] <= slot_back_q[c][back_slot] + COUNT_W'(1);
-          if (slot_back_q[c][back_slot] == COUNT_W'(slot_len_q[c][back_slot])) begin
-            slot_q[c][back_slot] <= SLOT_FULL;
-          end
-        end
-
-        if (load && pick_chan == CH_W'(c)) begin
-          slot_q[c][send_ptr_q[c]] <= SLOT_SEND;
-          send_ptr_q[c]            <= !send_ptr_q[c];
-        end
-
-        if ((aw_drop || aw_deny) && aw_chan_q == CH_W'(c)) begin
-          slot_q[c][aw_slot_q] <= SLOT_FREE;
-        end
-
-        if (w_read_last && job.chan == CH_W'(c)) begin
-          slot_q[c][job.slot] <= SLOT_FREE;
-        end
-
-        // A stopped channel gives up every block not yet requested
         if (stop[c]) begin
-          for (int s = 0; s < STAGE_SLOTS; s++) begin
-            if (slot_q[c][s] == SLOT_FILL || slot_q[c][s] == SLOT_FULL) begin
-              slot_q[c][s] <= SLOT_FREE;
-            end
-          end
+          take_ptr_q[c]   <= send_ptr_q[c];
+          issue_ptr_q[c]  <= send_ptr_q[c];
+          issue_beat_q[c] <= '0;
         end
+      end
 
-        if (launch[c]) begin
-          fill_ptr_q[c]  <= 1'b0;
-          issue_ptr_q[c] <= 1'b0;
-          send_ptr_q[c]  <= 1'b0;
+      for (int b = 0; b < POOL_BLOCKS; b++) begin
+        if (stop[blk_chan_q[b]] && (blk_q[b] == BLK_FILL || blk_q[b] == BLK_FULL)) begin
+          blk_q[b] <= BLK_FREE;
         end
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    for (int c = 0; c < CHANNELS; c++) begin
-      if (burst_take[c]) begin
-        slot_tcm_q[c][fill_ptr_q[c]] <= bursts[c].tcm_addr;
-        slot_sys_q[c][fill_ptr_q[c]] <= bursts[c].sys_addr;
-        slot_len_q[c][fill_ptr_q[c]] <= bursts[c].len;
-      end
+    if (|grant) begin
+      order_q[grant_chan][take_ptr_q[grant_chan][BLOCK_W-1:0]] <= new_blk;
+      blk_chan_q[new_blk] <= grant_chan;
+      blk_tcm_q[new_blk] <= bursts[grant_chan].tcm_addr;
+      blk_sys_q[new_blk] <= bursts[grant_chan].sys_addr;
+      blk_len_q[new_blk] <= bursts[grant_chan].len;
     end
   end
 
@@ -437,8 +504,8 @@ module cas_dma_wr
         };
       end
       quiet[c] = b_count_q[c] == '0 && !(aw_valid_q && aw_chan_q == CH_W'(c));
-      for (int s = 0; s < STAGE_SLOTS; s++) begin
-        if (slot_q[c][s] != SLOT_FREE) begin
+      for (int b = 0; b < POOL_BLOCKS; b++) begin
+        if (blk_q[b] != BLK_FREE && blk_chan_q[b] == CH_W'(c)) begin
           quiet[c] = 1'b0;
         end
       end
