@@ -449,6 +449,25 @@ task automatic test_share(bit one_way, bit mixed);
 endtask
 
 // --------------------------------------------------------------------------
+// One channel far above the others
+// --------------------------------------------------------------------------
+// The weight of 15 goes to a channel that moves data to the system, against
+// channels of both directions, against three more channels to the system,
+// and with a slave of 40 to 44 cycles. Such a channel has DTCM work only
+// while it has a staging block to fill, so its share shows whether the
+// staging keeps up with the share its weight asks for.
+task automatic test_share_skewed();
+  ls_load = 1'b1;
+  share_phase("skewed_0", '{15, 1, 1, 1}, '{TO_SYS, TO_TCM, TO_SYS, TO_TCM}, 2);
+  share_phase("skewed_2", '{1, 1, 15, 1}, '{TO_SYS, TO_TCM, TO_SYS, TO_TCM}, 2);
+  share_phase("skewed_3", '{15, 1, 3, 1}, '{TO_SYS, TO_TCM, TO_SYS, TO_TCM}, 2);
+  share_phase("skewed_wide", '{2, 10, 15, 5}, '{TO_SYS, TO_TCM, TO_SYS, TO_TCM}, 2);
+  share_phase("skewed_system", '{15, 1, 1, 1}, '{TO_SYS, TO_SYS, TO_SYS, TO_SYS}, 2);
+  share_phase("skewed_latency", '{1, 15, 1, 1}, '{TO_TCM, TO_SYS, TO_TCM, TO_SYS}, 40);
+  ls_load = 1'b0;
+endtask
+
+// --------------------------------------------------------------------------
 // Outstanding reads and writes
 // --------------------------------------------------------------------------
 task automatic test_outstanding();
@@ -1054,6 +1073,7 @@ task automatic run_test(string name);
     "held":          test_held();
     "range_rows":    test_range_rows();
     "share_change":  test_share_change();
+    "share_skewed":  test_share_skewed();
     "stream_latency": test_stream_latency();
     default:         fail($sformatf("unknown test %s", name));
   endcase

@@ -509,6 +509,186 @@ class cas_dma_tests extends cas_mem_tests;
   endtask
 
   // --------------------------------------------------------------------------
+  // Shares under load with one channel far above the others
+  // --------------------------------------------------------------------------
+  // Channels 0 and 2 move data from the DTCM to system memory and channels 1
+  // and 3 the other way, under the core load of dma_load. Each channel runs
+  // one descriptor of 64 rows of 256 bytes that names itself as the next, with
+  // the stride 0 on its DTCM side, so a pass is long and the DTCM rows stay
+  // small. The weight of 15 goes first to channel 0 and then to channel 2, and
+  // each setting is judged over its own window from 2,000 cycles after its
+  // write. The host sends single words to random addresses of SKEW_HOST_AREA,
+  // each once the last is answered, and writes the new weights between two of
+  // them. The core never reaches that area, so the model takes the host's
+  // writes as they are made.
+  localparam logic [31:0] SKEW_HOST_AREA = 32'h0000_7000;
+  localparam int SKEW_HOST_WORDS = 512;
+  localparam int SKEW_ROW = 256;
+  localparam int SKEW_ROWS = 64;
+
+  int skew_weights[CHANNELS];
+  bit skew_due;
+
+  task automatic skew_host();
+    host_writes = 0;
+    host_reads  = 0;
+    while (!load_stop) begin
+      logic [31:0] addr = SKEW_HOST_AREA + 32'(4 * (env.host.next() % SKEW_HOST_WORDS));
+      logic [31:0] value;
+      logic [1:0] resp;
+      if (skew_due) begin
+        foreach (skew_weights[channel])
+          env.host.poke(chan_reg(channel, DMA_WEIGHT), 32'(skew_weights[channel]));
+        skew_due = 0;
+      end else if (env.host.next() % 2 == 0) begin
+        value = env.host.next();
+        env.host.write32(addr, value, resp);
+        env.expect_equal($sformatf("skewed host write %08h response", addr), resp, RESP_OKAY);
+        env.model.set_dtcm_word(addr, value);
+        host_writes++;
+      end else begin
+        env.host.read32(addr, value, resp);
+        env.expect_equal($sformatf("skewed host read %08h response", addr), resp, RESP_OKAY);
+        if (env.model.word_known(addr))
+          env.expect_equal($sformatf("skewed host read %08h", addr), value,
+                           env.model.get_dtcm_word(addr));
+        host_reads++;
+      end
+    end
+  endtask
+
+  // Every system row of a channel holds the same 256 bytes, so the DTCM row
+  // of a channel that fills the DTCM is known however far its pass went
+  task automatic skew_saturate(int weights[CHANNELS], output desc_t descs[CHANNELS]);
+    cas_arb_record record = cas_arb_record::get();
+    record.clear_owners();
+    foreach (descs[channel]) begin
+      logic [31:0] dtcm = DMA_AREA + 32'(32'h800 * channel);
+      logic [31:0] system = SYSTEM_AREA + 32'(32'h1_0000 * channel);
+      logic [31:0] words[$];
+      desc_t desc;
+      desc.dir        = channel % 2 == 1;
+      desc.src        = desc.dir ? system : dtcm;
+      desc.dst        = desc.dir ? dtcm : system;
+      desc.row_len    = SKEW_ROW;
+      desc.row_count  = SKEW_ROWS;
+      desc.src_stride = desc.dir ? SKEW_ROW : 0;
+      desc.dst_stride = desc.dir ? 0 : SKEW_ROW;
+      desc.irq        = 0;
+      desc.last       = 0;
+      desc.next       = DESC_AREA + 32'(32 * channel);
+      descs[channel]  = desc;
+      for (int word = 0; word < SKEW_ROW / 4; word++) words.push_back(env.host.next());
+      if (desc.dir) begin
+        for (int row = 0; row < SKEW_ROWS; row++) begin
+          for (int word = 0; word < words.size(); word += 2)
+          env.sysmem.write64(system + 32'(SKEW_ROW * row + 4 * word), {
+                             words[word+1], words[word]}, 8'hFF);
+        end
+      end else begin
+        foreach (words[word]) dtcm_image[dtcm+32'(4*word)] = words[word];
+        env.host.write_words(dtcm, words);
+      end
+      env.sysmem.range_base[channel] = system;
+      env.sysmem.range_size[channel] = 32'h1_0000;
+      write_desc(desc.next, desc);
+      setup_channel(channel, desc.next, weights[channel], 0);
+      record.own(channel, dtcm, 32'h800);
+      record.own(channel, desc.next, 32'd32);
+    end
+    env.dma_used = 1;
+  endtask
+
+  // Every channel aborted. The bursts of a channel go to the bus in order and
+  // a write on the bus completes, so the rows written whole are the first of
+  // the pass. Read data that the abort drops stays in the pool, which holds
+  // less than two rows, so four rows read leave the DTCM row written whole.
+  task automatic skew_release(desc_t descs[CHANNELS]);
+    logic [31:0] status;
+    foreach (descs[channel]) env.host.poke(chan_reg(channel, DMA_CTRL), 32'd2);
+    foreach (descs[channel]) begin
+      desc_t desc = descs[channel];
+      longint bytes = env.sysmem.bytes_by_range[channel];
+      int rows = bytes / SKEW_ROW > SKEW_ROWS ? SKEW_ROWS : int'(bytes / SKEW_ROW);
+      logic [31:0] words[$];
+      int mismatches = 0;
+      wait_channel(channel, 20000, status);
+      env.expect_equal($sformatf("channel %0d STATUS after ABORT", channel), status, {
+                       20'd0, 4'(CAUSE_ABORT), 8'h04});
+      env.checks++;
+      if (rows < 4) env.error($sformatf("dma_share_skewed: channel %0d moved %0d bytes", channel,
+                                        bytes));
+      if (desc.dir) begin
+        env.host.read_words(desc.dst, SKEW_ROW / 4, words);
+        foreach (words[word]) begin
+          logic [63:0] expected = env.sysmem.read64(desc.src + 32'(4 * (word & ~1)));
+          env.checks++;
+          if (words[word] !== (word % 2 ? expected[63:32] : expected[31:0])) mismatches++;
+        end
+      end else begin
+        for (int row = 0; row < rows; row++) begin
+          for (int word = 0; word < SKEW_ROW / 4; word += 2) begin
+            logic [63:0] seen = env.sysmem.read64(desc.dst + 32'(SKEW_ROW * row + 4 * word));
+            env.checks++;
+            if (seen !== {dtcm_image[desc.src+32'(4*word+4)], dtcm_image[desc.src+32'(4*word)]})
+              mismatches++;
+          end
+        end
+      end
+      if (mismatches != 0)
+        env.error($sformatf("dma_share_skewed: channel %0d has %0d words that differ", channel,
+                            mismatches));
+    end
+  endtask
+
+  task automatic dma_share_skewed();
+    int settings[2][CHANNELS] = '{'{15, 1, 1, 1}, '{1, 1, 15, 1}};
+    bit busy[CHANNELS] = '{1, 1, 1, 1};
+    desc_t descs[CHANNELS];
+    cas_prog prog = frame();
+    bit reached;
+    int outer = 10;
+    void'($value$plusargs("outer=%d", outer));
+    load_stream(prog, outer, 0);
+    finish(prog);
+    edge_data();
+    skew_saturate(settings[0], descs);
+
+    load_stop  = 0;
+    watch_stop = 0;
+    skew_due   = 0;
+    env.load_program(prog);
+    foreach (descs[channel]) start_channel(channel);
+    env.begin_run(prog);
+    fork
+      begin
+        bit left_halt;
+        env.wait_stop(800000, left_halt);
+        watch_stop = 1;
+        load_stop  = 1;
+        env.end_run(prog, 800000, left_halt, reached);
+      end
+      skew_host();
+      watch_arbiter();
+      foreach (settings[setting]) begin
+        string name = $sformatf("dma_share_skewed %0d,%0d,%0d,%0d", settings[setting][0],
+                                settings[setting][1], settings[setting][2], settings[setting][3]);
+        if (setting > 0) begin
+          skew_weights = settings[setting];
+          skew_due     = 1;
+          wait (!skew_due);
+        end
+        measure_shares();
+        judge_shares(name, settings[setting], busy);
+      end
+    join
+
+    skew_release(descs);
+    judge_waits("dma_share_skewed", 2 * SHARE_CYCLES);
+    if (reached) env.compare_state();
+  endtask
+
+  // --------------------------------------------------------------------------
   // Descriptor store then START in the next bundle
   // --------------------------------------------------------------------------
   // The host leaves an old descriptor in place and saturates bank 0 with
@@ -872,6 +1052,7 @@ class cas_dma_tests extends cas_mem_tests;
     known = 1;
     case (name)
       "dma_load": dma_load();
+      "dma_share_skewed": dma_share_skewed();
       "dma_store_order": dma_store_order();
       "dma_mpu_reprogram": dma_mpu_reprogram();
       "dma_done_irq": dma_done_irq();

@@ -33,6 +33,8 @@ rtl/chk/cas_dtcm_ecc_chk.sv
 rtl/chk/cas_dtcm_ecc_bind.sv
 rtl/chk/cas_dma_chk.sv
 rtl/chk/cas_dma_bind.sv
+rtl/chk/cas_dma_wr_chk.sv
+rtl/chk/cas_dma_wr_bind.sv
 rtl/chk/cas_dma_ahb_chk.sv
 rtl/chk/n/cas_dma_ahb_bind.sv
 dv/dma/dma_tb_if.sv
