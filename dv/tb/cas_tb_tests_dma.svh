@@ -513,9 +513,9 @@ class cas_dma_tests extends cas_mem_tests;
   // --------------------------------------------------------------------------
   // Channels 0 and 2 move data from the DTCM to system memory and channels 1
   // and 3 the other way, under the core load of dma_load. Each channel runs
-  // one descriptor of 64 rows of 256 bytes that names itself as the next, with
-  // the stride 0 on its DTCM side, so a pass is long and the DTCM rows stay
-  // small. The weight of 15 goes first to channel 0 and then to channel 2, and
+  // one descriptor of 64 rows of 256 bytes (skew_rows) that names itself as
+  // the next, with the stride 0 on its DTCM side, so a pass is long and the
+  // DTCM rows stay small. The weight of 15 goes first to channel 0 and then to channel 2, and
   // each setting is judged over its own window from 2,000 cycles after its
   // write. The host sends single words to random addresses of SKEW_HOST_AREA,
   // each once the last is answered, and writes the new weights between two of
@@ -524,8 +524,8 @@ class cas_dma_tests extends cas_mem_tests;
   localparam logic [31:0] SKEW_HOST_AREA = 32'h0000_7000;
   localparam int SKEW_HOST_WORDS = 512;
   localparam int SKEW_ROW = 256;
-  localparam int SKEW_ROWS = 64;
 
+  int skew_rows = 64;
   int skew_weights[CHANNELS];
   bit skew_due;
 
@@ -571,7 +571,7 @@ class cas_dma_tests extends cas_mem_tests;
       desc.src        = desc.dir ? system : dtcm;
       desc.dst        = desc.dir ? dtcm : system;
       desc.row_len    = SKEW_ROW;
-      desc.row_count  = SKEW_ROWS;
+      desc.row_count  = skew_rows;
       desc.src_stride = desc.dir ? SKEW_ROW : 0;
       desc.dst_stride = desc.dir ? 0 : SKEW_ROW;
       desc.irq        = 0;
@@ -580,7 +580,7 @@ class cas_dma_tests extends cas_mem_tests;
       descs[channel]  = desc;
       for (int word = 0; word < SKEW_ROW / 4; word++) words.push_back(env.host.next());
       if (desc.dir) begin
-        for (int row = 0; row < SKEW_ROWS; row++) begin
+        for (int row = 0; row < skew_rows; row++) begin
           for (int word = 0; word < words.size(); word += 2)
           env.sysmem.write64(system + 32'(SKEW_ROW * row + 4 * word), {
                              words[word+1], words[word]}, 8'hFF);
@@ -609,7 +609,7 @@ class cas_dma_tests extends cas_mem_tests;
     foreach (descs[channel]) begin
       desc_t desc = descs[channel];
       longint bytes = env.sysmem.bytes_by_range[channel];
-      int rows = bytes / SKEW_ROW > SKEW_ROWS ? SKEW_ROWS : int'(bytes / SKEW_ROW);
+      int rows = bytes / SKEW_ROW > skew_rows ? skew_rows : int'(bytes / SKEW_ROW);
       logic [31:0] words[$];
       int mismatches = 0;
       wait_channel(channel, 20000, status);
@@ -649,6 +649,7 @@ class cas_dma_tests extends cas_mem_tests;
     bit reached;
     int outer = 10;
     void'($value$plusargs("outer=%d", outer));
+    void'($value$plusargs("skew_rows=%d", skew_rows));
     load_stream(prog, outer, 0);
     finish(prog);
     edge_data();
