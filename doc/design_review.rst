@@ -98,8 +98,9 @@ The findings and their dispositions are listed below.
      - Per-channel DMA buffers cap the AXI4 bridge at two reads a channel, so
        8 reads and 8 writes never coexist and weighted shares are missed.
      - High
-     - A shared read pool in 8-beat blocks sized for 8 reads, a write staging
-       block per channel, and allotment not limited to an equal part.
+     - A shared read pool in 8-beat blocks sized for 8 reads, a shared write
+       staging pool of the same size, and allotment not limited to an equal
+       part.
      - ``dma_outstanding``, ``dma_share``, ``dma_n_share``
    * - 10
      - Two stores of one bundle to the same word are serialized, and the

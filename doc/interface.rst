@@ -671,10 +671,13 @@ The engine buffers data in two arrays of 64 words of 64 bits:
   when a block is held for all its beats, so read data is never stalled, and
   eight blocks allow eight reads in flight. Blocks are taken by any channel in
   the order of the weighted picks, with no limit per channel.
-- A staging array of two blocks per channel. A write burst is issued only
-  when all its words are in a block, and the block is freed as its last word
-  leaves on the bus, so eight writes can wait for their responses while the
-  blocks fill again.
+- A staging pool of eight blocks of eight words. A channel takes a block
+  for each write burst, one channel a cycle in rotating order. It holds at
+  most two blocks not yet requested on the bus in build M, the second taken
+  only when the first has at most two words left to read from the DTCM, and
+  one in build N. A write burst is issued only when all its words are in its
+  block, and the block is freed as its last word leaves on the bus, so eight
+  writes can wait for their responses while the blocks fill again.
 
 With 60 to 80 cycles of memory latency, 8 reads and 8 writes are outstanding
 at once in build M (``make test``, test ``dma_outstanding``). The shares of DMA
@@ -687,17 +690,21 @@ table is the largest of the four channels, as a part of the channel's share.
 Case              Weights      Directions      Memory latency    Dev. (M)    Dev. (N)
 ================  ===========  ==============  ================  ==========  ==========
 ``to_dtcm``       1, 2, 3, 4   All to DTCM     2 to 6 cycles     0.3 %       2.1 %
-``to_system``     3, 1, 4, 2   All to system   2 to 6 cycles     0.7 %       0.9 %
-``long_latency``  1, 2, 3, 4   All to DTCM     40 to 44 cycles   0.5 %       2.0 %
-``mixed``         4, 1, 2, 8   Two each way    2 to 6 cycles     0.0 %       1.7 %
+``to_system``     3, 1, 4, 2   All to system   2 to 6 cycles     0.1 %       0.7 %
+``long_latency``  1, 2, 3, 4   All to DTCM     40 to 44 cycles   0.4 %       1.7 %
+``mixed``         4, 1, 2, 8   Two each way    2 to 6 cycles     0.0 %       3.6 %
 ================  ===========  ==============  ================  ==========  ==========
 
-The DMA took 7,741 to 8,659 of the 10,000 bank cycles in build M and 2,168
-to 2,352 in build N, where the 32-bit bus is the limit.
+The DMA took 7,806 to 8,657 of the 10,000 bank cycles in build M and 2,174
+to 2,360 in build N, where the 32-bit bus is the limit.
 With weights 1, 9, 4 and 14 changed to 5, 14, 13 and 1 while two channels
 move data each way, the shares of the 10,000 cycles after the change deviate
-by at most 5.0 % (M) and 8.4 % (N) from the new weights (``make test``, tests
-``dma_share_change`` and ``dma_n_share_change``).
+by at most 1.0 % (M) and 8.1 % (N) from the new weights (``make test``, tests
+``dma_share_change`` and ``dma_n_share_change``). With one channel at weight
+15 that moves data to system memory, against three channels at 1 of either
+direction or against 1, 3 and 1, and at weights 2, 10, 15 and 5 and with a
+slave of 40 to 44 cycles, the shares deviate by at most 1.4 % (M) and 6.2 %
+(N) (``make test``, tests ``dma_share_skewed`` and ``dma_n_share_skewed``).
 
 The MPU holds a register write while ``pending`` is high. The engine raises it
 while a DTCM request or a system burst waits for its MPU check, or has been

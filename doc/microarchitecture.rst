@@ -568,7 +568,12 @@ in the check stage, and a word that the check stage cannot take asks again.
 Every access from its lookup to its grant counts in the DMA's ``pending``,
 and every system burst from its lookup to its last beat or its response: the
 read side compares each channel's issue and receive pointers of the pool, and
-the write side counts the bursts awaiting a response. Only the bursts that
+the write side counts the bursts awaiting a response. The write side's
+staging pool hands out one block a cycle and keeps a list of its blocks for
+each channel, in which a block is filled, then requested on the bus. A fill
+return is written only into a block that its own channel is filling, because
+a block given up by a stopped channel can be taken by another channel while
+the stopped channel's reads are still in the DTCM pipeline. Only the bursts that
 wait for their address handshake (``waiting``) decide when the joint pick of
 build N loads the next burst. The engine's only hold is the register bus's
 ``drain``: while an MPU write waits, no new access starts, and at any other

@@ -708,6 +708,13 @@ dma_done_irq            Each channel runs a chain of three descriptors with IRQ 
                         after the clear
 arb_skewed              ``dma_load`` with ``SYS_ARB_WEIGHT`` set to 15, 15, 1 and 1 (LS0,
                         LS1, DMA, host)
+dma_share_skewed        The load stream of ``dma_load`` with single host words at random
+                        addresses, and four self-linked descriptors of 64 rows of 256 bytes
+                        (8 rows with ``+skew_rows=8``), channels 0 and 2 draining the DTCM
+                        and 1 and 3 filling it, with the stride 0 on the DTCM side. The
+                        weights 15, 1, 1, 1 and then 1, 1, 15, 1, written by the host between
+                        two of its words, are each judged over their own window as in
+                        section 7.1, then the waits, and the rows each channel wrote whole
 qpp_scatter_traffic     60 trips of a scatter through Q0 (stride 8, a new mask each trip)
                         followed by a halfword store into the word of lane 0 and a load of
                         the word of lane 3, then a gather and a scatter through Q1 and a VST
@@ -880,6 +887,13 @@ dma_stream_latency      Four channels at weight 1 stream from system memory into
                         latency L, its beats, its drain and its check), and a read must be
                         in flight in every cycle; build N, one burst at a time with a first
                         transfer of L wait states, must move 10,000 x 8 / (L + 24)
+dma_share_skewed        Four busy channels under load-store traffic, with channels 0 and 2
+                        moving data to system memory and 1 and 3 into the DTCM, at weights
+                        15, 1, 1, 1, then 1, 1, 15, 1, 15, 1, 3, 1 and 2, 10, 15, 5, then all
+                        four to system memory at 15, 1, 1, 1, and channels 1 and 3 to system
+                        memory at 1, 15, 1, 1 with a latency of 40 to 44 cycles. Each share
+                        of DMA bank cycles over 10,000 cycles must be within 10 percent of
+                        its weight over the weight sum
 ======================  =====================================================================
 
 3.5 Interrupt controller bench
@@ -2321,7 +2335,7 @@ as with the check off, and no half may read uncorrectable. In the last runs
 ``ecc_random`` (seed 707) made 284 flips and 161 corrected half reads, and
 ``ecc_dma_load`` (seed 709) 273 flips and 32 corrected half reads, with the
 longest waits LS0 4, LS1 5, DMA 5 and host 5 cycles and the largest share
-deviation 7.5 percent (``make test``).
+deviation 7.1 percent (``make test``).
 
 ``ecc_model`` (seeds 713 to 716, and 813 and 814 in build N) runs a random
 program of section 1.3 with CHECK at 1 and the scoreboard on, and the ISA
@@ -2849,7 +2863,7 @@ gave the same values.
 Test        Build  LS0   LS1   DMA  Host
 ==========  =====  ====  ====  ===  ====
 dma_load    M      3     5     5    5
-dma_load    N      3     5     5    5
+dma_load    N      4     5     5    5
 arb_skewed  M      3     5     5    6
 arb_skewed  N      3     5     5    6
 ==========  =====  ====  ====  ===  ====
@@ -2901,16 +2915,46 @@ The shares are listed below (``make test``, tests ``top_dma_load`` and
 =======  ======  ======  ===============  ========  ===============  ========
 Channel  Weight  Target  Bank cycles (M)  Dev. (M)  Bank cycles (N)  Dev. (N)
 =======  ======  ======  ===============  ========  ===============  ========
-0        1       0.100   625              +3.7 %    324              +1.3 %
-1        2       0.200   1,266            +5.0 %    632              -1.3 %
-2        3       0.300   1,683            -6.9 %    960              +0.0 %
-3        4       0.400   2,454            +1.8 %    1,284            +0.3 %
+0        1       0.100   659              +2.2 %    332              -0.2 %
+1        2       0.200   1,354            +5.0 %    668              +0.5 %
+2        3       0.300   1,810            -6.4 %    1,000            +0.3 %
+3        4       0.400   2,622            +1.7 %    1,325            -0.4 %
 =======  ======  ======  ===============  ========  ===============  ========
 
-The DMA took 6,028 of the 10,000 bank cycles in build M and 3,200 in build N.
-The largest deviation was 6.9 percent (channel 2) in build M and 1.3
-percent (channel 0) in build N. In ``arb_skewed`` it was 7.0 percent (channel
-2) in build M and 0.8 percent (channel 0) in build N.
+The DMA took 6,445 of the 10,000 bank cycles in build M and 3,325 in build N.
+The largest deviation was 6.4 percent (channel 2) in build M and 0.5
+percent (channel 1) in build N. In ``arb_skewed`` it was 6.8 percent (channel
+2) in build M and 1.5 percent (channel 0) in build N.
+
+``dma_share_skewed`` gives the weight of 15 to a channel that moves data to
+system memory, against three channels at 1, under the same core load and
+single host words. Its descriptors pass 16 KiB each, so a descriptor's end,
+where a channel waits for its last write responses, falls outside most
+windows. The shares are listed below (``make test``, tests
+``top_dma_share_skewed`` and ``top_n_dma_share_skewed``).
+
+============  =======  ======  ===============  ========  ===============  ========
+Weights       Channel  Target  Bank cycles (M)  Dev. (M)  Bank cycles (N)  Dev. (N)
+============  =======  ======  ===============  ========  ===============  ========
+15, 1, 1, 1   0        0.833   5,602            -1.2 %    2,658            +0.1 %
+15, 1, 1, 1   1        0.056   402              +6.4 %    176              -0.6 %
+15, 1, 1, 1   2        0.056   402              +6.4 %    176              -0.6 %
+15, 1, 1, 1   3        0.056   395              +4.5 %    176              -0.6 %
+1, 1, 15, 1   0        0.056   401              +5.6 %    176              +1.5 %
+1, 1, 15, 1   1        0.056   400              +5.3 %    168              -3.1 %
+1, 1, 15, 1   2        0.833   5,635            -1.1 %    2,609            +0.3 %
+1, 1, 15, 1   3        0.056   401              +5.6 %    168              -3.1 %
+============  =======  ======  ===============  ========  ===============  ========
+
+The largest deviation was 6.4 percent in build M, where the channels at 1
+gain the turns the channel at 15 cannot use at its descriptor ends, and 3.1
+percent in build N. With descriptors of 2 KiB (8 rows, ``+skew_rows=8``,
+tests ``top_dma_share_skewed_short`` and ``top_n_dma_share_skewed_short``)
+the channel at 15 got 0.763 and 0.772 of the DMA bank cycles in build M, 8.4
+and 7.3 percent below its share, and the channels at 1 got 29.4 to 45.1
+percent above theirs, which misses the limit. In build N the largest
+deviation was 5.4 percent.
+
 
 The ``dtcm_load`` figures are listed below.
 

@@ -114,7 +114,7 @@ AHB5 master, and takes the turbo instructions as illegal.
   breakpoints and register access.
 - Four-channel DMA engine with descriptor chains, 2-D strides, a domain and a
   weight per channel, abort and error recovery (a RANGE error on a later row
-  after the earlier rows are moved), a shared read pool and write staging,
+  after the earlier rows are moved), shared read and write staging pools,
   and an AXI4 master (8 reads and 8 writes outstanding, build M, with up to
   two cache reads beside them) or an AHB5 master (build N). A system burst
   stays pending for the MPU until its last read beat or its write response,
@@ -189,14 +189,16 @@ the customer's targets.
 | Loop overhead, LOOPI with 0 to 300 trips and bodies of 1 to 64 bundles, single and nested, plain, element and tail, two runs each | 0 cycles | 0 in 1,438 of 1,440 runs, 1 in 2 (both builds) | `test` (`top_loop_sweep_strict`, `top_n_loop_sweep_strict`) |
 | Loop overhead, LOOPR whose count is written at or beyond the distance of ISA section 7.1 | 0 cycles | 0, except 1 cycle on the first run of a count of 0 whose END is a line away (9 of 1,152 runs) | `test` (`top_loop_sweep_strict`, `top_n_loop_sweep_strict`) |
 | Interrupt latency, line sampled high to the handler's first bundle in EX2 | none given (ISA section 9.5 states 8) | 8 cycles, and 7 from a doorbell write (both builds) | `test` (`top_irq_latency`, `top_irq_latency_internal`) |
-| Longest DTCM wait, both load-store slots (with QPP gathers and scatters), the host and all four DMA channels loading the TCM | at most 8 cycles | LS0 3, LS1 5, DMA 5, host 5 (build M), LS0 3, LS1 5, DMA 5, host 5 (build N) | `test` (`top_dma_load`, `top_n_dma_load`) |
+| Longest DTCM wait, both load-store slots (with QPP gathers and scatters), the host and all four DMA channels loading the TCM | at most 8 cycles | LS0 3, LS1 5, DMA 5, host 5 (build M), LS0 4, LS1 5, DMA 5, host 5 (build N) | `test` (`top_dma_load`, `top_n_dma_load`) |
 | Longest DTCM wait, both load-store slots and the host saturating the TCM | at most 8 cycles | LS0 2, LS1 3, host 4 (build M) | `test` (`top_dtcm_load`) |
 | Longest DTCM wait, four random requesters at full load, unit bench | at most 8 cycles | 7 | `test` (`dtcm_stress`, `dtcm_bounds`) |
-| DMA channel share of DMA bank cycles over 10,000 cycles | within 10 percent | worst 0.7 percent (M), 2.1 percent (N) | `test` (`dma_share`, `dma_n_share`) |
-| DMA channel share over the 10,000 cycles after new weights are written to four busy channels | within 10 percent | worst 5.0 percent (M), 8.4 percent (N) | `test` (`dma_share_change`, `dma_n_share_change`) |
-| DMA channel share of DMA bank cycles under full TCM load over 10,000 cycles | within 10 percent | worst 6.9 percent (M), 0.5 percent (N) | `test` (`top_dma_load`, `top_n_dma_load`) |
+| DMA channel share of DMA bank cycles over 10,000 cycles | within 10 percent | worst 0.4 percent (M), 3.6 percent (N) | `test` (`dma_share`, `dma_n_share`) |
+| DMA channel share over the 10,000 cycles after new weights are written to four busy channels | within 10 percent | worst 1.0 percent (M), 8.1 percent (N) | `test` (`dma_share_change`, `dma_n_share_change`) |
+| DMA channel share over 10,000 cycles with one channel that moves data to system memory at weight 15, against channels at 1 to 10 of both directions, against three more to system memory, and with a slave of 40 to 44 cycles | within 10 percent | worst 1.4 percent (M), 6.2 percent (N) | `test` (`dma_share_skewed`, `dma_n_share_skewed`) |
+| DMA channel share of DMA bank cycles under full TCM load over 10,000 cycles | within 10 percent | worst 6.4 percent (M), 0.5 percent (N) | `test` (`top_dma_load`, `top_n_dma_load`) |
+| DMA channel share under that load with one channel that moves data to system memory at weight 15 and three at 1, descriptors of 16 KiB | within 10 percent | worst 6.4 percent (M), 3.1 percent (N); with descriptors of 2 KiB 45.1 percent (M, missed, see Known issues) and 5.4 percent (N) | `test` (`top_dma_share_skewed`, `top_n_dma_share_skewed`, `top_dma_share_skewed_short`, `top_n_dma_share_skewed_short`) |
 | Longest DTCM wait under the same full load with the check on and random single-bit flips | at most 8 cycles | LS0 4, LS1 5, DMA 5, host 5 (build M), LS0 3, LS1 5, DMA 5, host 5 (build N), no half uncorrectable | `test` (`top_ecc_dma_load`, `top_n_ecc_dma_load`) |
-| DMA channel share under that load over 10,000 cycles | within 10 percent | worst 7.2 percent (M), 0.5 percent (N) | `test` (`top_ecc_dma_load`, `top_n_ecc_dma_load`) |
+| DMA channel share under that load over 10,000 cycles | within 10 percent | worst 7.1 percent (M), 0.7 percent (N) | `test` (`top_ecc_dma_load`, `top_n_ecc_dma_load`) |
 | Younger bundles committed before DATA_ERROR is taken | none given (ISA section 9.7 states at most B + 2, 10 with the reset bounds) | 2 for a load, a partial store, an unaligned vector load, a VLDQ and a VSTQ with no wait | `test` (`top_ecc_core`, `top_n_ecc_core`, `top_ecc_qpp`, `top_n_ecc_qpp`) |
 | DATA_ERROR entries of random programs with flips of weight 1 and 2, judged by the ISA model | none given | 184 entries over six runs, each within the bound of 10 younger bundles and with its TVAL, from 27 scalar loads, 121 VLD, 3 VLDQ, 31 partial stores and 4 VSTQ; 64 host accesses refused with SLVERR and 14 of 49 DMA rows stopped with DATA_ERROR as the model expected; every stored code word equal to the model's | `test` (`top_ecc_model`, `_b`, `_c`, `_d`, `top_n_ecc_model`, `_b`) |
 | DMA AXI4 transactions outstanding | 8 reads and 8 writes | 8 and 8 | `test` (`dma_outstanding`) |
@@ -211,8 +213,8 @@ the customer's targets.
 | Demand miss behind a prefetch of another line in its half, over a hit, same slave and master | at most 2 (L + B) + 4 cycles (ISA section 10.1) | 18 (M, limit 38) and 17 (N, limit 22) | `test` (`top_icache_miss_prefetch`, `top_n_icache_miss_prefetch`) |
 | DTCM requests of one-bundle and two-bundle loops of loads to one or two destination registers, 64 trips, no bank conflict | none given (Microarchitecture section 2.1 states one a load slot and cycle) | a request in every cycle (64 bundles in 64 cycles, 128 in 128) in all eight loops, in both builds; under host load only refused cycles are added | `test` (`top_load_after_load`, `top_n_load_after_load`) |
 | Interrupt latency while fetch waits 4,000 cycles on a held refill | none given (ISA section 9.5 states 8) | 8 cycles, the interrupt taken in place of the awaited bundle (both builds) | `test` (`top_icache_wait`, `top_n_icache_wait`) |
-| Longest DTCM wait under the full load of `top_dma_load` with the core's program in system memory and its refills on the system master | at most 8 cycles | LS0 4, LS1 5, DMA 5, host 6 (M), LS0 3, LS1 4, DMA 4, host 4 (N) | `test` (`top_icache_dma`, `top_n_icache_dma`) |
-| DMA channel share under that load over 10,000 cycles | within 10 percent | worst 6.5 percent (M), 1.0 percent (N) | `test` (`top_icache_dma`, `top_n_icache_dma`) |
+| Longest DTCM wait under the full load of `top_dma_load` with the core's program in system memory and its refills on the system master | at most 8 cycles | LS0 3, LS1 5, DMA 6, host 6 (M), LS0 4, LS1 4, DMA 5, host 5 (N) | `test` (`top_icache_dma`, `top_n_icache_dma`) |
+| DMA channel share under that load over 10,000 cycles | within 10 percent | worst 7.6 percent (M), 0.5 percent (N) | `test` (`top_icache_dma`, `top_n_icache_dma`) |
 | DMA reads outstanding beside cache refills, build M | 8 reads | 8 DMA reads and 2 refills outstanding | `test` (`top_icache_random_dma`) |
 | Fixed-point turbo loss at FER 0.01, rate 1/3, 8 half-iterations | within 0.3 dB | below 0.3 dB at 90 percent confidence (reduced run) | `test` (`dv/turbo/model/check_model.py`) |
 
@@ -256,25 +258,25 @@ keeps one of two precompiled headers written at once under one key, and every
 build joins one make jobserver, so a mutant copy reuses the objects of `make
 test` and compiles its own units on every free slot.
 
-`make synth` maps build M to 303,741 cells (124,563 um2 with the SRAM
-macros) and build N to 296,476 cells (123,612 um2) at the slow corner. Timed
+`make synth` maps build M to 303,552 cells (124,542 um2 with the SRAM
+macros) and build N to 298,845 cells (123,862 um2) at the slow corner. Timed
 with ideal clocks and wires by fan-out, before any buffering, the worst setup
-slack is -636.3 ps in build M, from the align stage's fetch buffer to the
-line fetcher's loop state, and -541.2 ps in build N, from the cache's F2
-hit flag to the same loop state; 262 of build N's 2,000 worst endpoints are
-in the DMA channels and 466 in its read pool. The synthesis estimate of the
-layout (wires, clock tree and port buffers) puts the same netlists at
-+64 ps and +31 ps. Synthesis of one RTL with one job count gives the same
+slack is -585.6 ps in build M, from the line fetcher's F2 PC to its loop
+state, and -539.1 ps in build N, from the align stage's fetch buffer to the
+line fetcher's PC; 309 of build N's 2,000 worst endpoints are in the DMA
+channels and 333 in its read pool. The synthesis estimate of the layout
+(wires, clock tree and port buffers) puts the same netlists at +3 ps and
++38 ps. Synthesis of one RTL with one job count gives the same
 netlist every time, but small unrelated RTL changes move these figures, by
 up to about 350 ps at the ideal-clock figure between the present RTL and the
 one before it, and change which start is worst. Each layout below meets setup
 at both corners.
 
 `make equiv-synth` proves the synthesized netlist of each build equal to the
-RTL from any power-up state: build M in 601 s and build N in 407 s of the
-equivalence checker (671 s and 460 s of wall time with the synthesis, both
-builds at the same time, four jobs each, beside a CI run), on the present
-RTL.
+RTL from any power-up state: build M in 378 s and build N in 393 s of the
+equivalence checker (454 s and 456 s of wall time with the synthesis, both
+builds at the same time, three jobs each, beside a run of top-level tests),
+on the present RTL.
 
 `make gate-test` runs the top-level test `smoke` on each build's synthesized
 netlist, once for each SRAM fill seed of `GATE_SEEDS` (1, 2 and 3 by
@@ -315,22 +317,22 @@ reason. The limits are the libraries' own (a slew of 320 ps at the standard
 cells and 227 ps at the SRAM macros), and no library sets a fan-out limit. No
 violation is waived. `make equiv` proves the routed netlist equal to the RTL
 from any power-up state. The results on the present RTL are listed below.
-Both builds were laid out from the RTL of commit b2ddf49, which is the
-present RTL (the later commits change documents only), at the same time,
-four jobs each, beside a run of top-level tests: `make pnr` took 750 s of
-wall time for build M and 772 s for build N, synthesis included. Both routed
-netlists were then proved at the same time, four jobs each.
+Both builds were laid out from the RTL of commit 7f91fcb, which is the
+present RTL (the later commits change the bound checkers, the tests and the
+documents only), at the same time, three jobs each, beside a run of `make
+test`: `make pnr` took 1,113 s of wall time for build M and 1,131 s for
+build N, synthesis included. Both routed netlists were then proved at the
+same time, three jobs each.
 
 | Build | Cells after routing | Area (um2) | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) | Slew, capacitance and fan-out pins | Unrouted nets | DRC violations | Layout | Equivalence |
 |---|---|---|---|---|---|---|---|---|---|---|---|
-| M | 458,863 | 138,977 | +263.7 | +78.3 | +456.2 | +15.0 | 0 | 0 | 0 | passed | proved (728 s) |
-| N | 454,277 | 138,119 | +323.3 | +120.6 | +476.4 | +20.0 | 0 | 0 | 0 | passed | proved (653 s) |
+| M | 462,035 | 138,847 | +201.9 | +65.3 | +416.1 | +18.8 | 0 | 0 | 0 | passed | proved (1,268 s) |
+| N | 453,206 | 137,907 | +266.6 | +108.6 | +409.2 | +22.6 | 0 | 0 | 0 | passed | proved (1,157 s) |
 
 Cells after routing count the hold and port buffers but no filler or tap
 cells, and the area includes the SRAM macros. The worst setup path of build
-M runs from the decode pipeline's EX1 register to a QPP engine's working
-copy, and build N's from the same register to the line fetcher's loop
-state. The worst hold path of each build ends at the write
+M runs from the align stage's fetch buffer to the line fetcher's PC, and
+build N's from an ITCM macro to the line fetcher's loop state. The worst hold path of each build ends at the write
 data that a DTCM bank's write-back register drives into its macro at BC.
 No script or patch of an ECO or a metal change exists; every layout is a
 whole run of `make pnr`. Excerpts of the logs of these runs, the synthesis,
@@ -393,6 +395,19 @@ The known issues are listed below, one line each with its reason.
   section 10.1: a LOOPR whose END is not yet fetched, on its first run, a
   LOOPI whose setup reaches the align stage in the cycle its line is read,
   and a LOOPI sharing a line-aligned END with the loop set up just before it.
+- DMA shares miss the 10 percent limit in build M with short descriptors. A
+  channel that moves data to system memory has no DTCM work from the end of
+  each descriptor until its write responses are back and its next descriptor
+  is read, as the interface specification (section 4.7) requires, and the
+  weighted DTCM pick gives those turns to the other channels without making
+  them up. With self-linked descriptors of 2 KiB under the load of
+  `top_dma_load`, such a channel at weight 15 gets 0.763 to 0.772 of the DMA
+  bank cycles against 0.833, and the three channels at 1 are 29 to 45 percent
+  above their share, so `top_dma_share_skewed_short` is a known failure. With
+  descriptors of 16 KiB the same load stays within 6.4 percent, and build N,
+  where the bus is the limit, within 5.4 percent. A pick that keeps the turns
+  of a channel briefly without work, as the joint bus pick of build N does,
+  was not tried.
 - A system slave that never accepts a burst, or never completes one it
   accepted, keeps the DMA's `pending` (and, for a refill, the cache's) high.
   An MPU write then waits, and while it waits no DMA channel starts an
@@ -406,18 +421,19 @@ The known issues are listed below, one line each with its reason.
   its 16 phases such waits reached up to four grants above the new weight,
   within the bound; the arbiter without the cut exceeded it.
 - At synthesis of the present RTL, timed with ideal clocks and wires by
-  fan-out, the line fetcher's loop state misses the clock by up to 636.3 ps
-  in build M (from the align stage's fetch buffer) and 541.2 ps in build N
-  (from the cache's F2 hit flag), and its PC by 606.0 ps (M) and 453.3 ps
-  (N); the AGU pointer of EX2 by 259.2 ps (M) and 297.2 ps (N); and the DMA
-  channels' row registers by 260.5 ps (M, a word count) and 414.3 ps (N, an
-  address), from a channel's descriptor register, and in build N the read pool by 304.3 ps
+  fan-out, the line fetcher's loop state misses the clock by up to 585.6 ps
+  in build M (from its F2 PC) and 508.1 ps in build N (from the align
+  stage's fetch buffer), and its PC by 365.6 ps (M) and 539.1 ps (N); the
+  AGU pointer of EX2 by 337.9 ps (M) and 333.8 ps (N); the DMA channels' row
+  registers by 82.8 ps (M, an address, from a channel's descriptor register)
+  and 312.7 ps (N, a word count, from the staging pool's send pointer); and
+  in build N the read pool by 248.3 ps
   (section "Measured results"). The layouts of both builds meet the clock
   after repair. A further restructuring of the fetch decisions (worked out
   for both values of a pending loop count, or a registered reload select in
   the line fetcher) and a registered joint pick in the DMA of build N were
   not tried.
-- Both layouts meet hold at the BC corner by only 15.0 ps (M) and 20.0 ps
+- Both layouts meet hold at the BC corner by only 18.8 ps (M) and 22.6 ps
   (N), both at the write data of a DTCM macro, after a hold repair margin of
   50 ps, because detailed routing takes hold slack at the macro inputs after
   the repair. With a margin of 30 ps, a layout of build M missed hold there by
