@@ -423,15 +423,31 @@ class cas_dma_tests extends cas_mem_tests;
       desc.last                      = 0;
       desc.next                      = DESC_AREA + 32'(32 * channel);
       descs[channel]                 = desc;
-      env.sysmem.range_base[channel] = system;
-      env.sysmem.range_size[channel] = 32'h1_0000;
       fill_source(desc);
-      write_desc(desc.next, desc);
-      setup_channel(channel, desc.next, weights[channel], 0);
-      record.own(channel, dtcm, 32'h800);
-      record.own(channel, desc.next, 32'd32);
+      own_channel(channel, desc, dtcm, system, weights[channel]);
     end
     env.dma_used = 1;
+  endtask
+
+  // The descriptor, registers and byte count of a channel whose source rows
+  // are in place, and the DTCM it owns in the arbiter monitor
+  task automatic own_channel(int channel, desc_t desc, logic [31:0] dtcm, logic [31:0] system,
+                             int weight);
+    cas_arb_record record = cas_arb_record::get();
+    env.sysmem.range_base[channel] = system;
+    env.sysmem.range_size[channel] = 32'h1_0000;
+    write_desc(desc.next, desc);
+    setup_channel(channel, desc.next, weight, 0);
+    record.own(channel, dtcm, 32'h800);
+    record.own(channel, desc.next, 32'd32);
+  endtask
+
+  // Polls a channel after its ABORT until it has stopped with cause ABORT
+  task automatic expect_aborted(int channel);
+    logic [31:0] status;
+    wait_channel(channel, 20000, status);
+    env.expect_equal($sformatf("channel %0d STATUS after ABORT", channel), status, {
+                     20'd0, 4'(CAUSE_ABORT), 8'h04});
   endtask
 
   // Every channel aborted, then its rows checked. A channel is aborted only
@@ -439,7 +455,6 @@ class cas_dma_tests extends cas_mem_tests;
   // pass cut short are checked too, and only a complete earlier pass makes
   // them right.
   task automatic dma_release(string name, desc_t descs[CHANNELS]);
-    logic [31:0] status;
     longint start = env.ctl.cycle;
     foreach (descs[channel]) begin
       longint pass = longint'(descs[channel].row_len) * longint'(descs[channel].row_count);
@@ -452,9 +467,7 @@ class cas_dma_tests extends cas_mem_tests;
     end
     foreach (descs[channel]) env.host.poke(chan_reg(channel, DMA_CTRL), 32'd2);
     foreach (descs[channel]) begin
-      wait_channel(channel, 20000, status);
-      env.expect_equal($sformatf("channel %0d STATUS after ABORT", channel), status, {
-                       20'd0, 4'(CAUSE_ABORT), 8'h04});
+      expect_aborted(channel);
       check_desc($sformatf("%s channel %0d", name, channel), descs[channel]);
     end
   endtask
@@ -589,12 +602,7 @@ class cas_dma_tests extends cas_mem_tests;
         foreach (words[word]) dtcm_image[dtcm+32'(4*word)] = words[word];
         env.host.write_words(dtcm, words);
       end
-      env.sysmem.range_base[channel] = system;
-      env.sysmem.range_size[channel] = 32'h1_0000;
-      write_desc(desc.next, desc);
-      setup_channel(channel, desc.next, weights[channel], 0);
-      record.own(channel, dtcm, 32'h800);
-      record.own(channel, desc.next, 32'd32);
+      own_channel(channel, desc, dtcm, system, weights[channel]);
     end
     env.dma_used = 1;
   endtask
@@ -604,7 +612,6 @@ class cas_dma_tests extends cas_mem_tests;
   // the pass. Read data that the abort drops stays in the pool, which holds
   // less than two rows, so four rows read leave the DTCM row written whole.
   task automatic skew_release(desc_t descs[CHANNELS]);
-    logic [31:0] status;
     foreach (descs[channel]) env.host.poke(chan_reg(channel, DMA_CTRL), 32'd2);
     foreach (descs[channel]) begin
       desc_t desc = descs[channel];
@@ -612,9 +619,7 @@ class cas_dma_tests extends cas_mem_tests;
       int rows = bytes / SKEW_ROW > skew_rows ? skew_rows : int'(bytes / SKEW_ROW);
       logic [31:0] words[$];
       int mismatches = 0;
-      wait_channel(channel, 20000, status);
-      env.expect_equal($sformatf("channel %0d STATUS after ABORT", channel), status, {
-                       20'd0, 4'(CAUSE_ABORT), 8'h04});
+      expect_aborted(channel);
       env.checks++;
       if (rows < 4) env.error($sformatf("dma_share_skewed: channel %0d moved %0d bytes", channel,
                                         bytes));
