@@ -238,8 +238,25 @@ module tb_dtcm
     end
   endtask
 
+  // Every error register reads 0 after a reset, the log's fields included
+  task automatic check_reset_values(string when);
+    logic [11:0] offsets[7] = '{
+        SYS_ECC_CTRL,
+        SYS_ECC_STATUS,
+        SYS_ECC_COUNT,
+        SYS_ECC_ADDR,
+        SYS_ECC_INFO,
+        SYS_ECC_INJ_DATA,
+        SYS_ECC_INJ_CTRL
+    };
+    foreach (offsets[index]) begin
+      env.reg_expect(offsets[index], 32'h0, $sformatf("%s register %03h", when, offsets[index]));
+    end
+  endtask
+
   task automatic test_ecc(int phases);
     dtcm_profile profile = new();
+    check_reset_values("reset");
     reset_cfg();
     profile.idle_percent    = 20;
     profile.row_span        = 6;
@@ -300,6 +317,35 @@ module tb_dtcm
     if (!env.rb_err) env.fail("write to ECC_ADDR accepted");
     env.reg_access(1'b0, 12'h0FC, 32'h0);
     if (!env.rb_err) env.fail("read of an unmapped error register accepted");
+
+    // A reset clears the log of an uncorrectable error of LS1, the count and
+    // the injection armed for the host, which makes no write here
+    foreach (env.driver[r]) env.driver[r].enable = 1'b0;
+    env.drain();
+    env.reg_write(SYS_ECC_CTRL, 32'h1);
+    env.reg_write(SYS_ECC_STATUS, 32'h3);
+    env.ecc_clear_log();
+    env.reg_write(SYS_ECC_INJ_DATA, 32'h0000_0003);
+    env.reg_write(SYS_ECC_INJ_CTRL, {15'd0, 1'b1, 6'd0, 2'(REQ_LS1), 8'd0});
+    env.issue(REQ_LS1, 1, 0, 2'b00, 8'hFF, env.rng.word());
+    env.issue(REQ_LS1, 1, 0, 2'b11, 8'h00, '0);
+    repeat (6) env.step();
+    env.reg_write(SYS_ECC_INJ_DATA, 32'h0000_0100);
+    env.reg_write(SYS_ECC_INJ_CTRL, {15'd0, 1'b1, 6'd0, 2'(REQ_HOST), 8'h01});
+    if (!env.logged || !env.logged_kind || env.logged_req != REQ_LS1) begin
+      env.fail("no uncorrectable error of LS1 logged before the reset");
+    end
+    env.reg_expect(SYS_ECC_STATUS, 32'h2, "ECC_STATUS before the reset");
+    env.reg_expect(SYS_ECC_ADDR, env.logged_addr, "ECC_ADDR before the reset");
+    env.reg_expect(SYS_ECC_INFO, {15'd0, 1'b1, 6'd0, 2'(REQ_LS1), 1'b0, env.logged_syndrome},
+                   "ECC_INFO before the reset");
+    env.reg_access(1'b0, SYS_ECC_COUNT, '0);
+    if (env.rb_rdata == 0) env.fail("ECC_COUNT at 0 before the reset");
+    env.reg_expect(SYS_ECC_INJ_DATA, 32'h0000_0100, "ECC_INJ_DATA before the reset");
+    env.reg_expect(SYS_ECC_INJ_CTRL, {15'd0, 1'b1, 6'd0, 2'(REQ_HOST), 8'h01},
+                   "ECC_INJ_CTRL before the reset");
+    env.reset(2);
+    check_reset_values("after reset");
   endtask
 
   // --------------------------------------------------------------------------

@@ -12,6 +12,7 @@ class cas_ecc_tests extends cas_refusal_tests;
   localparam logic [31:0] LOG_AREA = 32'h0000_3800;
   localparam int REQ_HOST = 3;
   localparam int REQ_LS0 = 0;
+  localparam int REQ_LS1 = 1;
   localparam int WINDOW = 10;
   localparam int TRAILER = 16;
   localparam logic [31:0] TVEC_PLACEHOLDER = cas_pkg::ITCM_BASE + 32'h4;
@@ -200,6 +201,74 @@ class cas_ecc_tests extends cas_refusal_tests;
     expect_read(AREA + 32'd56, stored[14], RESP_OKAY, "memory after a block reset");
     sys_write(cas_pkg::SYS_ECC_CTRL, 32'h1);
     expect_read(AREA + 32'd56, stored[14], RESP_SLVERR, "uncorrectable half after a block reset");
+    smoke();
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Register reset values
+  // --------------------------------------------------------------------------
+  // Every error register reads 0 after a block reset (Interface Specification,
+  // section 3), the log included: before any error is logged, a reader sees
+  // UNCORRECTABLE, REQUESTER, SYNDROME and ADDR at 0.
+  task automatic expect_ecc_reset(string when);
+    logic [11:0] offsets[7] = '{
+        cas_pkg::SYS_ECC_CTRL,
+        cas_pkg::SYS_ECC_STATUS,
+        cas_pkg::SYS_ECC_COUNT,
+        cas_pkg::SYS_ECC_ADDR,
+        cas_pkg::SYS_ECC_INFO,
+        cas_pkg::SYS_ECC_INJ_DATA,
+        cas_pkg::SYS_ECC_INJ_CTRL
+    };
+    string names[7] = '{"CTRL", "STATUS", "COUNT", "ADDR", "INFO", "INJ_DATA", "INJ_CTRL"};
+    foreach (offsets[index]) begin
+      sys_expect(offsets[index], 32'h0, $sformatf("%s: ECC_%s", when, names[index]));
+    end
+  endtask
+
+  // The registers are read first as the run comes out of its first reset,
+  // then moved away from their reset values in every field and read again
+  // after a block reset. The log then holds an uncorrectable error of the
+  // host, which is not the reset value of any of its fields, and the
+  // injection is armed for LS1, which makes no write while the core is halted.
+  task automatic ecc_registers();
+    logic [38:0] flips;
+    logic [38:0] bad_flips;
+    logic [38:0] armed;
+    logic [31:0] word;
+
+    expect_ecc_reset("first reset");
+
+    ecc_setup();
+    flips = one_flip();
+    plant(2, flips, word);
+    expect_read(AREA + 32'd8, word, RESP_OKAY, "corrected host read");
+    bad_flips = two_flips();
+    plant(5, bad_flips, word);
+    expect_read(AREA + 32'd20, stored[5], RESP_SLVERR, "uncorrectable host read");
+    armed = '0;
+    armed[gen.range(0, 31)] = 1'b1;
+    armed[32+gen.range(0, 6)] = 1'b1;
+    arm(REQ_LS1, armed);
+    repeat (20) @(negedge env.ctl.clk);
+
+    sys_expect(cas_pkg::SYS_ECC_CTRL, 32'h1, "before the block reset: ECC_CTRL");
+    sys_expect(cas_pkg::SYS_ECC_STATUS, 32'h3, "before the block reset: ECC_STATUS");
+    sys_expect(cas_pkg::SYS_ECC_COUNT, 32'h1, "before the block reset: ECC_COUNT");
+    expect_log(AREA + 32'd20, 1'b1, REQ_HOST, bad_flips, "before the block reset");
+    sys_expect(cas_pkg::SYS_ECC_INJ_DATA, armed[31:0], "before the block reset: ECC_INJ_DATA");
+    sys_expect(cas_pkg::SYS_ECC_INJ_CTRL, {15'd0, 1'b1, 6'd0, 2'(REQ_LS1), 1'b0, armed[38:32]},
+               "before the block reset: ECC_INJ_CTRL");
+
+    env.block_reset();
+    expect_ecc_reset("block reset");
+
+    // The log takes a corrected error as its first one after the reset
+    sys_write(cas_pkg::SYS_ECC_CTRL, 32'h1);
+    flips = one_flip();
+    plant(7, flips, word);
+    expect_read(AREA + 32'd28, word, RESP_OKAY, "corrected read after the block reset");
+    expect_log(AREA + 32'd28, 1'b0, REQ_HOST, flips, "after the block reset");
     smoke();
   endtask
 
@@ -1825,6 +1894,7 @@ class cas_ecc_tests extends cas_refusal_tests;
     known = 1;
     case (name)
       "ecc_host": ecc_host();
+      "ecc_registers": ecc_registers();
       "ecc_core": ecc_core();
       "ecc_trap_wfi": ecc_trap_wfi();
       "ecc_dma": ecc_dma();
