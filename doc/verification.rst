@@ -2249,7 +2249,10 @@ cycles later from each requester, direct and as a read-modify-write, then a
 read that must return the new data. One phase runs with CHECK at 0 after the
 rows are written whole again, and the stored bits must then pass unchanged.
 The test also checks the lock against host writes, a core write under the
-lock, and refused writes and unmapped offsets.
+lock, and refused writes and unmapped offsets. It reads all seven error
+registers at their reset value of 0 before its first access, and again after
+a reset that follows an uncorrectable error of LS1 in the log, a count above
+0 and the injection armed for the host.
 
 The directed top-level tests are listed below. Each runs in both builds
 (``top_ecc_*`` and ``top_n_ecc_*``). They keep the scoreboard off and take
@@ -2266,6 +2269,13 @@ Test                      Checks
                           kept over a later corrected error, W1C and the next error, a whole
                           write over a bad half, a byte write merged over a corrected half, a
                           flipped check bit, CHECK at 0, the lock, and a block reset.
+``ecc_registers``         All seven error registers read 0 before the run's first access. Then
+                          CHECK is set, a corrected and an uncorrectable host read leave STATUS
+                          at 3, COUNT at 1 and the uncorrectable half in the log, the injection
+                          is armed for LS1 with a flip in the data and in the check bits, and
+                          each register is read at that value. After a block reset all seven
+                          read 0 again, and the next corrected read is logged as the first
+                          error, with UNCORRECTABLE at 0.
 ``ecc_core``              Corrected LW with no trap. Uncorrectable LW, SB and unaligned VLD,
                           each with CAUSE, TVAL, EPC and the number of younger bundles that
                           committed against the bound of 10, the stored bits in the LW
@@ -2463,6 +2473,12 @@ with IE at 0. A core reset now drops it, and the RETT case checks the fault
 address. M077 first survived ``sys_regs``, whose SYS slave refuses user
 accesses itself, and the test now also makes user accesses to the MPU, DMA
 and error register pages. The 14 killed rows are live.
+
+M098, written by hand, resets the UNCORRECTABLE bit of the log to 1. Only a
+read of ``SYS_ECC_INFO`` before the log's first error can show it, which
+``ecc_registers`` and ``dtcm_ecc`` make. It is killed by
+``top_ecc_registers`` and is live, and ``top_n_ecc_registers`` and
+``dtcm_ecc`` were seen to fail on it too.
 
 ``dtcm_ecc`` also reads one corrected half in every cycle for 65,552 cycles,
 which leaves the bank no idle cycle for the write-back, and requires the
