@@ -231,18 +231,22 @@ cache's line contents against its refills to depth 20, with covers of hits
 in both ways of each half, a forward and invalidations beside a valid way and
 during a read reached within depth 18, and its LRU victim to depth 27, 31 of
 31 checks. In the last full run of `.ci/run` (on a clean clone with an empty
-`HOME`), `make test` passed 479 tests, with the 10 known failures listed in
+`HOME`), `make test` passed 481 tests, with the 10 known failures listed in
 `dv/known_failures.txt`, each failing only on its listed miss, and the
 turbo, turbo decode, Viterbi and FFT model checks. `make mutants-ci` killed
-all 89 of its live rows, and `make coverage` reported 99.2 percent of the
+all 90 of its live rows, and `make coverage` reported 99.2 percent of the
 RTL's lines and 98.2 percent of its branches against a 90 percent target,
 with all 472 cover bins hit. The bound checkers of `rtl/chk` run in every
 top-level test.
 
-That run took 1,409 s on this machine's 8 cores, with nothing else
-started beside it: `make test` 794 s (5,728 CPU seconds), with `make lint`
-(23 s), `make elab` (8 s) and `make formal` (273 s) beside it, and `make
-mutants-ci` 610 s (4,819 CPU seconds), with `make coverage` (27 s) beside it.
+That run took 2,083 s on this machine's 8 cores, with nothing else
+started beside it: `make test` 1,086 s (7,604 CPU seconds), with `make lint`
+(30 s), `make elab` (9 s) and `make formal` (480 s) beside it, and `make
+mutants-ci` 992 s (7,827 CPU seconds), with `make coverage` (44 s) beside it.
+The machine ran slower than in the run before, which took 1,409 s: the same
+two tests, `top_ecc_model` and `top_dma_load`, took 41.5 CPU seconds in this
+run against 33.4 in that one, and `make formal`, which no change since then
+touched, 480 s against 273 s.
 
 The host port model ends a test after 100,000 cycles without a handshake,
 which kills M076 in 13 s, where it once reached the 300 s wall limit of a
