@@ -208,7 +208,7 @@ class cas_ecc_tests extends cas_refusal_tests;
   // Register reset values
   // --------------------------------------------------------------------------
   // Every error register reads 0 after a block reset (Interface Specification,
-  // section 3), the log included: before any error is logged, a reader sees
+  // section 4.1), the log included: before any error is logged, a reader sees
   // UNCORRECTABLE, REQUESTER, SYNDROME and ADDR at 0.
   task automatic expect_ecc_reset(string when);
     logic [11:0] offsets[7] = '{
