@@ -2268,7 +2268,8 @@ Test                      Checks
                           read with SLVERR and the stored bits, a refused byte write, the log
                           kept over a later corrected error, W1C and the next error, a whole
                           write over a bad half, a byte write merged over a corrected half, a
-                          flipped check bit, CHECK at 0, the lock, and a block reset.
+                          flipped check bit, CHECK at 0, the lock, and a block reset, after
+                          which all seven error registers read 0.
 ``ecc_registers``         All seven error registers read 0 before the run's first access. Then
                           CHECK is set, a corrected and an uncorrectable host read leave STATUS
                           at 3, COUNT at 1 and the uncorrectable half in the log, the injection
@@ -2475,10 +2476,10 @@ accesses itself, and the test now also makes user accesses to the MPU, DMA
 and error register pages. The 14 killed rows are live.
 
 M098, written by hand, resets the UNCORRECTABLE bit of the log to 1. Only a
-read of ``SYS_ECC_INFO`` before the log's first error can show it, which
-``ecc_registers`` and ``dtcm_ecc`` make. It is killed by
-``top_ecc_registers`` and is live, and ``top_n_ecc_registers`` and
-``dtcm_ecc`` were seen to fail on it too.
+read of ``SYS_ECC_INFO`` before the log's first error after a reset can
+show it, which ``ecc_registers``, ``ecc_host`` and ``dtcm_ecc`` make. It is
+killed by ``top_ecc_registers`` and is live, and ``top_n_ecc_registers``,
+``top_ecc_host`` and ``dtcm_ecc`` were seen to fail on it too.
 
 ``dtcm_ecc`` also reads one corrected half in every cycle for 65,552 cycles,
 which leaves the bank no idle cycle for the write-back, and requires the

@@ -196,8 +196,7 @@ class cas_ecc_tests extends cas_refusal_tests;
 
     // A block reset clears the registers and leaves the memory
     env.block_reset();
-    sys_expect(cas_pkg::SYS_ECC_CTRL, 32'h0, "ECC_CTRL after a block reset");
-    sys_expect(cas_pkg::SYS_ECC_STATUS, 32'h0, "ECC_STATUS after a block reset");
+    expect_ecc_reset("after a block reset");
     expect_read(AREA + 32'd56, stored[14], RESP_OKAY, "memory after a block reset");
     sys_write(cas_pkg::SYS_ECC_CTRL, 32'h1);
     expect_read(AREA + 32'd56, stored[14], RESP_SLVERR, "uncorrectable half after a block reset");
@@ -250,7 +249,6 @@ class cas_ecc_tests extends cas_refusal_tests;
     armed[gen.range(0, 31)] = 1'b1;
     armed[32+gen.range(0, 6)] = 1'b1;
     arm(REQ_LS1, armed);
-    repeat (20) @(negedge env.ctl.clk);
 
     sys_expect(cas_pkg::SYS_ECC_CTRL, 32'h1, "before the block reset: ECC_CTRL");
     sys_expect(cas_pkg::SYS_ECC_STATUS, 32'h3, "before the block reset: ECC_STATUS");
