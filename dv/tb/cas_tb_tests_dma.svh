@@ -528,9 +528,10 @@ class cas_dma_tests extends cas_mem_tests;
   // and 3 the other way, under the core load of dma_load. Each channel runs
   // one descriptor of 64 rows of 256 bytes (skew_rows) that names itself as
   // the next, with the stride 0 on its DTCM side, so a pass is long and the
-  // DTCM rows stay small. The weight of 15 goes first to channel 0 and then to channel 2, and
-  // each setting is judged over its own window from 2,000 cycles after its
-  // write. The host sends single words to random addresses of SKEW_HOST_AREA,
+  // DTCM rows stay small. The weight of 15 goes in turn to channel 0, 2, 1
+  // and 3, so it lies twice on a channel of each direction, and each setting
+  // judges every channel's share over its own window from 2,000 cycles after
+  // its write. The host sends single words to random addresses of SKEW_HOST_AREA,
   // each once the last is answered, and writes the new weights between two of
   // them. The core never reaches that area, so the model takes the host's
   // writes as they are made.
@@ -647,12 +648,12 @@ class cas_dma_tests extends cas_mem_tests;
   endtask
 
   task automatic dma_share_skewed();
-    int settings[2][CHANNELS] = '{'{15, 1, 1, 1}, '{1, 1, 15, 1}};
+    int settings[4][CHANNELS] = '{'{15, 1, 1, 1}, '{1, 1, 15, 1}, '{1, 15, 1, 1}, '{1, 1, 1, 15}};
     bit busy[CHANNELS] = '{1, 1, 1, 1};
     desc_t descs[CHANNELS];
     cas_prog prog = frame();
     bit reached;
-    int outer = 10;
+    int outer = 8;
     void'($value$plusargs("outer=%d", outer));
     void'($value$plusargs("skew_rows=%d", skew_rows));
     load_stream(prog, outer, 0);
