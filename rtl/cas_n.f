@@ -58,7 +58,6 @@ rtl/dtcm/cas_dtcm_bank.sv
 rtl/dtcm/cas_dtcm_ecc.sv
 rtl/dtcm/cas_dtcm.sv
 rtl/dma/cas_dma_pkg.sv
-rtl/dma/cas_dma_wrr.sv
 rtl/dma/cas_dma_fair.sv
 rtl/dma/cas_dma_regs.sv
 rtl/dma/cas_dma_chan.sv

@@ -14,7 +14,6 @@ rtl/dtcm/cas_dtcm_ecc.sv
 rtl/dtcm/cas_dtcm_arb.sv
 rtl/dtcm/cas_dtcm.sv
 rtl/dma/cas_dma_pkg.sv
-rtl/dma/cas_dma_wrr.sv
 rtl/dma/cas_dma_fair.sv
 rtl/dma/cas_dma_regs.sv
 rtl/dma/cas_dma_chan.sv
@@ -34,6 +33,8 @@ rtl/chk/cas_dma_chk.sv
 rtl/chk/cas_dma_bind.sv
 rtl/chk/cas_dma_wr_chk.sv
 rtl/chk/cas_dma_wr_bind.sv
+rtl/chk/cas_dma_fair_chk.sv
+rtl/chk/cas_dma_fair_bind.sv
 rtl/chk/cas_dma_ahb_chk.sv
 rtl/chk/n/cas_dma_ahb_bind.sv
 dv/dma/dma_tb_if.sv

@@ -27,6 +27,8 @@ rtl/chk/cas_dma_chk.sv
 rtl/chk/cas_dma_bind.sv
 rtl/chk/cas_dma_wr_chk.sv
 rtl/chk/cas_dma_wr_bind.sv
+rtl/chk/cas_dma_fair_chk.sv
+rtl/chk/cas_dma_fair_bind.sv
 rtl/chk/cas_sys_chk.sv
 rtl/chk/cas_sys_bind.sv
 rtl/chk/cas_sysbus_merge_chk.sv

@@ -77,6 +77,7 @@ module cas_dma
   logic       [CHANNELS-1:0] write_quiet;
   logic       [CHANNELS-1:0] tcm_busy;
   logic       [CHANNELS-1:0] stop;
+  logic       [CHANNELS-1:0] running;
 
   for (genvar c = 0; c < CHANNELS; c++) begin : g_chan
     cas_dma_chan #(
@@ -109,6 +110,10 @@ module cas_dma
         .err_pulse  (err[c])
     );
   end
+
+  // A running channel is busy and not stopping. The weighted picks keep the
+  // turns it misses while it briefly has nothing to offer.
+  assign running = busy & ~stop;
 
   // Each channel has one kind of DTCM work at a time
   always_comb begin
@@ -235,7 +240,8 @@ module cas_dma
         .clk      (clk),
         .rst      (rst),
         .req      (joint_free ? (read_offer | write_offer) : '0),
-        .active   (busy & ~stop),
+        .first    ('0),
+        .active   (running),
         .weight   (weight),
         .take     (joint_free && |joint_pick),
         .pick     (joint_pick),
@@ -261,6 +267,7 @@ module cas_dma
       .ops          (ops),
       .stop         (stop),
       .weight       (weight),
+      .active       (running),
       .hold         (hold),
       .take         (take),
       .pool_re      (pool_re),
@@ -304,6 +311,7 @@ module cas_dma
       .dirs       (dirs),
       .stop       (stop),
       .weight     (weight),
+      .active     (running),
       .hold       (hold),
       .select     (read_select),
       .offer      (read_offer),
@@ -347,6 +355,7 @@ module cas_dma
       .dirs       (dirs),
       .stop       (stop),
       .weight     (weight),
+      .active     (running),
       .hold       (hold),
       .select     (write_select),
       .offer      (write_offer),

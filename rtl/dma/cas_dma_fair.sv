@@ -1,12 +1,21 @@
 // ============================================================================
-// cas_dma_fair.sv : weighted fair pick of system bursts
+// cas_dma_fair.sv : weighted fair pick among the channels
 // ============================================================================
 module cas_dma_fair
   import cas_dma_pkg::*;
-(
+#(
+    // Weight-1 turns that a busy channel may fall behind the lead and keep
+    parameter int BUSY_TURNS = 8,
+    // Weight-1 turns that an idle channel is kept behind the lead
+    parameter int IDLE_TURNS = 8,
+    parameter int TIME_W     = 16
+) (
     input  logic                              clk,
     input  logic                              rst,
     input  logic [CHANNELS-1:0]               req,
+    // Channels that go before the others, in the order of their times
+    input  logic [CHANNELS-1:0]               first,
+    // Busy channels, which keep the turns they miss
     input  logic [CHANNELS-1:0]               active,
     input  logic [CHANNELS-1:0][WEIGHT_W-1:0] weight,
     input  logic                              take,
@@ -16,12 +25,24 @@ module cas_dma_fair
 
   // Each pick moves the channel's virtual time on by 720 / weight, so the
   // channel with the least virtual time is the one furthest behind its
-  // share. A channel that is briefly not ready keeps its lead, because a
-  // write channel refilling its staging blocks must not lose its turns.
-  localparam int TIME_W = 16;
+  // share. A busy channel that briefly has nothing to offer keeps its lag and
+  // takes its turns when it has work again, up to BUSY_TURNS turns of weight
+  // 1 behind the lead. An idle channel is kept IDLE_TURNS behind, so one
+  // that starts gets a bounded run of turns.
   localparam int STEP_W = 10;
-  localparam logic [TIME_W-1:0] LAG_MAX = TIME_W'(8 * 720);
+  localparam int TURN = 720;
+  localparam logic [TIME_W-1:0] LAG_BUSY = TIME_W'(BUSY_TURNS * TURN);
+  localparam logic [TIME_W-1:0] LAG_IDLE = TIME_W'(IDLE_TURNS * TURN);
   localparam logic [TIME_W-1:0] HALF = TIME_W'(1) << (TIME_W - 1);
+
+  // A busy channel stays within LAG_BUSY and a step of the lead, and an idle
+  // one within LAG_IDLE of it or below a lead that went idle, so all times
+  // stay less than half the range apart, and the top bit can be dropped from
+  // all of them once all have it.
+  if (IDLE_TURNS > BUSY_TURNS || (BUSY_TURNS + IDLE_TURNS + 2) * TURN >= 2 ** (TIME_W - 1))
+  begin : g_bad_lag
+    $error("cas_dma_fair: the lags do not fit TIME_W");
+  end
 
   // --------------------------------------------------------------------------
   // Steps, 720 / weight rounded
@@ -50,29 +71,56 @@ module cas_dma_fair
   logic [CHANNELS-1:0][TIME_W-1:0] time_q;
 
   // --------------------------------------------------------------------------
-  // Least virtual time among the ready channels
+  // Order of the times, ties to the lower channel
   // --------------------------------------------------------------------------
+  // ahead[c][d] is 1 when channel c comes before channel d. The compares run
+  // from registers only, beside the requests.
+  logic [CHANNELS-1:0][CHANNELS-1:0] ahead;
+
   always_comb begin
-    logic [TIME_W-1:0] best;
-    logic              found;
-    pick      = '0;
-    pick_chan = '0;
-    best      = '0;
-    found     = 1'b0;
     for (int c = 0; c < CHANNELS; c++) begin
-      if (req[c] && (!found || time_q[c] < best)) begin
-        found     = 1'b1;
-        best      = time_q[c];
-        pick_chan = CH_W'(c);
+      for (int d = 0; d < CHANNELS; d++) begin
+        if (c < d) begin
+          ahead[c][d] = time_q[c] <= time_q[d];
+        end else if (c > d) begin
+          ahead[c][d] = time_q[c] < time_q[d];
+        end else begin
+          ahead[c][d] = 1'b1;
+        end
       end
-    end
-    if (found) begin
-      pick[pick_chan] = 1'b1;
     end
   end
 
   // --------------------------------------------------------------------------
-  // Lead of the active channels
+  // Least virtual time among the requesting channels
+  // --------------------------------------------------------------------------
+  logic [CHANNELS-1:0][CHANNELS-1:0] prior;
+
+  always_comb begin
+    for (int c = 0; c < CHANNELS; c++) begin
+      for (int d = 0; d < CHANNELS; d++) begin
+        prior[c][d] = first[c] == first[d] ? ahead[c][d] : first[c];
+      end
+    end
+  end
+
+  always_comb begin
+    pick_chan = '0;
+    for (int c = 0; c < CHANNELS; c++) begin
+      pick[c] = req[c];
+      for (int d = 0; d < CHANNELS; d++) begin
+        if (d != c && req[d] && !prior[c][d]) begin
+          pick[c] = 1'b0;
+        end
+      end
+      if (pick[c]) begin
+        pick_chan = CH_W'(c);
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Lead of the busy channels
   // --------------------------------------------------------------------------
   logic [TIME_W-1:0] lead;
   logic              any_active;
@@ -80,22 +128,27 @@ module cas_dma_fair
 
   always_comb begin
     lead       = '0;
-    any_active = 1'b0;
+    any_active = |active;
     all_high   = 1'b1;
     for (int c = 0; c < CHANNELS; c++) begin
-      if (active[c] && time_q[c] > lead) begin
+      logic last;
+      last = active[c];
+      for (int d = 0; d < CHANNELS; d++) begin
+        if (d != c && active[d] && ahead[c][d]) begin
+          last = 1'b0;
+        end
+      end
+      if (last) begin
         lead = time_q[c];
       end
-      any_active = any_active || active[c];
-      all_high   = all_high && time_q[c][TIME_W-1];
+      all_high = all_high && time_q[c][TIME_W-1];
     end
   end
 
   // --------------------------------------------------------------------------
   // State
   // --------------------------------------------------------------------------
-  // A channel far behind, idle ones included, is brought to a fixed lag
-  // behind the lead, so one returning from idle gets a bounded run of turns. When
+  // A channel further behind the lead than its lag is brought up to it. When
   // every time has its top bit set, the bit is dropped from all of them.
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -103,12 +156,14 @@ module cas_dma_fair
     end else begin
       for (int c = 0; c < CHANNELS; c++) begin
         logic [TIME_W-1:0] next;
+        logic [TIME_W-1:0] lag;
+        lag  = active[c] ? LAG_BUSY : LAG_IDLE;
         next = time_q[c];
         if (take && pick[c]) begin
           next = next + TIME_W'(step_of(weight[c]));
         end
-        if (any_active && lead >= LAG_MAX && next < lead - LAG_MAX) begin
-          next = lead - LAG_MAX;
+        if (any_active && lead >= lag && next < lead - lag) begin
+          next = lead - lag;
         end
         if (all_high) begin
           next = next & ~HALF;

@@ -11,6 +11,7 @@ module cas_dma_rd
     input  logic       [  CHANNELS-1:0]               dirs,
     input  logic       [  CHANNELS-1:0]               stop,
     input  logic       [  CHANNELS-1:0][WEIGHT_W-1:0] weight,
+    input  logic       [  CHANNELS-1:0]               active,
     input  logic                                      hold,
     input  logic       [  CHANNELS-1:0]               select,
     output logic       [  CHANNELS-1:0]               offer,
@@ -81,10 +82,49 @@ module cas_dma_rd
   logic [    BLOCK_W-1:0]                               new_blk;
   logic                                                 load;
 
+  // A channel holding its share of the pool or more (the blocks times its
+  // weight over the weights of the busy channels that read, rounded up) takes
+  // another block only while no busy reader under its share is without a
+  // burst. Otherwise a slow channel would fill the pool while a faster one
+  // waits between its descriptors, and hold it for as long as its own DTCM
+  // turns take to drain it. The share is registered from registers. It is one
+  // cycle old, but a load sets ar_valid_q, so no load follows one in the next
+  // cycle.
+  localparam int SUM_W = WEIGHT_W + CH_W;
+  localparam int PROD_W = PTR_W + SUM_W;
+
+  logic [   CHANNELS-1:0]                               reader;
+  logic [   CHANNELS-1:0]                               under_q;
+  logic [   CHANNELS-1:0]                               paused;
+  logic [      SUM_W-1:0]                               read_weights;
+
+  always_comb begin
+    read_weights = '0;
+    for (int c = 0; c < CHANNELS; c++) begin
+      reader[c] = active[c] && dirs[c] == DIR_TO_TCM;
+      paused[c] = reader[c] && under_q[c] && !bursts[c].valid;
+      if (reader[c]) begin
+        read_weights = read_weights + SUM_W'(weight[c]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      under_q <= '1;
+    end else begin
+      for (int c = 0; c < CHANNELS; c++) begin
+        under_q[c] <= PROD_W'(PTR_W'(issue_ptr_q[c] - drain_ptr_q[c])) * PROD_W'(read_weights) <
+            PROD_W'(POOL_BLOCKS) * PROD_W'(weight[c]);
+      end
+    end
+  end
+
   always_comb begin
     for (int c = 0; c < CHANNELS; c++) begin
-      offer[c] = bursts[c].valid && dirs[c] == DIR_TO_TCM && !stop[c] && |free_q;
-      want[c]  = offer[c] && select[c];
+      offer[c] = bursts[c].valid && dirs[c] == DIR_TO_TCM && !stop[c] && |free_q &&
+          (under_q[c] || paused == '0);
+      want[c] = offer[c] && select[c];
     end
     any_free = |free_q;
     new_blk  = '0;
@@ -95,10 +135,12 @@ module cas_dma_rd
     end
   end
 
-  cas_dma_wrr u_wrr (
+  cas_dma_fair u_fair (
       .clk      (clk),
       .rst      (rst),
       .req      (want),
+      .first    ('0),
+      .active   (active),
       .weight   (weight),
       .take     (load),
       .pick     (pick),

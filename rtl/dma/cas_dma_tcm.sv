@@ -12,6 +12,7 @@ module cas_dma_tcm
     input  dma_op_t              [  CHANNELS-1:0]               ops,
     input  logic                 [  CHANNELS-1:0]               stop,
     input  logic                 [  CHANNELS-1:0][WEIGHT_W-1:0] weight,
+    input  logic                 [  CHANNELS-1:0]               active,
     input  logic                                                hold,
     output logic                 [  CHANNELS-1:0]               take,
     output logic                                                pool_re,
@@ -33,24 +34,40 @@ module cas_dma_tcm
   localparam int BANK_W = $clog2(DTCM_BANKS);
 
   // --------------------------------------------------------------------------
-  // Select, weighted round-robin
+  // Select, weighted fair pick
   // --------------------------------------------------------------------------
+  // A busy channel has no DTCM work at each descriptor end and while the
+  // data of its next read burst is on its way. It keeps the turns it misses
+  // then, up to 32 turns of weight 1 behind the channel furthest ahead, and
+  // takes them when it has work again, so its share holds under full load.
   logic [CHANNELS-1:0] want;
   logic [CHANNELS-1:0] pick;
   logic [    CH_W-1:0] pick_chan;
   logic                s1_free;
   logic                s0_take;
 
+  // A channel in the middle of a read pool block drains it before any other
+  // channel is served, so the block is free for the next read as soon as it
+  // can be, and no newly arrived block holds back one half drained. Its
+  // words count in its time as any.
+  logic [CHANNELS-1:0] mid_block;
+
   always_comb begin
     for (int c = 0; c < CHANNELS; c++) begin
-      want[c] = ops[c].valid && !stop[c];
+      want[c]      = ops[c].valid && !stop[c];
+      mid_block[c] = ops[c].kind == OP_DRAIN && ops[c].buf_addr[BEAT_W-1:0] != '0;
     end
   end
 
-  cas_dma_wrr u_wrr (
+  cas_dma_fair #(
+      .BUSY_TURNS(32),
+      .IDLE_TURNS(8)
+  ) u_fair (
       .clk      (clk),
       .rst      (rst),
       .req      (want),
+      .first    (mid_block),
+      .active   (active),
       .weight   (weight),
       .take     (s0_take),
       .pick     (pick),

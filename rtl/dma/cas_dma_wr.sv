@@ -13,6 +13,7 @@ module cas_dma_wr
     input  logic       [CHANNELS-1:0]               dirs,
     input  logic       [CHANNELS-1:0]               stop,
     input  logic       [CHANNELS-1:0][WEIGHT_W-1:0] weight,
+    input  logic       [CHANNELS-1:0]               active,
     input  logic                                    hold,
     input  logic       [CHANNELS-1:0]               select,
     output logic       [CHANNELS-1:0]               offer,
@@ -192,10 +193,12 @@ module cas_dma_wr
     end
   end
 
-  cas_dma_wrr u_wrr (
+  cas_dma_fair u_fair (
       .clk      (clk),
       .rst      (rst),
       .req      (want),
+      .first    ('0),
+      .active   (active),
       .weight   (weight),
       .take     (load),
       .pick     (pick),
