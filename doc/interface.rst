@@ -566,8 +566,8 @@ error or the abort, and ERROR when it stops.
 A host write to ``DMAn_DOMAIN`` while ``MPU_CTRL.LOCK`` is 1 gets SLVERR and
 changes nothing. Core writes are not affected. A weight written as 0 is stored
 as 1. A new domain applies from the next MPU lookup and a new weight from the
-next pick: credit that a channel has left from a larger weight is cut to
-the new weight.
+next pick, as the step that the pick adds to the channel's virtual time (see
+Transfers).
 
 Descriptors
 ~~~~~~~~~~~
@@ -655,22 +655,44 @@ permissions before it is issued, from its first to its last byte. Every
 it is requested.
 
 The DTCM side is one requester of the DTCM arbiter (requester 2), which the
-channels share by weighted round-robin on ``DMAn_WEIGHT``. Each request is
-one 64-bit word of one bank, with all byte enables set for a write. When
-every channel has DTCM work, channel n gets ``DMAn_WEIGHT`` divided by the sum
-of the weights of the DMA bank cycles. Bursts on the system bus are ordered
-by the same weights. In build M, read bursts and write bursts each have a
-weighted round-robin pick of their own. In build N, where the bus carries one
-burst at a time, one pick orders both. It serves the ready channel that is
-furthest behind its share, so a channel that briefly has no burst ready keeps
-its turns for when it has one.
+channels share by a weighted fair pick on ``DMAn_WEIGHT``. Each request is
+one 64-bit word of one bank, with all byte enables set for a write. Each
+channel has a virtual time, to which every pick of the channel adds 720
+divided by its weight, rounded to an integer, and the pick serves the channel
+with DTCM work whose time is least, the lower channel first on a tie. When
+every channel has DTCM work, channel n therefore gets ``DMAn_WEIGHT`` divided
+by the sum of the weights of the DMA bank cycles.
+
+A busy channel has no DTCM work for short spells: at each descriptor end,
+where it waits for its transfers and reads its next descriptor, and while the
+data of its next read burst is on its way. Its time stands still while the
+others' times go on, so it keeps the turns it misses and takes them when it
+has work again. A busy channel keeps at most 32 turns of weight 1 (a time of
+23,040) behind the busy channel furthest ahead, and an idle one is brought to
+8 turns (5,760) behind, so a channel that starts gets a bounded run of turns.
+A channel that has begun to drain a block of the read pool (below) into the
+DTCM finishes it before another channel is served, so the block is free for
+the next read as soon as it can be. Those words count in the channel's time
+like any other.
+
+Bursts on the system bus are ordered by the same weights, with picks of the
+same kind that keep up to 8 turns of weight 1 of a busy channel that briefly
+has no burst ready. In build M, read bursts and write bursts each have a pick
+of their own. In build N, where the bus carries one burst at a time, one pick
+orders both.
 
 The engine buffers data in two arrays of 64 words of 64 bits:
 
 - A read pool of eight blocks of eight words. A read burst is issued only
   when a block is held for all its beats, so read data is never stalled, and
-  eight blocks allow eight reads in flight. Blocks are taken by any channel in
-  the order of the weighted picks, with no limit per channel.
+  eight blocks allow eight reads in flight. Blocks are taken in the order of
+  the weighted picks. A channel's share of the pool is the eight blocks times
+  its weight over the weights of the busy channels that move data into the
+  DTCM, rounded up. A channel that holds its share or more takes another
+  block only while every busy channel under its share that moves data into
+  the DTCM has a burst to offer, so a slow channel does not fill the pool
+  while a faster one is between descriptors and then hold it for as long as
+  its own DTCM turns take to drain it.
 - A staging pool of eight blocks of eight words. A channel takes a block
   for each write burst, one channel a cycle in rotating order. It holds at
   most two blocks not yet requested on the bus in build M, the second taken
@@ -689,22 +711,48 @@ table is the largest of the four channels, as a part of the channel's share.
 ================  ===========  ==============  ================  ==========  ==========
 Case              Weights      Directions      Memory latency    Dev. (M)    Dev. (N)
 ================  ===========  ==============  ================  ==========  ==========
-``to_dtcm``       1, 2, 3, 4   All to DTCM     2 to 6 cycles     0.3 %       2.1 %
-``to_system``     3, 1, 4, 2   All to system   2 to 6 cycles     0.1 %       0.7 %
-``long_latency``  1, 2, 3, 4   All to DTCM     40 to 44 cycles   0.4 %       1.7 %
-``mixed``         4, 1, 2, 8   Two each way    2 to 6 cycles     0.0 %       3.6 %
+``to_dtcm``       1, 2, 3, 4   All to DTCM     2 to 6 cycles     0.6 %       2.1 %
+``to_system``     3, 1, 4, 2   All to system   2 to 6 cycles     0.0 %       0.7 %
+``long_latency``  1, 2, 3, 4   All to DTCM     40 to 44 cycles   0.3 %       1.7 %
+``mixed``         4, 1, 2, 8   Two each way    2 to 6 cycles     0.2 %       3.7 %
 ================  ===========  ==============  ================  ==========  ==========
 
-The DMA took 7,806 to 8,657 of the 10,000 bank cycles in build M and 2,174
+The DMA took 7,894 to 8,656 of the 10,000 bank cycles in build M and 2,175
 to 2,360 in build N, where the 32-bit bus is the limit.
 With weights 1, 9, 4 and 14 changed to 5, 14, 13 and 1 while two channels
 move data each way, the shares of the 10,000 cycles after the change deviate
-by at most 1.0 % (M) and 8.1 % (N) from the new weights (``make test``, tests
+by at most 0.8 % (M) and 8.1 % (N) from the new weights (``make test``, tests
 ``dma_share_change`` and ``dma_n_share_change``). With one channel at weight
 15 that moves data to system memory, against three channels at 1 of either
 direction or against 1, 3 and 1, and at weights 2, 10, 15 and 5 and with a
-slave of 40 to 44 cycles, the shares deviate by at most 1.4 % (M) and 6.2 %
+slave of 40 to 44 cycles, the shares deviate by at most 0.5 % (M) and 6.2 %
 (N) (``make test``, tests ``dma_share_skewed`` and ``dma_n_share_skewed``).
+
+Under full load, with both load-store slots streaming vector accesses, the
+host sending single words and all four channels busy on self-linked
+descriptors, two moving data to system memory and two into the DTCM, the
+weight of 15 was put on each channel in turn with 1 on the others, and each
+setting was judged over 10,000 cycles (``make test``, tests
+``top_dma_share_skewed``, ``top_n_dma_share_skewed``,
+``top_dma_share_skewed_short`` and ``top_n_dma_share_skewed_short``). The
+results are listed below. The deviation is the largest of the four channels
+over the four settings, and the bank cycles are those the DMA took.
+
+============  =====  ==========  =====================  ==========  =====================
+Descriptors   Build  Dev.        Dev. of the channel    DMA bank    Longest wait (LS0,
+                                 at 15                  cycles      LS1, DMA, host)
+============  =====  ==========  =====================  ==========  =====================
+16 KiB        M      1.9 %       0.4 %                  6,779 to    3, 4, 5, 5
+                                                        6,875
+16 KiB        N      3.8 %       0.3 %                  3,136 to    3, 5, 5, 6
+                                                        3,487
+2 KiB         M      2.4 %       0.3 %                  6,270 to    3, 4, 5, 5
+                                                        6,324
+2 KiB         N      5.3 %       1.0 %                  3,193 to    3, 5, 5, 6
+                                                        3,505
+============  =====  ==========  =====================  ==========  =====================
+
+No requester waited more than 8 cycles and no data was wrong.
 
 The MPU holds a register write while ``pending`` is high. The engine raises it
 while a DTCM request or a system burst waits for its MPU check, or has been

@@ -579,10 +579,29 @@ build N loads the next burst. The engine's only hold is the register bus's
 ``drain``: while an MPU write waits, no new access starts, and at any other
 time the channels go on however long the slave takes. A channel that meets a bad row in its CHECK state waits in
 RANGE, with the cause already set and nothing issued for the row, until its
-earlier transfers are quiet, and then stops. The weighted round-robin picks of
-the DMA and the DTCM arbiter cut a credit left from a larger weight to the
-present weight; as every weight is at least 1, the cut changes neither the
-end of a round nor which requester is eligible, only the count.
+earlier transfers are quiet, and then stops. The weighted round-robin pick of
+the DTCM arbiter cuts a credit left from a larger weight to the present
+weight; as every weight is at least 1, the cut changes neither the end of a
+round nor which requester is eligible, only the count.
+
+Every weighted pick of the DMA, the DTCM pick, the read and write burst picks
+of build M and the joint pick of build N, is one ``cas_dma_fair``. It holds a
+16-bit virtual time for each channel and compares every pair of times from
+the registers, so a request reaches the pick through a few gates of the
+pairwise order and the one-hot pick does not wait for a compare. The busy
+channel furthest ahead is found from the same order. After a pick the
+channel's time grows by 720 over its weight, from a table of 15 steps, and
+any channel further behind that lead than its lag (32 turns of weight 1 for
+a busy channel in the DTCM pick, 8 in the others, and 8 for an idle one) is
+brought up to it. Once every time has its top bit set, the bit is dropped from
+all of them; the lags keep the times less than half the range apart, so the
+order never wraps. The DTCM pick puts a channel in the middle of draining a
+read pool block before all others, from the block's beat in the channel's
+offer. The read
+side registers each channel's share of the pool from the block count, the
+weights and the running channels, one cycle behind. That is exact at every
+load, because a load fills the request register and no load follows one in
+the next cycle.
 
 4.1 Error correction in the banks
 ---------------------------------

@@ -712,9 +712,10 @@ dma_share_skewed        The load stream of ``dma_load`` with single host words a
                         addresses, and four self-linked descriptors of 64 rows of 256 bytes
                         (8 rows with ``+skew_rows=8``), channels 0 and 2 draining the DTCM
                         and 1 and 3 filling it, with the stride 0 on the DTCM side. The
-                        weights 15, 1, 1, 1 and then 1, 1, 15, 1, written by the host between
-                        two of its words, are each judged over their own window as in
-                        section 7.1, then the waits, and the rows each channel wrote whole
+                        weights 15, 1, 1, 1, then 1, 1, 15, 1, 1, 15, 1, 1 and 1, 1, 1, 15,
+                        written by the host between two of its words, are each judged over
+                        their own window as in section 7.1, every channel's share, then the
+                        waits, and the rows each channel wrote whole
 qpp_scatter_traffic     60 trips of a scatter through Q0 (stride 8, a new mask each trip)
                         followed by a halfword store into the word of lane 0 and a load of
                         the word of lane 3, then a gather and a scatter through Q1 and a VST
@@ -2346,7 +2347,7 @@ as with the check off, and no half may read uncorrectable. In the last runs
 ``ecc_random`` (seed 707) made 284 flips and 161 corrected half reads, and
 ``ecc_dma_load`` (seed 709) 273 flips and 32 corrected half reads, with the
 longest waits LS0 4, LS1 5, DMA 5 and host 5 cycles and the largest share
-deviation 7.1 percent (``make test``).
+deviation 0.3 percent (``make test``).
 
 ``ecc_model`` (seeds 713 to 716, and 813 and 814 in build N) runs a random
 program of section 1.3 with CHECK at 1 and the scoreboard on, and the ISA
@@ -2879,9 +2880,9 @@ gave the same values.
 ==========  =====  ====  ====  ===  ====
 Test        Build  LS0   LS1   DMA  Host
 ==========  =====  ====  ====  ===  ====
-dma_load    M      3     5     5    5
-dma_load    N      4     5     5    5
-arb_skewed  M      3     5     5    6
+dma_load    M      3     4     5    5
+dma_load    N      3     5     5    5
+arb_skewed  M      3     4     6    6
 arb_skewed  N      3     5     5    6
 ==========  =====  ====  ====  ===  ====
 
@@ -2904,8 +2905,8 @@ the longest wait counted by the monitor.
 =====  ====  =======  ========  =====  ===========
 Build  Slot  Kind     Requests  Lanes  Wait
 =====  ====  =======  ========  =====  ===========
-M      LS0   VSTQ     3,000     8      2
-M      LS0   VLDQ     3,000     2      3
+M      LS0   VSTQ     3,000     8      3
+M      LS0   VLDQ     3,000     2      2
 M      LS1   VSTQ     3,000     6      3
 M      LS1   VLDQ     3,000     6      2
 N      LS0   VSTQ     3,000     8      3
@@ -2932,45 +2933,44 @@ The shares are listed below (``make test``, tests ``top_dma_load`` and
 =======  ======  ======  ===============  ========  ===============  ========
 Channel  Weight  Target  Bank cycles (M)  Dev. (M)  Bank cycles (N)  Dev. (N)
 =======  ======  ======  ===============  ========  ===============  ========
-0        1       0.100   659              +2.2 %    332              -0.2 %
-1        2       0.200   1,354            +5.0 %    668              +0.5 %
-2        3       0.300   1,810            -6.4 %    1,000            +0.3 %
-3        4       0.400   2,622            +1.7 %    1,325            -0.4 %
+0        1       0.100   637              -0.2 %    332              -0.2 %
+1        2       0.200   1,280            +0.3 %    668              +0.5 %
+2        3       0.300   1,899            -0.8 %    1,000            +0.3 %
+3        4       0.400   2,564            +0.5 %    1,325            -0.4 %
 =======  ======  ======  ===============  ========  ===============  ========
 
-The DMA took 6,445 of the 10,000 bank cycles in build M and 3,325 in build N.
-The largest deviation was 6.4 percent (channel 2) in build M and 0.5
-percent (channel 1) in build N. In ``arb_skewed`` it was 6.8 percent (channel
-2) in build M and 1.5 percent (channel 0) in build N.
+The DMA took 6,380 of the 10,000 bank cycles in build M and 3,325 in build N.
+The largest deviation was 0.8 percent (channel 2) in build M and 0.5
+percent (channel 1) in build N. In ``arb_skewed`` it was 0.5 percent (channel
+2) in build M and 1.7 percent (channel 0) in build N.
 
-``dma_share_skewed`` gives the weight of 15 to a channel that moves data to
-system memory, against three channels at 1, under the same core load and
-single host words. Its descriptors pass 16 KiB each, so a descriptor's end,
-where a channel waits for its last write responses, falls outside most
-windows. The shares are listed below (``make test``, tests
-``top_dma_share_skewed`` and ``top_n_dma_share_skewed``).
+``dma_share_skewed`` gives the weight of 15 to each channel in turn, against
+three channels at 1, under the same core load and single host words.
+Channels 0 and 2 move data to system memory and channels 1 and 3 into the
+DTCM. With descriptors of 16 KiB a descriptor's end, where a channel waits
+for its last transfers, falls outside most windows; with descriptors of 2 KiB
+(8 rows, ``+skew_rows=8``) it comes about every 500 cycles for the channel at
+15 in build M. Every channel's share is judged. The shares are listed below (``make
+test``, tests ``top_dma_share_skewed``, ``top_n_dma_share_skewed``,
+``top_dma_share_skewed_short`` and ``top_n_dma_share_skewed_short``), as the
+bank cycles of the channel at 15 and its deviation, and the largest
+deviation of the three channels at 1.
 
-============  =======  ======  ===============  ========  ===============  ========
-Weights       Channel  Target  Bank cycles (M)  Dev. (M)  Bank cycles (N)  Dev. (N)
-============  =======  ======  ===============  ========  ===============  ========
-15, 1, 1, 1   0        0.833   5,602            -1.2 %    2,658            +0.1 %
-15, 1, 1, 1   1        0.056   402              +6.4 %    176              -0.6 %
-15, 1, 1, 1   2        0.056   402              +6.4 %    176              -0.6 %
-15, 1, 1, 1   3        0.056   395              +4.5 %    176              -0.6 %
-1, 1, 15, 1   0        0.056   401              +5.6 %    176              +1.5 %
-1, 1, 15, 1   1        0.056   400              +5.3 %    168              -3.1 %
-1, 1, 15, 1   2        0.833   5,635            -1.1 %    2,609            +0.3 %
-1, 1, 15, 1   3        0.056   401              +5.6 %    168              -3.1 %
-============  =======  ======  ===============  ========  ===============  ========
+===========  ===========  ================  ==========  ===========  ================  ==========  ===========
+Descriptors  Weights      At 15 (M)         Dev. (M)    Others (M)   At 15 (N)         Dev. (N)    Others (N)
+===========  ===========  ================  ==========  ===========  ================  ==========  ===========
+16 KiB       15, 1, 1, 1  5,697             +0.1 %      -0.9 %       2,660             +0.1 %      -0.6 %
+16 KiB       1, 1, 15, 1  5,651             +0.0 %      -0.2 %       2,621             +0.3 %      -3.6 %
+16 KiB       1, 15, 1, 1  5,732             +0.0 %      -0.8 %       2,903             -0.1 %      +3.2 %
+16 KiB       1, 1, 1, 15  5,692             -0.4 %      +1.9 %       2,880             -0.3 %      +3.8 %
+2 KiB        15, 1, 1, 1  5,279             +0.2 %      -0.9 %       2,640             -0.9 %      +5.3 %
+2 KiB        1, 1, 15, 1  5,261             -0.0 %      +0.3 %       2,681             +0.8 %      -5.3 %
+2 KiB        1, 15, 1, 1  5,238             +0.2 %      -2.4 %       2,893             -1.0 %      +4.8 %
+2 KiB        1, 1, 1, 15  5,225             -0.3 %      +1.9 %       2,908             -0.4 %      +4.8 %
+===========  ===========  ================  ==========  ===========  ================  ==========  ===========
 
-The largest deviation was 6.4 percent in build M, where the channels at 1
-gain the turns the channel at 15 cannot use at its descriptor ends, and 3.1
-percent in build N. With descriptors of 2 KiB (8 rows, ``+skew_rows=8``,
-tests ``top_dma_share_skewed_short`` and ``top_n_dma_share_skewed_short``)
-the channel at 15 got 0.763 and 0.772 of the DMA bank cycles in build M, 8.4
-and 7.3 percent below its share, and the channels at 1 got 29.4 to 45.1
-percent above theirs, which misses the limit. In build N the largest
-deviation was 5.4 percent.
+The largest deviation was 1.9 percent (M) and 3.8 percent (N) with
+descriptors of 16 KiB and 2.4 percent (M) and 5.3 percent (N) with 2 KiB.
 
 
 The ``dtcm_load`` figures are listed below.
