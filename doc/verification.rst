@@ -256,25 +256,33 @@ therefore keeps its assertions off while its unit's reset is asserted
 and until it has seen that reset once. The checkers and the resets they wait
 for are listed below.
 
-===================  ================================  ==========================================
-Checker              Bound in                          Reset
-===================  ================================  ==========================================
-``cas_fetch_chk``    ``cas_fetch``                     Block reset for the ITCM host port, core
-                                                       reset for the rest
-``cas_decode_chk``   ``cas_pipe``                      Core reset
-``cas_vector_chk``   ``cas_core``                      Core reset, which clears the issue stage
-                                                       of the slots
-``cas_lsu_chk``      ``cas_lsu``                       Core reset
-``cas_mpu_chk``      ``cas_mpu``                       Block reset, and the core reset as well
-                                                       for the fault state
-``cas_irq_chk``      ``cas_mpu``                       Block or core reset
-``cas_dtcm_chk``     ``cas_dtcm``                      Block reset. A waiting LS0 or LS1
-                                                       request may end at a core reset
-``cas_dma_chk``      ``cas_dma``                       Block reset
-``cas_dma_ahb_chk``  ``cas_dma_ahb``, build N          Block reset
-``cas_sys_chk``      ``cas_sys``                       Block reset
-``cas_common_chk``   ``cas_ram_sp``, ``cas_ram_1r1w``  None
-===================  ================================  ==========================================
+=====================  ================================  ==========================================
+Checker                Bound in                          Reset
+=====================  ================================  ==========================================
+``cas_fetch_chk``      ``cas_fetch``                     Block reset for the ITCM host port, core
+                                                         reset for the rest
+``cas_decode_chk``     ``cas_pipe``                      Core reset
+``cas_vector_chk``     ``cas_core``                      Core reset, which clears the issue stage
+                                                         of the slots
+``cas_lsu_chk``        ``cas_lsu``                       Core reset
+``cas_mpu_chk``        ``cas_mpu``                       Block reset, and the core reset as well
+                                                         for the fault state
+``cas_irq_chk``        ``cas_mpu``                       Block or core reset
+``cas_dtcm_chk``       ``cas_dtcm``                      Block reset. A waiting LS0 or LS1
+                                                         request may end at a core reset
+``cas_dma_chk``        ``cas_dma``                       Block reset
+``cas_dma_fair_chk``   ``cas_dma_fair``, every weighted  Block reset
+                       pick of the DMA
+``cas_dma_ahb_chk``    ``cas_dma_ahb``, build N          Block reset
+``cas_sys_chk``        ``cas_sys``                       Block reset
+``cas_common_chk``     ``cas_ram_sp``, ``cas_ram_1r1w``  None
+=====================  ================================  ==========================================
+
+``cas_dma_fair_chk`` checks that each weighted pick of the DMA picks at most
+one requesting channel, always one when any requests, and none behind
+another requesting channel of the same rank (a channel that goes first, or
+one whose virtual time is less), and that the virtual times stay less than
+half their range apart, so their order never wraps.
 
 The checks of the reset values themselves (the host port's ready signals and
 the DTCM grants during reset) start at the second edge of the first reset.
