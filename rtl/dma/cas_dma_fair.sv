@@ -73,20 +73,16 @@ module cas_dma_fair
   // --------------------------------------------------------------------------
   // Order of the times, ties to the lower channel
   // --------------------------------------------------------------------------
-  // ahead[c][d] is 1 when channel c comes before channel d. The compares run
-  // from registers only, beside the requests.
+  // ahead[c][d] is 1 when channel c comes before channel d. One compare of
+  // each pair runs from registers only, beside the requests.
   logic [CHANNELS-1:0][CHANNELS-1:0] ahead;
 
   always_comb begin
     for (int c = 0; c < CHANNELS; c++) begin
-      for (int d = 0; d < CHANNELS; d++) begin
-        if (c < d) begin
-          ahead[c][d] = time_q[c] <= time_q[d];
-        end else if (c > d) begin
-          ahead[c][d] = time_q[c] < time_q[d];
-        end else begin
-          ahead[c][d] = 1'b1;
-        end
+      ahead[c][c] = 1'b1;
+      for (int d = c + 1; d < CHANNELS; d++) begin
+        ahead[c][d] = time_q[c] <= time_q[d];
+        ahead[d][c] = !ahead[c][d];
       end
     end
   end
@@ -149,26 +145,37 @@ module cas_dma_fair
   // State
   // --------------------------------------------------------------------------
   // A channel further behind the lead than its lag is brought up to it. When
-  // every time has its top bit set, the bit is dropped from all of them.
+  // every time has its top bit set, the bit is dropped from all of them. Both
+  // next values of each time, with and without a pick, are formed from
+  // registers alone, so the take, which can come late in the cycle, only
+  // selects between them.
+  function automatic logic [TIME_W-1:0] settle(logic [TIME_W-1:0] value, logic raise,
+                                               logic [TIME_W-1:0] floor, logic drop);
+    logic [TIME_W-1:0] next;
+    next = (raise && value < floor) ? floor : value;
+    return drop ? next & ~HALF : next;
+  endfunction
+
+  logic [CHANNELS-1:0][TIME_W-1:0] kept;
+  logic [CHANNELS-1:0][TIME_W-1:0] stepped;
+
+  always_comb begin
+    for (int c = 0; c < CHANNELS; c++) begin
+      logic [TIME_W-1:0] lag;
+      logic              raise;
+      lag        = active[c] ? LAG_BUSY : LAG_IDLE;
+      raise      = any_active && lead >= lag;
+      kept[c]    = settle(time_q[c], raise, lead - lag, all_high);
+      stepped[c] = settle(time_q[c] + TIME_W'(step_of(weight[c])), raise, lead - lag, all_high);
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (rst) begin
       time_q <= '0;
     end else begin
       for (int c = 0; c < CHANNELS; c++) begin
-        logic [TIME_W-1:0] next;
-        logic [TIME_W-1:0] lag;
-        lag  = active[c] ? LAG_BUSY : LAG_IDLE;
-        next = time_q[c];
-        if (take && pick[c]) begin
-          next = next + TIME_W'(step_of(weight[c]));
-        end
-        if (any_active && lead >= lag && next < lead - lag) begin
-          next = lead - lag;
-        end
-        if (all_high) begin
-          next = next & ~HALF;
-        end
-        time_q[c] <= next;
+        time_q[c] <= (take && pick[c]) ? stepped[c] : kept[c];
       end
     end
   end
