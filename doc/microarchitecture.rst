@@ -586,8 +586,8 @@ round nor which requester is eligible, only the count.
 
 Every weighted pick of the DMA, the DTCM pick, the read and write burst picks
 of build M and the joint pick of build N, is one ``cas_dma_fair``. It holds a
-16-bit virtual time for each channel and compares every pair of times from
-the registers, so a request reaches the pick through a few gates of the
+16-bit virtual time for each channel and compares each pair of times once,
+from the registers, so a request reaches the pick through a few gates of the
 pairwise order and the one-hot pick does not wait for a compare. The busy
 channel furthest ahead is found from the same order. After a pick the
 channel's time grows by 720 over its weight, from a table of 15 steps, and
@@ -595,7 +595,10 @@ any channel further behind that lead than its lag (32 turns of weight 1 for
 a busy channel in the DTCM pick, 8 in the others, and 8 for an idle one) is
 brought up to it. Once every time has its top bit set, the bit is dropped from
 all of them; the lags keep the times less than half the range apart, so the
-order never wraps. The DTCM pick puts a channel in the middle of draining a
+order never wraps. Both next values of each time, with and without a pick,
+are formed from registers alone, so the take, which in the DTCM pick waits
+for the DTCM grant through the request, check and lookup stages, only
+selects between them. The DTCM pick puts a channel in the middle of draining a
 read pool block before all others, from the block's beat in the channel's
 offer. The read
 side registers each channel's share of the pool from the block count, the
