@@ -60,11 +60,13 @@ export POST_CTS_TCL           = $(CAS_ROOT)/syn/time_ports.tcl
 # +129 ps after the clock tree to -422 ps, more than repair could recover.
 export SETUP_SLACK_MARGIN = 150
 
-# Hold is repaired to 50 ps above zero at CTS and after global routing,
+# Hold is repaired to 80 ps above zero at CTS and after global routing,
 # because detailed routing took up to 33 ps of hold slack at the DTCM macro
-# inputs (BC corner) in a full build N layout, and with 30 ps build M missed
-# hold by 1.5 ps at the write data that a bank's write-back register drives.
-export HOLD_SLACK_MARGIN = 50
+# inputs (BC corner) in a full build N layout, with 30 ps build M missed hold
+# by 1.5 ps at the write data that a bank's write-back register drives, and
+# with 50 ps it missed hold by 7.0 ps at the BC corner on a register of the
+# vector register file that feeds itself back.
+export HOLD_SLACK_MARGIN = 80
 
 # Slew and load are repaired to 10 percent inside their limits, because
 # detailed routing lengthened nets beyond the global routes, and repeated
