@@ -115,7 +115,9 @@ AHB5 master, and takes the turbo instructions as illegal.
 - Four-channel DMA engine with descriptor chains, 2-D strides, a domain and a
   weight per channel, abort and error recovery (a RANGE error on a later row
   after the earlier rows are moved), shared read and write staging pools,
-  and an AXI4 master (8 reads and 8 writes outstanding, build M, with up to
+  weighted fair picks of DTCM words and system bursts that keep the turns a
+  busy channel misses while it briefly has no work, a read pool shared by
+  weight, and an AXI4 master (8 reads and 8 writes outstanding, build M, with up to
   two cache reads beside them) or an AHB5 master (build N). A system burst
   stays pending for the MPU until its last read beat or its write response,
   and a new weight counts from the next pick.
@@ -189,20 +191,20 @@ the customer's targets.
 | Loop overhead, LOOPI with 0 to 300 trips and bodies of 1 to 64 bundles, single and nested, plain, element and tail, two runs each | 0 cycles | 0 in 1,438 of 1,440 runs, 1 in 2 (both builds) | `test` (`top_loop_sweep_strict`, `top_n_loop_sweep_strict`) |
 | Loop overhead, LOOPR whose count is written at or beyond the distance of ISA section 7.1 | 0 cycles | 0, except 1 cycle on the first run of a count of 0 whose END is a line away (9 of 1,152 runs) | `test` (`top_loop_sweep_strict`, `top_n_loop_sweep_strict`) |
 | Interrupt latency, line sampled high to the handler's first bundle in EX2 | none given (ISA section 9.5 states 8) | 8 cycles, and 7 from a doorbell write (both builds) | `test` (`top_irq_latency`, `top_irq_latency_internal`) |
-| Longest DTCM wait, both load-store slots (with QPP gathers and scatters), the host and all four DMA channels loading the TCM | at most 8 cycles | LS0 3, LS1 5, DMA 5, host 5 (build M), LS0 4, LS1 5, DMA 5, host 5 (build N) | `test` (`top_dma_load`, `top_n_dma_load`) |
+| Longest DTCM wait, both load-store slots (with QPP gathers and scatters), the host and all four DMA channels loading the TCM | at most 8 cycles | LS0 3, LS1 4, DMA 5, host 5 (build M), LS0 3, LS1 5, DMA 5, host 5 (build N) | `test` (`top_dma_load`, `top_n_dma_load`) |
 | Longest DTCM wait, both load-store slots and the host saturating the TCM | at most 8 cycles | LS0 2, LS1 3, host 4 (build M) | `test` (`top_dtcm_load`) |
 | Longest DTCM wait, four random requesters at full load, unit bench | at most 8 cycles | 7 | `test` (`dtcm_stress`, `dtcm_bounds`) |
-| DMA channel share of DMA bank cycles over 10,000 cycles | within 10 percent | worst 0.4 percent (M), 3.6 percent (N) | `test` (`dma_share`, `dma_n_share`) |
-| DMA channel share over the 10,000 cycles after new weights are written to four busy channels | within 10 percent | worst 1.0 percent (M), 8.1 percent (N) | `test` (`dma_share_change`, `dma_n_share_change`) |
-| DMA channel share over 10,000 cycles with one channel that moves data to system memory at weight 15, against channels at 1 to 10 of both directions, against three more to system memory, and with a slave of 40 to 44 cycles | within 10 percent | worst 1.4 percent (M), 6.2 percent (N) | `test` (`dma_share_skewed`, `dma_n_share_skewed`) |
-| DMA channel share of DMA bank cycles under full TCM load over 10,000 cycles | within 10 percent | worst 6.4 percent (M), 0.5 percent (N) | `test` (`top_dma_load`, `top_n_dma_load`) |
-| DMA channel share under that load with one channel that moves data to system memory at weight 15 and three at 1, descriptors of 16 KiB | within 10 percent | worst 6.4 percent (M), 3.1 percent (N); with descriptors of 2 KiB 45.1 percent (M, missed, see Known issues) and 5.4 percent (N) | `test` (`top_dma_share_skewed`, `top_n_dma_share_skewed`, `top_dma_share_skewed_short`, `top_n_dma_share_skewed_short`) |
+| DMA channel share of DMA bank cycles over 10,000 cycles | within 10 percent | worst 0.6 percent (M), 3.7 percent (N) | `test` (`dma_share`, `dma_n_share`) |
+| DMA channel share over the 10,000 cycles after new weights are written to four busy channels | within 10 percent | worst 0.8 percent (M), 8.1 percent (N) | `test` (`dma_share_change`, `dma_n_share_change`) |
+| DMA channel share over 10,000 cycles with one channel that moves data to system memory at weight 15, against channels at 1 to 10 of both directions, against three more to system memory, and with a slave of 40 to 44 cycles | within 10 percent | worst 0.5 percent (M), 6.2 percent (N) | `test` (`dma_share_skewed`, `dma_n_share_skewed`) |
+| DMA channel share of DMA bank cycles under full TCM load over 10,000 cycles | within 10 percent | worst 0.8 percent (M), 0.5 percent (N) | `test` (`top_dma_load`, `top_n_dma_load`) |
+| DMA channel share under that load with the weight of 15 on each channel in turn, two that move data to system memory and two into the DTCM, and 1 on the others, self-linked descriptors of 16 KiB or 2 KiB | within 10 percent | worst 1.9 percent (M) and 3.8 percent (N) with 16 KiB, 2.4 percent (M) and 5.3 percent (N) with 2 KiB; every channel at 15 within 0.4 percent (M) and 1.0 percent (N) of its share | `test` (`top_dma_share_skewed`, `top_n_dma_share_skewed`, `top_dma_share_skewed_short`, `top_n_dma_share_skewed_short`) |
 | Longest DTCM wait under the same full load with the check on and random single-bit flips | at most 8 cycles | LS0 4, LS1 5, DMA 5, host 5 (build M), LS0 3, LS1 5, DMA 5, host 5 (build N), no half uncorrectable | `test` (`top_ecc_dma_load`, `top_n_ecc_dma_load`) |
-| DMA channel share under that load over 10,000 cycles | within 10 percent | worst 7.1 percent (M), 0.7 percent (N) | `test` (`top_ecc_dma_load`, `top_n_ecc_dma_load`) |
+| DMA channel share under that load over 10,000 cycles | within 10 percent | worst 0.3 percent (M), 0.6 percent (N) | `test` (`top_ecc_dma_load`, `top_n_ecc_dma_load`) |
 | Younger bundles committed before DATA_ERROR is taken | none given (ISA section 9.7 states at most B + 2, 10 with the reset bounds) | 2 for a load, a partial store, an unaligned vector load, a VLDQ and a VSTQ with no wait | `test` (`top_ecc_core`, `top_n_ecc_core`, `top_ecc_qpp`, `top_n_ecc_qpp`) |
 | DATA_ERROR entries of random programs with flips of weight 1 and 2, judged by the ISA model | none given | 184 entries over six runs, each within the bound of 10 younger bundles and with its TVAL, from 27 scalar loads, 121 VLD, 3 VLDQ, 31 partial stores and 4 VSTQ; 64 host accesses refused with SLVERR and 14 of 49 DMA rows stopped with DATA_ERROR as the model expected; every stored code word equal to the model's | `test` (`top_ecc_model`, `_b`, `_c`, `_d`, `top_n_ecc_model`, `_b`) |
 | DMA AXI4 transactions outstanding | 8 reads and 8 writes | 8 and 8 | `test` (`dma_outstanding`) |
-| DMA reads in flight, four channels streaming from a slave whose first beat comes 100, 110, 150 or 200 cycles after the address (build M) | 8 reads outstanding | at least 6 in every cycle, 7.13 to 7.53 on average; 5,336, 4,923, 3,776 and 2,919 words in 10,000 cycles (build N, one burst at a time: 676, 624, 480 and 368 words, a burst on the bus in 98.3 to 99.1 percent of the cycles) | `test` (`dma_stream_latency`, `dma_n_stream_latency`) |
+| DMA reads in flight, four channels streaming from a slave whose first beat comes 100, 110, 150 or 200 cycles after the address (build M) | 8 reads outstanding | at least 6 in every cycle, 7.14 to 7.52 on average; 5,320, 4,920, 3,776 and 2,920 words in 10,000 cycles (build N, one burst at a time: 676, 624, 480 and 368 words, a burst on the bus in 98.3 to 99.1 percent of the cycles) | `test` (`dma_stream_latency`, `dma_n_stream_latency`) |
 | Viterbi decode kernel, tail-biting code of rate 1/3, K = 7, ACS loop | none given (ISA section 10.3 states four cycles a trellis step) | 4.000 cycles a step in both builds, decisions and decoded bits bit-exact with the fixed-point model, every clean full-scale block passing its CRC; 4.102 cycles a step under host load on the DTCM | `test` (`viterbi_kernel_mpdcch`, `viterbi_kernel_npdcch`, `viterbi_kernel_clean`, `viterbi_kernel_load` and their `_n_` versions) |
 | Viterbi decode of one control block (passes, best state, traceback) | none given | 18.8 to 23.6 cycles a decoded bit (K = 45 over two passes to K = 31 over three) | `test` (same tests) |
 | VVACS back to back in the kernel's slot schedule | none given (ISA section 10.3 states one a cycle) | 8 steps in 33 bundles and 33 cycles (both builds) | `test` (`top_vvacs_timing`, `top_n_vvacs_timing`) |
@@ -213,8 +215,8 @@ the customer's targets.
 | Demand miss behind a prefetch of another line in its half, over a hit, same slave and master | at most 2 (L + B) + 4 cycles (ISA section 10.1) | 18 (M, limit 38) and 17 (N, limit 22) | `test` (`top_icache_miss_prefetch`, `top_n_icache_miss_prefetch`) |
 | DTCM requests of one-bundle and two-bundle loops of loads to one or two destination registers, 64 trips, no bank conflict | none given (Microarchitecture section 2.1 states one a load slot and cycle) | a request in every cycle (64 bundles in 64 cycles, 128 in 128) in all eight loops, in both builds; under host load only refused cycles are added | `test` (`top_load_after_load`, `top_n_load_after_load`) |
 | Interrupt latency while fetch waits 4,000 cycles on a held refill | none given (ISA section 9.5 states 8) | 8 cycles, the interrupt taken in place of the awaited bundle (both builds) | `test` (`top_icache_wait`, `top_n_icache_wait`) |
-| Longest DTCM wait under the full load of `top_dma_load` with the core's program in system memory and its refills on the system master | at most 8 cycles | LS0 3, LS1 5, DMA 6, host 6 (M), LS0 4, LS1 4, DMA 5, host 5 (N) | `test` (`top_icache_dma`, `top_n_icache_dma`) |
-| DMA channel share under that load over 10,000 cycles | within 10 percent | worst 7.6 percent (M), 0.5 percent (N) | `test` (`top_icache_dma`, `top_n_icache_dma`) |
+| Longest DTCM wait under the full load of `top_dma_load` with the core's program in system memory and its refills on the system master | at most 8 cycles | LS0 4, LS1 5, DMA 6, host 6 (M), LS0 3, LS1 4, DMA 5, host 5 (N) | `test` (`top_icache_dma`, `top_n_icache_dma`) |
+| DMA channel share under that load over 10,000 cycles | within 10 percent | worst 0.5 percent (M), 0.6 percent (N) | `test` (`top_icache_dma`, `top_n_icache_dma`) |
 | DMA reads outstanding beside cache refills, build M | 8 reads | 8 DMA reads and 2 refills outstanding | `test` (`top_icache_random_dma`) |
 | Fixed-point turbo loss at FER 0.01, rate 1/3, 8 half-iterations | within 0.3 dB | below 0.3 dB at 90 percent confidence (reduced run) | `test` (`dv/turbo/model/check_model.py`) |
 
@@ -231,22 +233,21 @@ cache's line contents against its refills to depth 20, with covers of hits
 in both ways of each half, a forward and invalidations beside a valid way and
 during a read reached within depth 18, and its LRU victim to depth 27, 31 of
 31 checks. In the last full run of `.ci/run` (on a clean clone with an empty
-`HOME`), `make test` passed 481 tests, with the 10 known failures listed in
+`HOME`), `make test` passed 482 tests, with the 9 known failures listed in
 `dv/known_failures.txt`, each failing only on its listed miss, and the
 turbo, turbo decode, Viterbi and FFT model checks. `make mutants-ci` killed
-all 90 of its live rows, and `make coverage` reported 99.2 percent of the
+all 92 of its live rows, and `make coverage` reported 99.2 percent of the
 RTL's lines and 98.2 percent of its branches against a 90 percent target,
 with all 472 cover bins hit. The bound checkers of `rtl/chk` run in every
 top-level test.
 
-That run took 2,083 s on this machine's 8 cores, with nothing else
-started beside it: `make test` 1,086 s (7,604 CPU seconds), with `make lint`
-(30 s), `make elab` (9 s) and `make formal` (480 s) beside it, and `make
-mutants-ci` 992 s (7,827 CPU seconds), with `make coverage` (44 s) beside it.
-The machine ran slower than in the run before, which took 1,409 s: the same
-two tests, `top_ecc_model` and `top_dma_load`, took 41.5 CPU seconds in this
-run against 33.4 in that one, and `make formal`, which no change since then
-touched, 480 s against 273 s.
+That run took 1,312 s on this machine's 8 cores, beside the layouts of both
+builds (four jobs each): `make test` 631 s (3,962 CPU seconds), with `make
+lint` (81 s), `make elab` (12 s) and `make formal` (194 s) beside it, and
+`make mutants-ci` 677 s (4,306 CPU seconds), with `make coverage` (122 s)
+beside it. The machine ran faster than in the run before, which took 2,083 s
+with nothing beside it: the same two tests, `top_ecc_model` and
+`top_dma_load`, took 22.2 CPU seconds in this run against 41.5 in that one.
 
 The host port model ends a test after 100,000 cycles without a handshake,
 which kills M076 in 13 s, where it once reached the 300 s wall limit of a
@@ -260,25 +261,23 @@ keeps one of two precompiled headers written at once under one key, and every
 build joins one make jobserver, so a mutant copy reuses the objects of `make
 test` and compiles its own units on every free slot.
 
-`make synth` maps build M to 303,552 cells (124,542 um2 with the SRAM
-macros) and build N to 298,845 cells (123,862 um2) at the slow corner. Timed
+`make synth` maps build M to 305,389 cells (124,782 um2 with the SRAM
+macros) and build N to 302,365 cells (124,221 um2) at the slow corner. Timed
 with ideal clocks and wires by fan-out, before any buffering, the worst setup
-slack is -585.6 ps in build M, from the line fetcher's F2 PC to its loop
-state, and -539.1 ps in build N, from the align stage's fetch buffer to the
-line fetcher's PC; 309 of build N's 2,000 worst endpoints are in the DMA
-channels and 333 in its read pool. The synthesis estimate of the layout
-(wires, clock tree and port buffers) puts the same netlists at +3 ps and
-+38 ps. Synthesis of one RTL with one job count gives the same
-netlist every time, but small unrelated RTL changes move these figures, by
-up to about 350 ps at the ideal-clock figure between the present RTL and the
-one before it, and change which start is worst. Each layout below meets setup
-at both corners.
+slack is -480.5 ps in build M and -729.0 ps in build N, both from the line
+fetcher's F2 PC to its loop state; 245 of build M's 2,000 worst endpoints
+and 52 of build N's are in the DMA channels, and none in the DMA's picks or
+pools. The synthesis estimate of the layout (wires, clock tree and port
+buffers) puts the same netlists at +14 ps and +18 ps. Synthesis of one RTL
+with one job count gives the same netlist every time (three and four jobs
+gave the same netlists of the present RTL), but small unrelated RTL changes
+move these figures, by up to about 350 ps at the ideal-clock figure, and
+change which start is worst. Each layout below meets setup at both corners.
 
 `make equiv-synth` proves the synthesized netlist of each build equal to the
-RTL from any power-up state: build M in 378 s and build N in 393 s of the
-equivalence checker (454 s and 456 s of wall time with the synthesis, both
-builds at the same time, three jobs each, beside a run of top-level tests),
-on the present RTL.
+RTL from any power-up state: build M in 261 s and build N in 254 s of the
+equivalence checker (about 315 s and 304 s of wall time with the synthesis,
+three jobs each, partly at the same time), on the present RTL.
 
 `make gate-test` runs the top-level test `smoke` on each build's synthesized
 netlist, once for each SRAM fill seed of `GATE_SEEDS` (1, 2 and 3 by
@@ -307,7 +306,7 @@ banks in two rows on the east edge around the arbiter and the load-store
 path, and the DMA pools on the south edge between them. The macros of each
 ITCM column stand 12 um apart, so that the wires of the outer column can also
 pass between those of the inner one. Setup is repaired to 150 ps above zero
-after the clock tree and after global routing, and hold to 50 ps. Slew and
+after the clock tree and after global routing, and hold to 80 ps. Slew and
 load are repaired to 10 percent inside their limits, and once more on the
 global routes after the setup and hold repair there, in up to six passes
 until no pin is past a limit (`syn/route_repair.tcl`). A layout passes when
@@ -319,23 +318,26 @@ reason. The limits are the libraries' own (a slew of 320 ps at the standard
 cells and 227 ps at the SRAM macros), and no library sets a fan-out limit. No
 violation is waived. `make equiv` proves the routed netlist equal to the RTL
 from any power-up state. The results on the present RTL are listed below.
-Both builds were laid out from the RTL of commit 7f91fcb, which is the
-present RTL (the later commits change the bound checkers, the tests and the
-documents only), at the same time, three jobs each, beside a run of `make
-test`: `make pnr` took 1,113 s of wall time for build M and 1,131 s for
-build N, synthesis included. Both routed netlists were then proved at the
-same time, three jobs each.
+Both builds were laid out from commit 4a7ff38, whose RTL is the present RTL
+(the later commits change the documents and the run records only), at the
+same time, four jobs each, beside a run of `.ci/run`: `make pnr` took 1,686 s
+of wall time for build M and 1,646 s for build N, synthesis included. Both
+routed netlists were then proved at the same time, three jobs each, beside
+the gate-level runs.
 
 | Build | Cells after routing | Area (um2) | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) | Slew, capacitance and fan-out pins | Unrouted nets | DRC violations | Layout | Equivalence |
 |---|---|---|---|---|---|---|---|---|---|---|---|
-| M | 462,035 | 138,847 | +201.9 | +65.3 | +416.1 | +18.8 | 0 | 0 | 0 | passed | proved (1,268 s) |
-| N | 453,206 | 137,907 | +266.6 | +108.6 | +409.2 | +22.6 | 0 | 0 | 0 | passed | proved (1,157 s) |
+| M | 518,273 | 143,614 | +188.1 | +88.3 | +390.1 | +14.8 | 0 | 0 | 0 | passed | proved (714 s) |
+| N | 511,551 | 142,762 | +202.7 | +70.5 | +495.8 | +16.2 | 0 | 0 | 0 | passed | proved (611 s) |
 
 Cells after routing count the hold and port buffers but no filler or tap
-cells, and the area includes the SRAM macros. The worst setup path of build
-M runs from the align stage's fetch buffer to the line fetcher's PC, and
-build N's from an ITCM macro to the line fetcher's loop state. The worst hold path of each build ends at the write
-data that a DTCM bank's write-back register drives into its macro at BC.
+cells, and the area includes the SRAM macros. Against layouts of the same
+RTL with a hold repair margin of 50 ps, the margin of 80 ps added 54,103
+cells to build M and 52,196 to build N. The worst setup path of build M runs from the line fetcher's F2 PC
+to its loop state, and build N's from a multiply register of the scalar
+slot to the AGU pointer of EX2. The worst hold path of build M ends at an
+instruction cache macro, from the refill buffer, and build N's at a held
+operand register of the decode stage, both at BC.
 No script or patch of an ECO or a metal change exists; every layout is a
 whole run of `make pnr`. Excerpts of the logs of these runs, the synthesis,
 the layout, both proofs and the gate-level runs of each build, are kept in
@@ -397,19 +399,6 @@ The known issues are listed below, one line each with its reason.
   section 10.1: a LOOPR whose END is not yet fetched, on its first run, a
   LOOPI whose setup reaches the align stage in the cycle its line is read,
   and a LOOPI sharing a line-aligned END with the loop set up just before it.
-- DMA shares miss the 10 percent limit in build M with short descriptors. A
-  channel that moves data to system memory has no DTCM work from the end of
-  each descriptor until its write responses are back and its next descriptor
-  is read, as the interface specification (section 4.7) requires, and the
-  weighted DTCM pick gives those turns to the other channels without making
-  them up. With self-linked descriptors of 2 KiB under the load of
-  `top_dma_load`, such a channel at weight 15 gets 0.763 to 0.772 of the DMA
-  bank cycles against 0.833, and the three channels at 1 are 29 to 45 percent
-  above their share, so `top_dma_share_skewed_short` is a known failure. With
-  descriptors of 16 KiB the same load stays within 6.4 percent, and build N,
-  where the bus is the limit, within 5.4 percent. A pick that keeps the turns
-  of a channel briefly without work, as the joint bus pick of build N does,
-  was not tried.
 - A system slave that never accepts a burst, or never completes one it
   accepted, keeps the DMA's `pending` (and, for a refill, the cache's) high.
   An MPU write then waits, and while it waits no DMA channel starts an
@@ -423,23 +412,22 @@ The known issues are listed below, one line each with its reason.
   its 16 phases such waits reached up to four grants above the new weight,
   within the bound; the arbiter without the cut exceeded it.
 - At synthesis of the present RTL, timed with ideal clocks and wires by
-  fan-out, the line fetcher's loop state misses the clock by up to 585.6 ps
-  in build M (from its F2 PC) and 508.1 ps in build N (from the align
-  stage's fetch buffer), and its PC by 365.6 ps (M) and 539.1 ps (N); the
-  AGU pointer of EX2 by 337.9 ps (M) and 333.8 ps (N); the DMA channels' row
-  registers by 82.8 ps (M, an address, from a channel's descriptor register)
-  and 312.7 ps (N, a word count, from the staging pool's send pointer); and
-  in build N the read pool by 248.3 ps
-  (section "Measured results"). The layouts of both builds meet the clock
-  after repair. A further restructuring of the fetch decisions (worked out
-  for both values of a pending loop count, or a registered reload select in
-  the line fetcher) and a registered joint pick in the DMA of build N were
-  not tried.
-- Both layouts meet hold at the BC corner by only 18.8 ps (M) and 22.6 ps
-  (N), both at the write data of a DTCM macro, after a hold repair margin of
-  50 ps, because detailed routing takes hold slack at the macro inputs after
-  the repair. With a margin of 30 ps, a layout of build M missed hold there by
-  1.5 ps.
+  fan-out, the line fetcher's loop state misses the clock by up to 480.5 ps
+  in build M and 729.0 ps in build N (both from its F2 PC), and its PC by
+  401.1 ps (M) and 521.7 ps (N); the AGU pointer of EX2 by 317.7 ps (M) and
+  232.7 ps (N); and the DMA channels' row registers by 182.5 ps (M) and
+  75.5 ps (N), an address from a channel's descriptor register (section
+  "Measured results"). The layouts of both builds meet the clock after
+  repair. A further restructuring of the fetch decisions (worked out for
+  both values of a pending loop count, or a registered reload select in the
+  line fetcher) and a registered joint pick in the DMA of build N were not
+  tried.
+- Both layouts meet hold at the BC corner by only 14.8 ps (M) and 16.2 ps
+  (N), after a hold repair margin of 80 ps, because detailed routing takes
+  hold slack after the repair, and the repair at the clock tree stops at its
+  buffer limit. With a margin of 50 ps a layout of build M missed hold by
+  7.0 ps at a register of the vector register file that feeds itself back,
+  and with 30 ps by 1.5 ps at the write data of a DTCM macro.
 - The loop overhead target is missed by one cycle in the first-run cases of
   a count of 0 listed above, so `top_loop_sweep_strict` and
   `top_n_loop_sweep_strict` and five grid tests of the fetch bench are known
